@@ -1,0 +1,723 @@
+Interface specification
+=======================
+
+Voltaic-QSD takes two streams of Ethernet frames, each from a 25GbE MAC, pulls
+32-byte order events out of their UDP payloads, and runs every event through
+one ordered pipeline in the core clock domain. The pipeline keeps the session
+sequence state, a table of live orders, a book per symbol, windowed counters
+per participant and a count-min sketch over participant-symbol pairs. It
+tests each accepted event against the configured alert classes and writes
+alert and statistics records to a host DMA stream. Configuration, counters
+and table access are on APB.
+
+This chapter specifies everything that can be seen at the block's ports. The
+sizes are those of the full build. The reduced build used for layout changes
+only the sizes listed under Sizes.
+
+Sizes
+-----
+
+=============================  ========  =======
+Parameter                      Full      Reduced
+=============================  ========  =======
+symbols                        1,024     64
+participants                   4,096     256
+sessions                       64        64
+order table buckets per way    8,192     256
+order table entries            131,072   4,096
+stash entries                  64        64
+sketch rows                    4         4
+sketch row width               4,096     256
+heavy-hitter slots             256       32
+panes per window               16        16
+window ticks per book side     256       256
+overflow levels per book side  32        32
+message FIFO entries per port  32        32
+=============================  ========  =======
+
+Ports
+-----
+
+All ports of one clock domain are sampled on the rising edge of that domain's
+clock. Resets are active low, asserted asynchronously and released
+synchronously inside the block.
+
+=====================  =====  =========  ====================================================
+Port                   Dir    Width      Description
+=====================  =====  =========  ====================================================
+``clk_i``              in     1          core clock, 575 MHz
+``rst_ni``             in     1          core reset
+``time_ns_i``          in     64         current time in nanoseconds, core clock domain
+``mac0_clk_i``         in     1          port 0 MAC clock, 390.625 MHz
+``mac0_rst_ni``        in     1          port 0 reset
+``mac0_tdata_i``       in     64         port 0 stream data, byte 0 of a beat on bits 7:0
+``mac0_tkeep_i``       in     8          port 0 byte enables, contiguous from bit 0
+``mac0_tlast_i``       in     1          port 0 last beat of a frame
+``mac0_tuser_i``       in     1          port 0 frame error, valid on the last beat
+``mac0_tvalid_i``      in     1          port 0 beat valid
+``mac0_tready_o``      out    1          port 0 ready, low only while the port is in reset
+``mac1_*``             \-     \-         port 1, the same as port 0
+``psel_i``             in     1          APB select
+``penable_i``          in     1          APB enable
+``pwrite_i``           in     1          APB write
+``paddr_i``            in     12         APB byte address
+``pwdata_i``           in     32         APB write data
+``pstrb_i``            in     4          APB write strobes; a write with any strobe low is an error
+``pprot_i``            in     3          APB protection, ignored
+``prdata_o``           out    32         APB read data
+``pready_o``           out    1          APB ready
+``pslverr_o``          out    1          APB error
+``dma_tdata_o``        out    64         record stream data
+``dma_tkeep_o``        out    8          record stream byte enables, always all ones
+``dma_tlast_o``        out    1          last beat of a record
+``dma_tvalid_o``       out    1          record beat valid
+``dma_tready_i``       in     1          record stream ready
+``irq_o``              out    1          interrupt, level, high while any enabled status bit is set
+=====================  =====  =========  ====================================================
+
+The MAC streams follow AXI4-Stream with ``tkeep`` all ones on every beat but
+the last. The block never lowers ``mac*_tready_o`` outside reset, so the MAC
+may hold ``tready`` as a constant. A frame is the beats up to and including
+the one with ``tlast``, without the FCS.
+
+Message format
+--------------
+
+Every message is 32 bytes. Multi-byte fields are big-endian. Bytes are
+numbered from the start of the message.
+
+=======  ============  ==========================================================
+Bytes    Field         Meaning
+=======  ============  ==========================================================
+0        type, flags   bits 7:4 message type, bit 1 retransmission, bit 0 side
+                       (0 bid, 1 ask), bits 3:2 ignored
+1        session       session number
+2-3      participant   participant number
+4-5      symbol        symbol number
+6-9      sequence      session sequence number
+10-13    order ID      order identifier, unique within a session
+14-17    price         price in ticks, unsigned
+18-21    quantity      quantity, unsigned
+22-29    timestamp     nanoseconds
+30-31    CRC           CRC-16 over bytes 0 to 29
+=======  ============  ==========================================================
+
+The CRC is CRC-16/CCITT-FALSE: polynomial 0x1021, initial value 0xFFFF, no
+reflection and no final XOR, computed over bytes 0 to 29 in order and stored
+high byte first. The check value of the ASCII string ``123456789`` is 0x29B1.
+
+=====  ==============  =====================================================================
+Code   Type            Fields used
+=====  ==============  =====================================================================
+1      add             all
+2      cancel          session, sequence, participant, symbol, side, order ID, timestamp
+3      partial cancel  as cancel, and quantity (the amount removed)
+4      replace         as cancel, and price and quantity (the order's new price and quantity)
+5      execute         as cancel, and quantity (the amount executed); price is ignored
+6      heartbeat       session, sequence, timestamp
+=====  ==============  =====================================================================
+
+Other codes are unknown types. Fields that a type does not use are ignored.
+A replace keeps the order ID, side and add time of the order.
+
+Frame acceptance
+----------------
+
+A port accepts Ethernet II frames carrying IPv4 and UDP, with at most one
+802.1Q tag (EtherType 0x8100) before the EtherType 0x0800. The checks below
+are made on each frame. The first failing header check, in the order of the
+table, drops the frame whole and counts it once under its cause.
+
+=====  ====================  ===========================================================
+Order  Counter               Condition
+=====  ====================  ===========================================================
+1      ``DISABLED``          the port's enable bit is clear when the frame starts
+2      ``NOT_READY``         the core is in reset or initializing when the frame starts
+3      ``RUNT``              the frame ends before the end of the UDP header
+4      ``NOT_IP_UDP``        EtherType not 0x0800 after an optional tag, IP version not 4,
+                             IHL below 5, or protocol not 17
+5      ``IP_CHECKSUM``       the IPv4 header checksum, options included, does not verify
+6      ``FRAGMENT``          the MF flag is set or the fragment offset is not zero
+7      ``OVERSIZE``          the IPv4 total length is above 1,500
+8      ``FILTERED``          destination MAC (when its filter is enabled), destination
+                             IPv4 address or UDP destination port differs from the port's
+                             configuration
+=====  ====================  ===========================================================
+
+A frame that passes is counted under ``FRAMES``. Its UDP payload is
+``UDP length - 8`` bytes from the end of the UDP header, and is cut into
+32-byte messages from its first byte. Bytes after the end of the UDP datagram
+(Ethernet padding) are ignored. Each message is passed to the core as soon as
+its last byte arrives. At the end of the frame the following are counted, each
+at most once per frame, and none of them recalls a message already passed:
+
+=====================  ===================================================================
+Counter                Condition
+=====================  ===================================================================
+``UDP_CHECKSUM``       the UDP checksum is not zero and does not verify
+``FRAME_ERROR``        ``tuser`` was set on the last beat
+``LENGTH``             the frame ends before the end of the UDP datagram, the UDP length
+                       is below 8, or the UDP length exceeds the IPv4 total length less
+                       the IPv4 header
+``PARTIAL``            the datagram, or the part of it that arrived, ends in a partial
+                       message, which is dropped
+=====================  ===================================================================
+
+Each port numbers the messages that it cuts from accepted frames, from zero
+after the port's reset, as a 32-bit message index. A message that finds the
+port's message FIFO full is dropped, counted under ``FIFO_FULL``, and its
+index is not reused.
+
+Core pipeline
+-------------
+
+Messages from both ports enter one pipeline of slots, at most one a core
+cycle. A slot is empty, carries one message, or carries one command. The
+merge takes messages from the two ports round-robin when both have one, and
+leaves an empty slot after every replace. Commands (resynchronization and
+table access) are put into empty slots, so they are ordered with messages.
+
+The interleaving of the two ports depends on the relation of the three
+clocks. Everything after the merge is a function of the sequence of slots
+that leave it. The merge output is therefore an internal interface that the
+testbench may observe, at ``vq_top.merge_slot`` with its valid flag
+``vq_top.merge_valid``: each message slot carries its port and message index.
+The testbench uses it only to order the model's input. The value of
+``time_ns_i`` in the cycle a slot leaves the merge is the time that slot's
+skew check uses.
+
+Every message that enters the core ends in exactly one of two ways: accepted
+(an update of state) or rejected under one cause. A rejected message changes
+no order, book or counter state, apart from the session's expected sequence
+number as described below. The counters satisfy, at any time when the
+pipeline is empty::
+
+    MESSAGES(port 0) + MESSAGES(port 1) = ACCEPTED + sum of the reject counters
+
+Checks and causes
+~~~~~~~~~~~~~~~~~
+
+The checks are made in the order of the table. The first that fails gives the
+message's cause.
+
+=====  ========================  ==========================================================
+Order  Cause                     Condition
+=====  ========================  ==========================================================
+1      ``CRC``                   the message CRC does not verify
+2      ``SESSION_RANGE``         session is 64 or more
+3      ``DUPLICATE``             sequence below the session's expected number, retransmission
+                                 flag clear
+4      ``REPLAY``                sequence below expected, retransmission flag set
+5      ``UNKNOWN_TYPE``          the type code is not 1 to 6
+6      ``SYMBOL_RANGE``          symbol not below the symbol count (not for heartbeats)
+7      ``PARTICIPANT_RANGE``     participant not below the participant count (not for
+                                 heartbeats)
+8      ``PRICE_RANGE``           add or replace price below the symbol's minimum or above its
+                                 maximum price
+9      ``QTY_RANGE``             add, partial cancel, replace or execute quantity zero or above
+                                 the symbol's maximum quantity
+10     ``TIME_SKEW``             timestamp above ``time_ns_i`` plus the configured skew, with
+                                 ``time_ns_i`` sampled in the cycle the message leaves the merge
+11     ``DUP_ORDER``             add of a key that is live in the order table
+12     ``UNKNOWN_ORDER``         cancel, partial cancel, replace or execute of a key that is not
+                                 in the table
+13     ``STALE_ORDER``           as 12, where the key is held with an older symbol generation
+14     ``FIELD_MISMATCH``        participant, symbol or side differs from the stored order
+15     ``OVER_RESTING``          partial cancel or execute quantity above the resting quantity
+16     ``TABLE_FULL``            add that finds no free entry and the stash full
+=====  ========================  ==========================================================
+
+Sequence rules
+~~~~~~~~~~~~~~
+
+Each of the 64 sessions is unsynchronized, in sequence or gap-open, and holds
+its expected sequence number. The rules are applied to every message that
+passes checks 1 and 2, whatever its later checks give, so that a rejected
+message never opens a false gap.
+
+======================================  ==================================================
+Case                                    Action
+======================================  ==================================================
+unsynchronized                          expected becomes sequence + 1 (sequence for a
+                                        heartbeat), state in sequence
+sequence equals expected                expected becomes sequence + 1 (unchanged for a
+                                        heartbeat)
+sequence above expected                 gap: ``GAPS`` counted, state gap-open, expected
+                                        becomes sequence + 1 (sequence for a heartbeat)
+sequence below expected                 rejected as duplicate or replay, no change
+======================================  ==================================================
+
+Comparisons are unsigned on 32 bits. A gap-open session stays gap-open until
+software resynchronizes it, which makes it unsynchronized and clears its row
+of the session-symbol map. The block does no A/B feed arbitration. A session
+carried on both ports is deduplicated by sequence number, so a message lost on
+the port that delivers first opens a gap even when the other port brings it
+later.
+
+Quarantine. Each session has a row of the session-symbol map with a bit per
+symbol, set by every event on that symbol that passes checks 1 to 10. When a session opens a gap,
+every symbol in its row and the symbol of the gap message are quarantined,
+and every later event of a gap-open session that passes checks 1 to 10
+quarantines its symbol.
+A symbol stays quarantined until a symbol resynchronization.
+
+Stream time and panes
+~~~~~~~~~~~~~~~~~~~~~
+
+Stream time is the largest timestamp of the messages that pass checks 1 to
+10, heartbeats included. In this section such a message is called accepted by
+the sequencer. Pane boundaries are placed in stream time. The sequencer holds the
+pane number ``N`` (32 bits, 0 after reset) and the end of the current pane
+``E``. Let ``P`` be the pane width from the active configuration.
+
+* Before the first accepted message after reset or after a window restart, the
+  pane is unphased. The first accepted message with timestamp ``t`` sets
+  ``E = t + P`` and leaves ``N``.
+* An accepted message with ``t >= E`` crosses ``k`` boundaries, where ``k`` is
+  the number of ``j`` in 0 to 15 with ``t >= E + j * P``. If ``t < E + 15 * P``
+  then ``k < 16`` and ``N`` grows by ``k`` and ``E`` by ``k * P``. Otherwise ``N``
+  grows by 16, which empties every window, and ``E`` becomes ``t + P``.
+* Each slot carries the pane number after its own message is applied.
+  A message with ``t < E`` counts in the current pane.
+
+A window is the 16 panes ``N - 15`` to ``N``. A windowed count at an event is
+the number of counted events whose pane lies in the event's window, including
+the event itself. The window length is 16 times the pane width, from 100 us
+to 1 s, so ``P`` is from 6,250 to 62,500,000 ns.
+
+Order table
+~~~~~~~~~~~
+
+An order's key is its session and order ID. An add stores the symbol,
+participant, side, price, quantity and the low 32 bits of the add timestamp.
+Cancel removes the order. Partial cancel and execute reduce its quantity, and
+remove it when the quantity reaches zero. Replace moves the order to the new
+price with the new quantity. Each update gives the book one operation, or two
+for a replace (remove at the old price, then add at the new).
+
+The entries are held in 4 ways, each of 8,192 buckets of 4 entries, and a
+64-entry stash. Way ``w`` places key ``(s, id)`` in bucket::
+
+    k      = id XOR (s << 26)                      (32 bits)
+    h_w(k) = ((k * A_w) mod 2^32) >> (32 - B)      (B = 13 full, 8 reduced)
+
+with ``A_0 = 0x9E3779B1``, ``A_1 = 0x85EBCA77``, ``A_2 = 0xC2B2AE3D`` and
+``A_3 = 0x27D4EB2F``. An add takes a free entry of its four buckets if there
+is one, otherwise the stash. Background relocation moves stash entries into
+the ways. The table sustains adds with no ``TABLE_FULL`` up to 90% load
+(117,964 live orders at full size).
+
+Symbol resynchronization increments the symbol's 4-bit generation, so its
+orders become stale: they read as absent, with cause ``STALE_ORDER`` where
+the key is still held, and their entries are free. A background scrubber
+removes stale entries. A symbol resynchronization command waits in the
+command register until the scrubber has finished one pass after the previous
+symbol resynchronization.
+
+Book
+~~~~
+
+The book holds, per symbol and side, the aggregate quantity at each price
+with live orders. The best bid is the highest bid price with a non-zero
+aggregate and the best ask the lowest ask price. Each side keeps a window of
+256 consecutive ticks and an overflow of 32 levels for prices outside it. The
+window follows the best price in the background. A level can fail to be placed
+only when its side already holds 32 occupied levels outside the window.
+
+A symbol becomes suspect when any of these happens on it:
+
+* a message rejected with ``DUP_ORDER``, ``FIELD_MISMATCH``, ``OVER_RESTING``
+  or ``TABLE_FULL`` (``UNKNOWN_ORDER`` and ``STALE_ORDER`` do not, because the
+  book is unchanged and a lost add already shows as a gap)
+* a level that cannot be placed (counted under ``OVERFLOW_FULL``)
+* a level aggregate above 2^32 - 1 (counted under ``AGG_OVERFLOW``); the add
+  is not applied to the level
+* an accepted event that finds the symbol crossed (best bid at or above best
+  ask) when it has been crossed since a stream time more than the configured
+  cross grace earlier (counted under ``CROSSED``)
+
+The crossing time is recorded by the first operation that crosses the symbol
+and cleared by any operation that leaves it uncrossed. The grace covers the
+skew between ports, so a cancel and a crossing order on different ports do
+not make a healthy symbol suspect. A suspect symbol is still updated. Suspect
+and quarantined symbols raise no alerts and count no quotes away from the
+touch. Symbol resynchronization clears both sides of the book, the crossing
+time, the suspect flag and the quarantine bit.
+
+Participant counters
+~~~~~~~~~~~~~~~~~~~~
+
+Every accepted event other than a heartbeat is counted for its participant
+in six windowed lanes:
+
+==============  ===========================================================================
+Lane            Events counted
+==============  ===========================================================================
+messages        every accepted add, cancel, partial cancel, replace and execute
+adds            adds
+cancels         cancels and partial cancels
+executions      executes
+fleeting        cancels (not partial) with ``(t - add time) mod 2^32`` below the fleeting
+                lifetime, where ``t`` is the low 32 bits of the cancel's timestamp
+away            adds on a symbol that is neither suspect nor quarantined, where the side
+                had a best price before the add and the add's price is more than the away
+                distance behind it (bid: best - price > distance, ask: price - best >
+                distance)
+==============  ===========================================================================
+
+Sketch
+~~~~~~
+
+The sketch key is ``(participant << 16) | symbol`` in symbol keying and
+``(participant << 16) | session`` in session keying. Row ``r`` maps key ``k``
+to column::
+
+    c_r(k) = ((k * (seed_r | 1)) mod 2^32) >> (32 - W)    (W = 12 full, 8 reduced)
+
+Every accepted event other than a heartbeat updates the sketch. Each row
+holds per column a pane tag, 16 pane counters and their running total, with
+the window semantics above. Conservative update is applied to the current
+pane: of the four rows' current-pane counters of the key, those equal to the
+smallest are incremented. The estimate is the smallest of the four rows'
+running totals after the update. It is never below the exact windowed count
+of the key.
+
+A change of seeds or key mode restarts the sketch alone. Until 16 panes after
+the restart, the reported estimate is the sketch estimate plus the
+participant's message count in panes before the restart that are still in the
+window. It bounds the pair's count from above, and the accuracy target does
+not apply in that window.
+
+Heavy hitters
+~~~~~~~~~~~~~
+
+The heavy-hitter tracker is specified in the heavy-hitter chapter of the
+microarchitecture description.
+
+Alerts
+~~~~~~
+
+Every accepted event other than a heartbeat is tested for its participant
+with the counts after the event. ``M``, ``A``, ``C``, ``X`` and ``F`` are the
+participant's windowed messages, adds, cancels, executions and fleeting
+cancels, and ``S`` is the pair estimate. Products are exact.
+
+==========  ========================================  ========================================
+Class       On test                                   Off test
+==========  ========================================  ========================================
+rate        ``M > RATE_ON``                           ``M <= RATE_OFF``
+cancel      ``C * DEN > X * ON_NUM`` and              not (``C * DEN > X * OFF_NUM`` and
+            ``C >= CANCEL_MIN``                       ``C >= CANCEL_MIN``)
+order       ``A * DEN > X * ON_NUM`` and              not (``A * DEN > X * OFF_NUM`` and
+            ``A >= ORDER_MIN``                        ``A >= ORDER_MIN``)
+fleeting    ``F > FLEET_ON``                          ``F <= FLEET_OFF``
+pair        ``S > PAIR_ON``                           ``S <= PAIR_OFF``
+==========  ========================================  ========================================
+
+Each participant has a state bit per class. For each enabled class whose bit
+is set, a passing off test clears the bit. The classes that are enabled, whose
+bit was clear and whose on test passes form the event's mask. When the mask
+is not zero:
+
+#. If the symbol is suspect or quarantined, the alert is counted under
+   ``SUPPRESSED_SYMBOL``.
+#. Otherwise, if the participant's rate limit allows no alert, it is counted
+   under ``SUPPRESSED_RATE``.
+#. Otherwise, if the alert FIFO is full, it is counted under
+   ``ALERT_DROPPED``.
+#. Otherwise one alert record is queued with the mask, the bits of the mask
+   are set, and ``ALERTS`` is counted.
+
+The bits are set only when a record is queued, so an alert that was
+suppressed is raised by the next qualifying event. The rate limit is a token
+bucket of depth ``TOKEN_DEPTH`` refilled one token per ``TOKEN_NS`` of stream
+time, computed as a virtual schedule: each participant holds a time ``T``
+(0 after reset). An alert at stream time ``t`` is allowed when
+``t + (TOKEN_DEPTH - 1) * TOKEN_NS >= T``, and then sets
+``T = max(T, t) + TOKEN_NS``. A depth of zero allows no alert.
+
+The alert is measured from the last byte of the message at the MAC port to
+the first beat of its record on the DMA stream, and is at most 120 core
+cycles while the alert FIFO holds no more than 4 records ahead of it.
+
+Records
+-------
+
+Records are sequences of 64-bit beats with ``tlast`` on the last. Beat 0 of
+every record is a header with the record type in bits 63:56 and the record
+length in beats in bits 55:48. The stream takes alert records first at every
+record boundary, so an alert waits for at most one statistics record in
+progress. A record that finds its FIFO full is dropped and counted. The core
+never waits for the DMA stream.
+
+Alert record, type 0x01, 9 beats:
+
+====  =================================================================================
+Beat  Contents
+====  =================================================================================
+0     63:56 type, 55:48 length, 44:40 class mask, 31:16 participant, 15:0 symbol
+1     63:56 session, 55:52 message type, 31:0 sequence
+2     63:32 order ID, 31:0 pane number
+3     message timestamp
+4     detection time, ``time_ns_i`` when the record is queued
+5     63:32 messages, 31:0 adds
+6     63:32 cancels, 31:0 executions
+7     63:32 fleeting, 31:0 away
+8     63:32 pair estimate, 31:0 zero
+====  =================================================================================
+
+Pane record, type 0x02, 5 beats, queued for every slot that advances the pane
+number when pane statistics are enabled:
+
+====  =================================================================================
+Beat  Contents
+====  =================================================================================
+0     63:56 type, 55:48 length, 31:0 new pane number
+1     stream time
+2     63:32 zero, 31:0 accepted events (not heartbeats) in the window before the
+      advancing event is counted
+3     63:32 accepted count, 31:0 rejected count, both since core reset, before the
+      advancing message
+4     zero
+====  =================================================================================
+
+Heavy-hitter record, type 0x03, 4 beats, one per occupied slot after each
+pane record when heavy-hitter statistics are enabled:
+
+====  =================================================================================
+Beat  Contents
+====  =================================================================================
+0     63:56 type, 55:48 length, 47:32 slot, 31:0 pane number
+1     31:0 key
+2     31:0 windowed exact count
+3     zero
+====  =================================================================================
+
+Registers
+---------
+
+Registers are 32 bits wide at word-aligned byte addresses. An access to an
+unmapped address, a write to a read-only register, and a write with a strobe
+low complete with ``pslverr`` set and change nothing. Reads have no side
+effect. ``pready`` is low while the core is in reset.
+
+==========  ===================  ====  ==========================================================
+Address     Name                 Type  Description
+==========  ===================  ====  ==========================================================
+0x000       ``ID``               RO    0x56515344
+0x004       ``VERSION``          RO    0x00010000
+0x008       ``CTRL``             RW    0 port 0 enable, 1 port 1 enable, 2 pane statistics
+                                       enable, 3 heavy-hitter statistics enable, 4 merge pause
+0x00C       ``STATUS``           RO    0 initialization done, 1 commit pending, 2 command busy
+0x010       ``COMMIT``           WO    writing 1 to bit 0 commits the shadow configuration; an
+                                       error while a commit is pending
+0x014       ``IRQ_STATUS``       W1C   interrupt status, bits as below
+0x018       ``IRQ_ENABLE``       RW    interrupt enables
+0x01C       ``COUNTER_CLEAR``    WO    writing 1 to bit 0 clears every counter
+0x040       ``P0_MAC_HI``        RW    15:0 MAC address bits 47:32, 16 MAC filter enable
+0x044       ``P0_MAC_LO``        RW    MAC address bits 31:0
+0x048       ``P0_IP``            RW    destination IPv4 address
+0x04C       ``P0_UDP``           RW    15:0 destination UDP port
+0x050-05C   ``P1_*``             RW    port 1, as port 0
+0x100       ``PANE_NS``          RW    pane width in ns
+0x104       ``SKEW_NS``          RW    timestamp skew allowance in ns
+0x108       ``FLEETING_NS``      RW    fleeting-order lifetime in ns
+0x10C       ``AWAY_TICKS``       RW    away-from-touch distance in ticks
+0x110       ``CROSS_GRACE_NS``   RW    crossed-book grace in ns
+0x114       ``CLASS_ENABLE``     RW    4:0 enables of rate, cancel, order, fleeting, pair
+0x118       ``KEY_MODE``         RW    0 participant-symbol, 1 participant-session
+0x120-12C   ``SEED0`` - ``SEED3``  RW  sketch row seeds
+0x130       ``RATE_ON``          RW
+0x134       ``RATE_OFF``         RW
+0x138       ``CANCEL_NUM``       RW    15:0 on numerator, 31:16 off numerator
+0x13C       ``CANCEL_DEN``       RW    15:0 denominator
+0x140       ``CANCEL_MIN``       RW
+0x144       ``ORDER_NUM``        RW    15:0 on numerator, 31:16 off numerator
+0x148       ``ORDER_DEN``        RW    15:0 denominator
+0x14C       ``ORDER_MIN``        RW
+0x150       ``FLEET_ON``         RW
+0x154       ``FLEET_OFF``        RW
+0x158       ``PAIR_ON``          RW
+0x15C       ``PAIR_OFF``         RW
+0x160       ``TOKEN_NS``         RW    rate-limit token period in ns
+0x164       ``TOKEN_DEPTH``      RW    7:0 rate-limit bucket depth
+0x200-264   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
+0x300       ``TBL_CTRL``         RW    2:0 operation, 7:4 table; a write starts the command;
+                                       an error while a command is busy
+0x304       ``TBL_INDEX``        RW    command index
+0x310-31C   ``TBL_WDATA0-3``     RW    command data, bits 31:0 at 0x310
+0x320       ``TBL_STATUS``       RO    0 busy, 1 done since the last start
+0x340-35C   ``TBL_RDATA0-7``     RO    read response, bits 31:0 at 0x340
+0x400-43C   message counters     RO    see Counters
+0x480-4A8   event counters       RO    see Counters
+0x500-53C   port 0 counters      RO    see Counters
+0x540-57C   port 1 counters      RO    see Counters
+==========  ===================  ====  ==========================================================
+
+Reset values are zero except ``ID``, ``VERSION``, ``PANE_NS`` (6,250,000),
+``SKEW_NS`` (1,000,000), ``TOKEN_NS`` (1,000), ``TOKEN_DEPTH`` (4),
+``CANCEL_DEN`` and ``ORDER_DEN`` (1) and every ``*_ON``, ``*_OFF`` and ``*_MIN``
+register (0xFFFFFFFF, with the numerators 0xFFFF).
+
+Configuration
+~~~~~~~~~~~~~
+
+The registers from 0x100 to 0x164 are shadows. A commit copies all of them at
+once into a pending set. The sequencer marks the next slot that advances the
+pane number as an epoch, and each unit loads its active copy from the pending
+set as that slot reaches it, so that slot and every later one see only the
+new values and earlier slots only the old. The commit is then applied and
+``STATUS`` bit 1 clears. Until the first message is accepted after a core
+reset, a commit is applied at once. A change of ``PANE_NS`` restarts every
+window at the epoch: the pane number grows by 16 and the pane is unphased,
+then rephased by the epoch slot's message. A change of a seed or of
+``KEY_MODE`` restarts the sketch alone.
+
+The port registers (0x040 to 0x05C) may be written only while the port's
+enable bit is clear. A write while it is set is an error.
+
+Interrupts
+~~~~~~~~~~
+
+===  ===================  ===================================================
+Bit  Name                 Set when
+===  ===================  ===================================================
+0    ``SUSPECT``          a symbol becomes suspect
+1    ``GAP``              a session opens a gap
+2    ``RECORD_DROPPED``   an alert or statistics record is dropped
+3    ``STASH_FULL``       the order-table stash becomes full
+4    ``FIFO_OVERFLOW``    a port drops a message on a full message FIFO
+5    ``INIT_DONE``        the core finishes its initialization sweep
+6    ``CMD_DONE``         a table command completes
+===  ===================  ===================================================
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap. ``COUNTER_CLEAR`` and a core reset clear them.
+
+=========  =================================================
+Address    Counter
+=========  =================================================
+0x400      ``ACCEPTED``
+0x404 +    one per reject cause, at 0x400 + 4 x code, codes as in the cause table:
+           1 ``CRC``, 2 ``UNKNOWN_TYPE``, 3 ``SESSION_RANGE``, 4 ``SYMBOL_RANGE``,
+           5 ``PARTICIPANT_RANGE``, 6 ``PRICE_RANGE``, 7 ``QTY_RANGE``, 8 ``TIME_SKEW``,
+           9 ``DUPLICATE``, 10 ``REPLAY``, 11 ``DUP_ORDER``, 12 ``UNKNOWN_ORDER``,
+           13 ``FIELD_MISMATCH``, 14 ``STALE_ORDER``, 15 ``TABLE_FULL``, 16 ``OVER_RESTING``
+0x480      ``GAPS``
+0x484      ``ALERTS``
+0x488      ``SUPPRESSED_SYMBOL``
+0x48C      ``SUPPRESSED_RATE``
+0x490      ``ALERT_DROPPED``
+0x494      ``STATS_DROPPED``
+0x498      ``OVERFLOW_FULL``
+0x49C      ``AGG_OVERFLOW``
+0x4A0      ``CROSSED``
+0x4A4      ``SUSPECT_SYMBOLS``, symbols that became suspect
+0x4A8      ``RELOCATIONS``, entries moved out of the stash
+0x500 +    port 0, at 0x500 + 4 x index: 0 ``MESSAGES`` (read by the core), 1 ``FRAMES``,
+           2 ``NOT_IP_UDP``, 3 ``FILTERED``, 4 ``FRAGMENT``, 5 ``OVERSIZE``,
+           6 ``IP_CHECKSUM``, 7 ``RUNT``, 8 ``NOT_READY``, 9 ``DISABLED``,
+           10 ``UDP_CHECKSUM``, 11 ``FRAME_ERROR``, 12 ``LENGTH``, 13 ``PARTIAL``,
+           14 ``FIFO_FULL``, 15 ``PORT_RESET`` (messages flushed by a port reset)
+0x540 +    port 1, the same
+=========  =================================================
+
+The port counters are kept in the core clock domain. Frame counts reach it
+through the message FIFO, behind the messages of the frame, so they may lag
+the frame by the FIFO's contents.
+
+Table commands
+~~~~~~~~~~~~~~
+
+A write to ``TBL_CTRL`` starts a command with ``TBL_INDEX`` and
+``TBL_WDATA0-3``. The command enters the pipeline in the next empty slot
+after the merge and so is ordered with messages. ``TBL_STATUS`` bit 0 stays set
+until it has passed every unit, and the response is then in ``TBL_RDATA``.
+
+=========  =====================  ==========================================================
+Operation  Name                   Index and data
+=========  =====================  ==========================================================
+1          session resync         index: session
+2          symbol resync          index: symbol
+3          table read             index and data by table, below
+4          table write            limits table only: index symbol, data 31:0 minimum
+                                  price, 63:32 maximum price, 95:64 maximum quantity
+=========  =====================  ==========================================================
+
+=====  ===============  ===============================  ================================================
+Table  Name             Index, data                      Response
+=====  ===============  ===============================  ================================================
+0      limits           symbol                           31:0 minimum price, 63:32 maximum price,
+                                                         95:64 maximum quantity
+1      session          session                          1:0 state (0 unsynchronized, 1 in sequence,
+                                                         2 gap-open), 63:32 expected sequence
+2      symbol           symbol                           0 quarantined, 1 suspect, 7:4 generation,
+                                                         8 bid valid, 9 ask valid, 63:32 best bid,
+                                                         95:64 best ask, 96 crossed
+3      order            data 31:0 order ID, 39:32        0 found, 15:4 participant, 31:16 symbol,
+                        session                          32 side, 95:64 price, 127:96 quantity,
+                                                         159:128 add time
+4      level            symbol; data 0 side, 63:32       31:0 aggregate quantity
+                        price
+5      participant      participant                      six lanes, 32 bits each, lane 0 in 31:0
+6      sketch           data 1:0 row, 31:16 column       31:0 running total, 63:32 pane tag
+7      heavy hitter     slot                             0 occupied, 63:32 key, 95:64 exact count,
+                                                         127:96 rank
+8      alert state      participant                      4:0 class state bits, 127:64 rate-limit time
+=====  ===============  ===============================  ================================================
+
+A window counter that is read returns its value brought up to the pane number
+of the command slot.
+
+Limits table reset values are minimum price 0, maximum price 0xFFFFFFFF and
+maximum quantity 0xFFFFFFFF.
+
+Resets
+------
+
+Each clock domain has its own reset, and a reset of one domain alone has
+these effects.
+
+A port reset loses the frame in progress and holds ``tready`` low. The
+messages that the port had placed in its FIFO and the core had not yet read
+are discarded and counted under ``PORT_RESET``. The port's message index
+restarts at zero. The port raises ``tready`` again once the core has
+acknowledged the flush, and a frame that starts in the first cycle after that
+is received whole. Sessions on the port see a gap later. No other state
+changes.
+
+A core reset clears every core state. After it the core sweeps its RAMs,
+which takes at most 40,000 core cycles at full size. During the reset and the
+sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` is low.
+APB holds ``pready`` low during the reset. During the sweep, registers can be
+accessed and ``STATUS`` bit 0 reads zero. Port counters kept in the core are
+cleared, and the ports keep their message index.
+
+Requests that meet
+------------------
+
+=======================================================  ===========================================
+Requests                                                 Outcome
+=======================================================  ===========================================
+two events on one order key in consecutive slots         the second sees the first's result
+two events on one book level, side or overflow row       the second sees the first's result
+in consecutive slots
+two events on one participant or sketch counter word     the second sees the first's result
+in consecutive slots
+an event and the expiry of its counter's pane in one     the expiry is applied first, then the event
+slot
+an event and a relocation, re-centering or scrubbing     the event's result is as if the background
+step on the same state                                   step had run in the slot before it
+an APB write of a shadow register and an epoch           the epoch loads the last committed set; a
+                                                         write after the commit waits for the next
+                                                         commit
+an APB command and messages                              the command sits in the pipeline between the
+                                                         messages that the merge put before and after
+                                                         it, in an order that is free
+both ports holding a message in one cycle                round-robin; the order is free and visible
+                                                         on the merge output
+an APB read of a counter and its increment               the read returns the value before or after,
+                                                         free
+=======================================================  ===========================================

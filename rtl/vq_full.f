@@ -1,0 +1,4 @@
+rtl/pkg/full/vq_cfg_pkg.sv
+rtl/pkg/vq_pkg.sv
+-f rtl/lib/lib.f
+-f rtl/units.f
