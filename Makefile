@@ -1,20 +1,68 @@
 BUILD ?= build
 SEED ?= 1
+JOBS ?= $(shell nproc)
 
 include tools/tools.mk
 
 FULL_F := rtl/vq_full.f
 REDUCED_F := rtl/vq_reduced.f
+BUILDS := full reduced
 
 UNIT_TESTS :=
 TOP_TESTS :=
+FORMAL_TESTS :=
+MODEL_TARGETS :=
+
+# tests that fail today and are listed under known issues in the README
+KNOWN_FAIL :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include $(sort $(wildcard dv/formal/*/formal.mk))
+-include $(sort $(wildcard dv/protocol/*.mk dv/protocol/*/model.mk))
 
-.PHONY: all lint test elab model
+.PHONY: all lint lint-verilator lint-slang test elab model formal $(UNIT_TESTS) $(TOP_TESTS)
 
 all: lint test elab
 
-test: $(UNIT_TESTS) $(TOP_TESTS)
-	@echo "$(words $(UNIT_TESTS) $(TOP_TESTS)) passed, 0 failed"
+# lint of each shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for b in $(BUILDS); do \
+	  echo "verilator lint: $$b"; \
+	  verilator --lint-only -Wall --top-module vq_top rtl/lint/verilator.vlt -f rtl/vq_$$b.f; \
+	done
+
+lint-slang:
+	@set -e; for b in $(BUILDS); do \
+	  echo "slang: $$b"; \
+	  slang --top vq_top -f rtl/vq_$$b.f; \
+	done
+
+# elaboration check of the whole design
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elaboration check: $$b"; \
+	  $(call elab_check,rtl/vq_$$b.f,vq_top); \
+	done
+
+# every unit and top-level test; known failures are reported but do not fail the run
+test:
+	@mkdir -p $(BUILD)/log
+	@printf '%s\n' $(UNIT_TESTS) $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory {} > $(BUILD)/log/{}.log 2>&1; echo $$? > $(BUILD)/log/{}.rc'
+	@pass=0; fail=0; known=0; \
+	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
+	  rc=$$(cat $(BUILD)/log/$$t.rc 2>/dev/null || echo 1); \
+	  if [ "$$rc" = 0 ]; then pass=$$((pass + 1)); echo "PASS $$t"; \
+	  elif echo " $(KNOWN_FAIL) " | grep -q " $$t "; then known=$$((known + 1)); echo "KNOWN FAIL $$t"; \
+	  else fail=$$((fail + 1)); echo "FAIL $$t"; tail -n 30 $(BUILD)/log/$$t.log; fi; \
+	done; \
+	echo "known failures: $$known"; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
+
+formal: $(FORMAL_TESTS)
+
+model: $(MODEL_TARGETS)
