@@ -248,15 +248,17 @@ sequence below expected                 rejected as duplicate or replay, no chan
 ======================================  ==================================================
 
 Comparisons are unsigned on 32 bits. A gap-open session stays gap-open until
-software resynchronizes it, which makes it unsynchronized and clears its row
-of the session-symbol map. The block does no A/B feed arbitration. A session
+software resynchronizes it, which makes it unsynchronized, sets its expected
+number to zero and clears its row of the session-symbol map. A symbol
+resynchronization leaves the map unchanged. The block does no A/B feed arbitration. A session
 carried on both ports is deduplicated by sequence number, so a message lost on
 the port that delivers first opens a gap even when the other port brings it
 later.
 
 Quarantine. Each session has a row of the session-symbol map with a bit per
 symbol, set by every event on that symbol that passes checks 1 to 10. When a session opens a gap,
-every symbol in its row and the symbol of the gap message are quarantined,
+every symbol in its row and the symbol of the gap message (when it passes
+checks 1 to 10) are quarantined,
 and every later event of a gap-open session that passes checks 1 to 10
 quarantines its symbol.
 A symbol stays quarantined until a symbol resynchronization.
@@ -331,10 +333,11 @@ A symbol becomes suspect when any of these happens on it:
   book is unchanged and a lost add already shows as a gap)
 * a level that cannot be placed (counted under ``OVERFLOW_FULL``)
 * a level aggregate above 2^32 - 1 (counted under ``AGG_OVERFLOW``); the add
-  is not applied to the level
+  is accepted and its order stored, but the level is left unchanged
 * an accepted event that finds the symbol crossed (best bid at or above best
-  ask) when it has been crossed since a stream time more than the configured
-  cross grace earlier (counted under ``CROSSED``)
+  ask, after the event's own operation) when it has been crossed since a
+  stream time more than the configured cross grace before the event's stream
+  time (every such event is counted under ``CROSSED``)
 
 The crossing time is recorded by the first operation that crosses the symbol
 and cleared by any operation that leaves it uncrossed. The grace covers the
@@ -414,7 +417,10 @@ fleeting    ``F > FLEET_ON``                          ``F <= FLEET_OFF``
 pair        ``S > PAIR_ON``                           ``S <= PAIR_OFF``
 ==========  ========================================  ========================================
 
-Each participant has a state bit per class. For each enabled class whose bit
+The suspect and quarantine flags are those after the event's own updates,
+for the away lane and for alert suppression alike. Each participant has a
+state bit per class (the pair class keeps its bit per sketch key, as the
+alert chapter of the microarchitecture describes). For each enabled class whose bit
 is set, a passing off test clears the bit. The classes that are enabled, whose
 bit was clear and whose on test passes form the event's mask. When the mask
 is not zero:
@@ -433,8 +439,9 @@ suppressed is raised by the next qualifying event. The rate limit is a token
 bucket of depth ``TOKEN_DEPTH`` refilled one token per ``TOKEN_NS`` of stream
 time, computed as a virtual schedule: each participant holds a time ``T``
 (0 after reset). An alert at stream time ``t`` is allowed when
-``t + (TOKEN_DEPTH - 1) * TOKEN_NS >= T``, and then sets
-``T = max(T, t) + TOKEN_NS``. A depth of zero allows no alert.
+``t + (TOKEN_DEPTH - 1) * TOKEN_NS >= T``. ``T`` becomes
+``max(T, t) + TOKEN_NS`` only when the record is queued. A depth of zero
+allows no alert.
 
 The alert is measured from the last byte of the message at the MAC port to
 the first beat of its record on the DMA stream, and is at most 120 core
@@ -548,15 +555,17 @@ Address     Name                 Type  Description
 0x310-31C   ``TBL_WDATA0-3``     RW    command data, bits 31:0 at 0x310
 0x320       ``TBL_STATUS``       RO    0 busy, 1 done since the last start
 0x340-35C   ``TBL_RDATA0-7``     RO    read response, bits 31:0 at 0x340
-0x400-43C   message counters     RO    see Counters
+0x400-440   message counters     RO    see Counters
 0x480-4A8   event counters       RO    see Counters
 0x500-53C   port 0 counters      RO    see Counters
 0x540-57C   port 1 counters      RO    see Counters
 ==========  ===================  ====  ==========================================================
 
-Reset values are zero except ``ID``, ``VERSION``, ``PANE_NS`` (6,250,000),
+Bits outside a register's fields read as zero, and write-only registers read
+as zero. Reset values are zero except ``ID``, ``VERSION``, ``PANE_NS`` (6,250,000),
 ``SKEW_NS`` (1,000,000), ``TOKEN_NS`` (1,000), ``TOKEN_DEPTH`` (4),
-``CANCEL_DEN`` and ``ORDER_DEN`` (1) and every ``*_ON``, ``*_OFF`` and ``*_MIN``
+``CANCEL_DEN`` and ``ORDER_DEN`` (1), ``SEED0`` to ``SEED3`` (0x2545F491,
+0x9E3779B9, 0x7FEB352D, 0x846CA68B) and every ``*_ON``, ``*_OFF`` and ``*_MIN``
 register (0xFFFFFFFF, with the numerators 0xFFFF).
 
 Configuration
@@ -566,11 +575,14 @@ The registers from 0x100 to 0x164 are shadows. A commit copies all of them at
 once into a pending set. The sequencer marks the next slot that advances the
 pane number as an epoch, and each unit loads its active copy from the pending
 set as that slot reaches it, so that slot and every later one see only the
-new values and earlier slots only the old. The commit is then applied and
-``STATUS`` bit 1 clears. Until the first message is accepted after a core
-reset, a commit is applied at once. A change of ``PANE_NS`` restarts every
-window at the epoch: the pane number grows by 16 and the pane is unphased,
-then rephased by the epoch slot's message. A change of a seed or of
+new values and earlier slots only the old. The sequencer is the exception
+for the epoch slot itself, whose pane advance and skew check are made with
+the old values because they decide that it is the epoch. The commit is then
+applied and ``STATUS`` bit 1 clears. Until the first message passes checks 1
+to 10 after a core reset, a commit is applied at once. A change of
+``PANE_NS`` restarts every window at the epoch: the epoch slot's pane number
+is the one before it plus 16, in place of its own advance, and the pane is
+rephased at the epoch slot's timestamp (``E = t + P`` with the new width). A change of a seed or of
 ``KEY_MODE`` restarts the sketch alone.
 
 The port registers (0x040 to 0x05C) may be written only while the port's
@@ -583,7 +595,7 @@ Interrupts
 Bit  Name                 Set when
 ===  ===================  ===================================================
 0    ``SUSPECT``          a symbol becomes suspect
-1    ``GAP``              a session opens a gap
+1    ``GAP``              a session counts a gap, gap-open or not
 2    ``RECORD_DROPPED``   an alert or statistics record is dropped
 3    ``STASH_FULL``       the order-table stash becomes full
 4    ``FIFO_OVERFLOW``    a port drops a message on a full message FIFO
@@ -669,7 +681,8 @@ Table  Name             Index, data                      Response
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number
-of the command slot.
+of the command slot. Operations and tables not listed change nothing and read
+as zero. A best price is meaningful only while its valid bit is set.
 
 Limits table reset values are minimum price 0, maximum price 0xFFFFFFFF and
 maximum quantity 0xFFFFFFFF.

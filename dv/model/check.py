@@ -1,0 +1,635 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import vq_ingest_model as ingest  # noqa: E402
+from vq_exact import ExactCounts  # noqa: E402
+from vq_model import (  # noqa: E402
+    CAUSES, IRQ_FIFO_OVERFLOW, MASK32, PORT_COUNTERS, REC_ALERT, REC_HEAVY, REC_PANE,
+    ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_HEAVY, TBL_SYMBOL, register_name,
+)
+
+READ_LAG = 400
+LATENCY_LIMIT = 120
+LATENCY_QUEUE = 4
+MAX_LISTED = 25
+DETECTION_BEAT = 4
+RELOCATIONS = 0x4A8
+UNKNOWN_ORDER_ADDR = 0x400 + 4 * CAUSES["UNKNOWN_ORDER"]
+STALE_ORDER_ADDR = 0x400 + 4 * CAUSES["STALE_ORDER"]
+IDENTITY_ADDRS = [0x400 + 4 * code for code in range(17)] + [0x500, 0x540]
+
+
+class LogError(Exception):
+    pass
+
+
+def read_lines(path):
+    if not os.path.exists(path):
+        raise LogError(f"missing {os.path.basename(path)}")
+    with open(path) as handle:
+        return [(number, line.split()) for number, line in enumerate(handle, 1) if line.strip()]
+
+
+def hex_field(text, digits, where):
+    if len(text) != digits:
+        raise LogError(f"{where}: field '{text}' is not {digits} hex digits")
+    return int(text, 16)
+
+
+def parse_merge(path):
+    entries = []
+    name = os.path.basename(path)
+    for number, parts in read_lines(path):
+        where = f"{name}:{number}"
+        try:
+            kind, cycle = parts[0], int(parts[1], 16)
+            if kind == "E" and len(parts) == 7:
+                wire = bytes.fromhex(parts[5])
+                if len(wire) != 32 or parts[6] not in ("0", "1"):
+                    raise ValueError
+                entries.append(("E", cycle, int(parts[2]), hex_field(parts[3], 8, where),
+                                hex_field(parts[4], 16, where), wire, parts[6] == "1"))
+            elif kind == "C" and len(parts) == 6:
+                entries.append(("C", cycle, int(parts[2]), int(parts[3]), hex_field(parts[4], 8, where),
+                                hex_field(parts[5], 32, where)))
+            elif kind == "A" and len(parts) == 4:
+                entries.append(("A", cycle, int(parts[2], 16), int(parts[3], 16)))
+            elif kind == "R" and len(parts) == 3 and parts[2] in ("core", "p0", "p1"):
+                entries.append(("R", cycle, parts[2]))
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
+            raise LogError(f"{where}: cannot parse '{' '.join(parts)}'") from None
+    return entries
+
+
+def parse_apb(path):
+    accesses = []
+    name = os.path.basename(path)
+    for number, parts in read_lines(path):
+        try:
+            if parts[0] not in ("R", "W") or len(parts) != 5 or parts[4] not in ("0", "1"):
+                raise ValueError
+            accesses.append((parts[0], int(parts[1], 16), int(parts[2], 16), int(parts[3], 16), int(parts[4])))
+        except (ValueError, IndexError):
+            raise LogError(f"{name}:{number}: cannot parse '{' '.join(parts)}'") from None
+    return accesses
+
+
+def parse_dma(path):
+    records = []
+    name = os.path.basename(path)
+    for number, parts in read_lines(path):
+        where = f"{name}:{number}"
+        try:
+            if parts[0] != "R" or len(parts) < 3:
+                raise ValueError
+            beats = tuple(hex_field(beat, 16, where) for beat in parts[2:])
+            records.append((int(parts[1], 16), beats))
+        except (ValueError, IndexError):
+            raise LogError(f"{where}: cannot parse '{' '.join(parts)}'") from None
+    return records
+
+
+def parse_latency(path):
+    lines = []
+    name = os.path.basename(path)
+    for number, parts in read_lines(path):
+        try:
+            if parts[0] != "L" or len(parts) != 4:
+                raise ValueError
+            lines.append((int(parts[1], 16), int(parts[2], 16), int(parts[3], 16)))
+        except (ValueError, IndexError):
+            raise LogError(f"{name}:{number}: cannot parse '{' '.join(parts)}'") from None
+    return lines
+
+
+def same_alert(left, right):
+    return all(a == b for i, (a, b) in enumerate(zip(left, right)) if i != DETECTION_BEAT) and len(left) == len(right)
+
+
+def show_record(beats):
+    return " ".join(f"{beat:016x}" for beat in beats)
+
+
+class Checker:
+    def __init__(self, directory, build):
+        self.directory = directory
+        self.build = build
+        self.problems = []
+        self.report = []
+        self.listed = {}
+
+    def fail(self, message, group=None):
+        if group is not None:
+            self.listed[group] = self.listed.get(group, 0) + 1
+            if self.listed[group] > MAX_LISTED:
+                return
+        self.problems.append(message)
+
+    def path(self, name):
+        return os.path.join(self.directory, name)
+
+    # inputs
+    def load(self):
+        self.stimulus = ingest.read_stimulus(self.directory)
+        self.entries = parse_merge(self.path("merge.log"))
+        self.apb = parse_apb(self.path("apb.log"))
+        self.dma = parse_dma(self.path("dma.log"))
+        self.latency = parse_latency(self.path("lat.log"))
+
+        a_entries = [i for i, entry in enumerate(self.entries) if entry[0] == "A"]
+        self.a_positions = a_entries
+        logged = [(self.entries[i][2], self.entries[i][3]) for i in a_entries]
+        if logged != self.stimulus.writes:
+            raise LogError(f"the {len(logged)} APB writes in merge.log differ from the "
+                           f"{len(self.stimulus.writes)} APBW lines of stim.txt")
+        written = [access for access in self.apb if access[0] == "W"]
+        if len(written) != len(a_entries):
+            raise LogError(f"apb.log has {len(written)} writes, merge.log {len(a_entries)}")
+        self.writes_logged = written
+
+    def after_write(self, count):
+        """Merge-log position just after the count-th APB write."""
+        return self.a_positions[count - 1] + 1 if count else 0
+
+    # placing messages and frames
+    def align(self):
+        sends = self.stimulus.sends
+        resets = {0: 0, 1: 0}
+        for domain, *_ in self.stimulus.events:
+            if domain in ("p0", "p1"):
+                resets[int(domain[1])] += 1
+        self.ports = [ingest.PortAlignment(port, sends, resets[port]) for port in (0, 1)]
+        self.cut_of_entry = {}
+        delivered = [dict(), dict()]
+        for position, entry in enumerate(self.entries):
+            if entry[0] != "E":
+                continue
+            _, cycle, port, index, _, wire, _ = entry
+            if port not in (0, 1):
+                raise LogError(f"merge.log slot at cycle {cycle} names port {port}")
+            cut = self.ports[port].locate(index, wire)
+            if cut is None:
+                self.fail(f"merge.log cycle {cycle}: port {port} index {index:08x} matches no message "
+                          f"cut from the frame files", "unmatched")
+                continue
+            if cut in delivered[port]:
+                self.fail(f"merge.log cycle {cycle}: port {port} message {cut} delivered twice", "twice")
+            delivered[port][cut] = position
+            self.cut_of_entry[position] = cut
+        self.delivered = delivered
+        self.plan_port_counts()
+
+    def plan_port_counts(self):
+        """Places every port count at a merge-log position, as exact or uncertain."""
+        sends = self.stimulus.sends
+        self.port_events = {}
+        uncertain = [send.uncertain for send in sends]
+        last_entry = [dict(), dict()]
+        for port, alignment in enumerate(self.ports):
+            for cut, position in self.delivered[port].items():
+                send = alignment.cuts[cut].send
+                last_entry[port][send] = max(last_entry[port].get(send, -1), position)
+
+        # missing messages, run by run
+        for port, alignment in enumerate(self.ports):
+            delivered = self.delivered[port]
+            runs = alignment.runs + [len(alignment.cuts)]
+            for run in range(len(runs) - 1):
+                start, end = runs[run], runs[run + 1]
+                seen = sorted(cut for cut in delivered if start <= cut < end)
+                last = seen[-1] if seen else None
+                final = run == len(runs) - 2
+                if not final:
+                    lost_from = alignment.cuts[last].send if last is not None else (
+                        alignment.cuts[start].send if start < len(alignment.cuts) else len(sends))
+                    lost_to = alignment.cuts[end].send if end < len(alignment.cuts) else len(sends)
+                    for number in range(lost_from, lost_to):
+                        if sends[number].port == port:
+                            uncertain[number] = True
+                next_seen = iter(seen)
+                following = next(next_seen, None)
+                for cut in range(start, end):
+                    if cut in delivered:
+                        if cut == following:
+                            following = next(next_seen, None)
+                        continue
+                    send = alignment.cuts[cut].send
+                    if last is not None and cut < last:
+                        anchor = delivered[following] if following is not None else len(self.entries)
+                        self.port_event(anchor, port, "FIFO_FULL", uncertain[send])
+                    elif final:
+                        anchor = max(self.after_write(sends[send].writes_before),
+                                     (delivered[last] + 1) if last is not None else 0)
+                        self.port_event(anchor, port, "FIFO_FULL", uncertain[send])
+                    else:
+                        anchor = delivered[min(c for c in delivered if c >= end)] if any(
+                            c >= end for c in delivered) else len(self.entries)
+                        self.port_event(anchor, port, "FIFO_FULL", True)
+                        self.port_event(anchor, port, "PORT_RESET", True)
+
+        # frame counts, behind the messages of the frame and of earlier frames
+        latest = [0, 0]
+        for number, send in enumerate(sends):
+            port = send.port
+            anchor = max(self.after_write(send.writes_before), latest[port])
+            if number in last_entry[port]:
+                anchor = max(anchor, last_entry[port][number] + 1)
+            latest[port] = anchor
+            verdict = send.verdict
+            names = [verdict.drop] if verdict.drop else ["FRAMES"] + verdict.counts
+            for name in names:
+                self.port_event(anchor, port, name, uncertain[number])
+
+    def port_event(self, position, port, name, uncertain):
+        self.port_events.setdefault(position, []).append((port, PORT_COUNTERS.index(name), uncertain))
+
+    def place_resets(self):
+        """Merge-log positions of core resets."""
+        explicit = [i for i, entry in enumerate(self.entries) if entry[0] == "R" and entry[2] == "core"]
+        stimulus = [event for event in self.stimulus.events if event[0] == "core"]
+        if explicit:
+            if len(explicit) != len(stimulus):
+                raise LogError(f"merge.log has {len(explicit)} core resets, stim.txt {len(stimulus)}")
+            self.resets = {position: event[3] for position, event in zip(explicit, stimulus)}
+            return
+        self.resets = {}
+        for _, writes, _, reads in stimulus:
+            low = self.after_write(writes)
+            high = self.a_positions[writes] if writes < len(self.a_positions) else len(self.entries)
+            slots = [i for i in range(low, high) if self.entries[i][0] in "EC"]
+            if not slots:
+                self.resets[low] = reads
+                continue
+            # no slot can leave the merge during the reset and the sweep, so the
+            # reset lies in the widest gap between slots
+            edges = [low] + slots + [high]
+            cycles = [self.entries[i][1] if i < len(self.entries) else self.entries[-1][1] for i in edges]
+            widths = [(cycles[i + 1] - cycles[i], edges[i + 1]) for i in range(len(edges) - 1)]
+            self.resets[max(widths)[1]] = reads
+            self.report.append("a core reset in traffic was placed by the widest gap between merge slots")
+
+    # model run
+    def new_model(self):
+        model = Model(self.build)
+        alerts = [beats for _, beats in self.dma if beats and beats[0] >> 56 == REC_ALERT]
+        panes = [beats for _, beats in self.dma if beats and beats[0] >> 56 == REC_PANE]
+        self.dut_alerts = alerts
+        self.dut_panes = panes
+        self.alert_cursor = 0
+        self.pane_cursor = 0
+        backpressure = self.stimulus.dma_backpressure
+
+        def alert_takes(record):
+            if not backpressure:
+                return True
+            if self.alert_cursor < len(alerts) and same_alert(alerts[self.alert_cursor], record):
+                self.alert_cursor += 1
+                return True
+            return False
+
+        def stats_takes(record):
+            if not (backpressure or self.heavy_enabled):
+                return True
+            if self.pane_cursor < len(panes) and panes[self.pane_cursor] == record:
+                self.pane_cursor += 1
+                return True
+            return False
+
+        model.alert_fifo_takes = alert_takes
+        model.stats_fifo_takes = stats_takes
+        return model
+
+    def start_exact(self):
+        exact = ExactCounts(self.model.sizes.sketch_bits)
+        exact.attach(self.model)
+        self.exact.append(exact)
+
+    def run(self):
+        self.heavy_enabled = False
+        self.exact = []
+        self.model = self.new_model()
+        self.start_exact()
+        self.slack = [[0] * len(PORT_COUNTERS) for _ in range(2)]
+        self.write_errors = []
+        self.last_command = None
+        self.position = 0
+        self.read_batches = {}
+        self.applied_resets = set()
+        self.apply_port_events(0)
+
+        reads = 0
+        for access in self.apb:
+            if access[0] != "R":
+                continue
+            _, cycle, addr, data, error = access
+            self.advance(cycle - READ_LAG, cycle)
+            # a read that follows a core reset in the stimulus sees it
+            for position, reads_before in self.resets.items():
+                if position <= self.position and reads_before <= reads:
+                    self.apply_reset(position)
+            reads += 1
+            pending = self.position < len(self.entries) and self.entries[self.position][0] == "E" \
+                and self.entries[self.position][1] < cycle
+            self.compare_read(cycle, addr, data, error, pending)
+            self.read_batches.setdefault(self.position, {})[addr] = (data, error)
+        self.advance(float("inf"), float("inf"))
+        if len(self.entries) in self.resets:
+            self.apply_reset(len(self.entries))
+
+        for (_, cycle, addr, data, error), model_error in zip(self.writes_logged, self.write_errors):
+            if error != model_error:
+                self.fail(f"APB write cycle {cycle} {register_name(addr)} <= {data:08x}: error {error}, "
+                          f"model {model_error}", "write")
+
+    def advance(self, slot_limit, write_limit):
+        while self.position < len(self.entries):
+            entry = self.entries[self.position]
+            if entry[0] == "E" and entry[1] > slot_limit:
+                break
+            if entry[0] in "ACR" and entry[1] >= write_limit:
+                break
+            self.process(self.position, entry)
+            self.position += 1
+            self.apply_port_events(self.position)
+
+    def apply_port_events(self, position):
+        for port, index, uncertain in self.port_events.get(position, []):
+            if uncertain:
+                self.slack[port][index] += 1
+            else:
+                counts = self.model.port_counts[port]
+                counts[index] = (counts[index] + 1) & MASK32
+                if PORT_COUNTERS[index] == "FIFO_FULL":
+                    self.model.raise_irq(IRQ_FIFO_OVERFLOW)
+
+    def apply_reset(self, position):
+        if position not in self.applied_resets:
+            self.applied_resets.add(position)
+            self.reset_core()
+
+    def process(self, position, entry):
+        if position in self.resets:
+            self.apply_reset(position)
+        kind = entry[0]
+        if kind == "E":
+            _, cycle, port, index, time_ns, wire, crc_ok = entry
+            cut = self.cut_of_entry.get(position)
+            if cut is None:
+                message = Message(wire[:30] + b"\0\0")
+                message.crc_ok = crc_ok
+            else:
+                message = Message(self.ports[port].cuts[cut].data)
+                if message.crc_ok != crc_ok:
+                    self.fail(f"merge.log cycle {cycle}: port {port} index {index:08x} CRC verdict "
+                              f"{int(crc_ok)}, model {int(message.crc_ok)}", "crc")
+            self.model.message(port, index, message, time_ns)
+        elif kind == "C":
+            _, cycle, op, table, index, data = entry
+            started = self.model.table_start
+            if started is not None and started != (op, table, index, data):
+                self.fail(f"merge.log cycle {cycle}: command {op} table {table} index {index:08x} differs "
+                          f"from the registers written ({started[0]}, {started[1]}, {started[2]:08x})", "command")
+            if started is None:
+                self.fail(f"merge.log cycle {cycle}: command slot without a TBL_CTRL write", "command")
+            self.model.table_start = None
+            self.model.command(op, table, index, data)
+            self.last_command = (op, table)
+        elif kind == "A":
+            _, cycle, addr, data = entry
+            error = self.model.apb_write(addr, data)
+            self.write_errors.append(error)
+            if addr == 0x008 and not error and data & 0x8:
+                self.heavy_enabled = True
+            if addr == 0x01C and not error and data & 1:
+                self.slack = [[0] * len(PORT_COUNTERS) for _ in range(2)]
+
+    def reset_core(self):
+        self.model.reset_core()
+        self.slack = [[0] * len(PORT_COUNTERS) for _ in range(2)]
+        self.start_exact()
+
+    # register reads
+    def compare_read(self, cycle, addr, data, error, pending):
+        model = self.model
+        expected, expected_error = model.apb_read(addr)
+        name = register_name(addr)
+        where = f"APB read cycle {cycle} {name}"
+        if pending:
+            where += " (a merge slot lies within 400 cycles before the read)"
+        if error != expected_error:
+            self.fail(f"{where}: error {error}, model {expected_error}", "read")
+            return
+        if error:
+            return
+        mask = MASK32
+        if addr == 0x014:
+            mask &= ~(1 << 3)
+            if any(any(port) for port in self.slack):
+                mask &= ~(1 << IRQ_FIFO_OVERFLOW)
+            if self.heavy_enabled:
+                mask &= ~(1 << 2)
+        if addr == RELOCATIONS:
+            self.note("RELOCATIONS is not modeled: the order table's placement is not part of the model")
+            return
+        if addr == 0x494 and self.heavy_enabled:
+            if data < expected:
+                self.fail(f"{where}: {data}, model at least {expected}", "read")
+            return
+        if addr in (UNKNOWN_ORDER_ADDR, STALE_ORDER_ADDR):
+            either = model.stale_either
+            low = expected - either if addr == STALE_ORDER_ADDR else expected
+            high = expected if addr == STALE_ORDER_ADDR else expected + either
+            if not low <= data <= high:
+                self.fail(f"{where}: {data}, model {low} to {high}", "read")
+            return
+        if 0x500 <= addr <= 0x57C:
+            port, index = divmod((addr - 0x500) // 4, 16)
+            high = expected + self.slack[port][index]
+            if not expected <= data <= high:
+                span = f"{expected}" if high == expected else f"{expected} to {high}"
+                self.fail(f"{where}: {data}, model {span}", "read")
+            return
+        if 0x340 <= addr <= 0x35C and self.last_command is not None:
+            op, table = self.last_command
+            word = (addr - 0x340) // 4
+            if op == 3 and table == TBL_HEAVY:
+                self.note("heavy-hitter table reads not checked")
+                return
+            if op == 3 and table == TBL_SYMBOL:
+                valid = model.rdata[0]
+                if word == 1 and not (valid >> 8) & 1:
+                    return
+                if word == 2 and not (valid >> 9) & 1:
+                    return
+        if (data & mask) != (expected & mask):
+            self.fail(f"{where}: {data:08x}, model {expected:08x}", "read")
+
+    def note(self, text):
+        if text not in self.report:
+            self.report.append(text)
+
+    # after the run
+    def check_identity(self):
+        checked = False
+        for values in self.read_batches.values():
+            if all(addr in values and not values[addr][1] for addr in IDENTITY_ADDRS):
+                messages = values[0x500][0] + values[0x540][0]
+                outcomes = sum(values[0x400 + 4 * code][0] for code in range(17))
+                checked = True
+                if messages & MASK32 != outcomes & MASK32:
+                    self.fail(f"counter identity: MESSAGES {messages} against ACCEPTED and rejects {outcomes}")
+        if not checked:
+            self.fail("counter identity not checked: no group of reads without slots between them covers "
+                      "ACCEPTED, every reject counter and both ports' MESSAGES")
+        model = self.model
+        model_messages = model.port_counts[0][0] + model.port_counts[1][0]
+        if model_messages != model.accepted_count + sum(model.cause_counts):
+            self.fail("model counter identity does not hold")
+
+    def check_records(self):
+        for cycle, beats in self.dma:
+            kind = beats[0] >> 56
+            length = (beats[0] >> 48) & 0xFF
+            lengths = {REC_ALERT: ALERT_BEATS, REC_PANE: PANE_BEATS, REC_HEAVY: HEAVY_BEATS}
+            if kind not in lengths:
+                self.fail(f"dma.log cycle {cycle}: unknown record type {kind:02x}", "record")
+            elif length != len(beats) or length != lengths[kind]:
+                self.fail(f"dma.log cycle {cycle}: record of {len(beats)} beats, header says {length}", "record")
+
+        expected = self.model_alerts
+        for number, (got, want) in enumerate(zip(self.dut_alerts, expected)):
+            if not same_alert(got, want):
+                self.fail(f"alert record {number}: {show_record(got)}\n    model:         {show_record(want)}",
+                          "alert")
+        if len(self.dut_alerts) != len(expected):
+            self.fail(f"{len(self.dut_alerts)} alert records, model {len(expected)}")
+        expected = self.model_panes
+        for number, (got, want) in enumerate(zip(self.dut_panes, expected)):
+            if got != want:
+                self.fail(f"pane record {number}: {show_record(got)}\n    model:        {show_record(want)}",
+                          "pane")
+        if len(self.dut_panes) != len(expected):
+            self.fail(f"{len(self.dut_panes)} pane records, model {len(expected)}")
+        heavy = sum(1 for _, beats in self.dma if beats[0] >> 56 == REC_HEAVY)
+        self.report.append(f"records: {len(self.dut_alerts)} alert, {len(self.dut_panes)} pane, "
+                           f"{heavy} heavy-hitter")
+
+    def check_latency(self):
+        """Every latency line belongs to an alert record and meets the limit.
+
+        The testbench writes no line for an alert that met a fully stalled DMA
+        sink, so a record may go without one only when the test applies
+        backpressure. An alert behind more than 4 queued alerts is not held to
+        the limit; the records that started after its message arrived count as
+        queued ahead of it.
+        """
+        alerts = [(cycle, beats) for cycle, beats in self.dma if beats[0] >> 56 == REC_ALERT]
+        matched = [None] * len(alerts)
+        for session, seq, cycles in self.latency:
+            number = next((i for i, (_, beats) in enumerate(alerts) if matched[i] is None
+                           and beats[1] >> 56 == session and beats[1] & MASK32 == seq), None)
+            if number is None:
+                self.fail(f"latency line for session {session} sequence {seq} matches no alert record",
+                          "latency")
+                continue
+            matched[number] = cycles
+        missing = matched.count(None)
+        if missing and not self.stimulus.dma_backpressure:
+            self.fail(f"{missing} alert records have no latency line")
+        worst = 0
+        exempt = 0
+        measured = 0
+        for number, ((cycle, beats), cycles) in enumerate(zip(alerts, matched)):
+            if cycles is None:
+                continue
+            arrival = cycle - cycles
+            ahead = sum(1 for earlier, _ in alerts[:number] if earlier > arrival)
+            if ahead > LATENCY_QUEUE:
+                exempt += 1
+                continue
+            measured += 1
+            worst = max(worst, cycles)
+            if cycles > LATENCY_LIMIT:
+                self.fail(f"alert for session {beats[1] >> 56} sequence {beats[1] & MASK32}: latency "
+                          f"{cycles} cycles, limit {LATENCY_LIMIT}", "latency")
+        if alerts:
+            line = f"alert latency: worst {worst} cycles over {measured} alerts"
+            if exempt:
+                line += f", {exempt} behind more than {LATENCY_QUEUE} queued alerts not held to the limit"
+            if missing:
+                line += f", {missing} without a latency line after a fully stalled DMA stream"
+            self.report.append(line)
+
+    def check_sketch(self):
+        for number, exact in enumerate(self.exact):
+            problems, report = exact.check()
+            for problem in problems:
+                self.fail(problem, "sketch")
+            if len(self.exact) > 1:
+                report = [f"{line} (from core reset {number})" if number else f"{line} (before the first core reset)"
+                          for line in report]
+            self.report.extend(report)
+
+    def check(self):
+        try:
+            self.load()
+            self.align()
+            self.place_resets()
+            self.run()
+        except (LogError, ingest.FrameFileError, ingest.StimError, OSError) as error:
+            self.fail(str(error))
+            return
+        self.model_alerts = self.model.alerts
+        self.model_panes = self.model.stats
+        self.check_identity()
+        self.check_records()
+        self.check_latency()
+        self.check_sketch()
+        limit = self.model.sizes.table_load_limit
+        if self.model.peak_orders > limit:
+            self.note(f"the order table held up to {self.model.peak_orders} live orders, past the "
+                      f"{limit} at which TABLE_FULL is ruled out; the model never predicts TABLE_FULL")
+
+
+def stimulus_build(directory):
+    """The build named on the first line of the generator's gen.log, or full."""
+    path = os.path.join(directory, "gen.log")
+    if os.path.exists(path):
+        with open(path) as handle:
+            words = handle.readline().split()
+        if len(words) >= 4 and words[2] == "build" and words[3] in ("full", "reduced"):
+            return words[3]
+    return "full"
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check a top-level test against the reference model.")
+    parser.add_argument("directory")
+    parser.add_argument("--build", choices=("full", "reduced"))
+    args = parser.parse_args()
+    checker = Checker(args.directory, args.build or stimulus_build(args.directory))
+    checker.check()
+    name = os.path.basename(os.path.normpath(args.directory))
+    print("heavy-hitter records not checked: the heavy-hitter rule is not yet specified")
+    for line in checker.report:
+        print(line)
+    for group, count in checker.listed.items():
+        if count > MAX_LISTED:
+            checker.problems.append(f"{count - MAX_LISTED} more problems of the kind '{group}' not listed")
+    if checker.problems:
+        for problem in checker.problems:
+            print(f"FAIL {name}: {problem}")
+        print(f"FAIL {name}")
+        return 1
+    print(f"PASS {name}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

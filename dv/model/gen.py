@@ -1,0 +1,1503 @@
+#!/usr/bin/env python3
+"""Stimulus for the top-level tests: the testbench script and the frame files."""
+
+import argparse
+import os
+import random
+import sys
+
+import numpy as np
+
+import vq_wire as wire
+from vq_wire import ADD, ASK, BID, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, Msg
+
+T0 = 1_767_225_600_000_000_000
+CORE_PS = 1739
+MAC_PS = 2560
+SESSIONS = 64
+STASH = 64
+WAYS = 4
+ENTRIES_PER_BUCKET = 4
+WAY_MULTIPLIERS = (0x9E3779B1, 0x85EBCA77, 0xC2B2AE3D, 0x27D4EB2F)
+MASK32 = 0xFFFFFFFF
+
+SIZES = {
+    "full": dict(symbols=1024, participants=4096, buckets=8192, bucket_bits=13,
+                 sketch_bits=12, heavy=256),
+    "reduced": dict(symbols=64, participants=256, buckets=256, bucket_bits=8,
+                    sketch_bits=8, heavy=32),
+}
+
+# registers
+ID = 0x000
+VERSION = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+COMMIT = 0x010
+IRQ_STATUS = 0x014
+IRQ_ENABLE = 0x018
+COUNTER_CLEAR = 0x01C
+PORT_BASE = (0x040, 0x050)
+TBL_CTRL = 0x300
+TBL_INDEX = 0x304
+TBL_WDATA = 0x310
+TBL_STATUS = 0x320
+TBL_RDATA = 0x340
+ACTIVE_OFFSET = 0x100
+
+CTRL_P0 = 1 << 0
+CTRL_P1 = 1 << 1
+CTRL_PANE_STATS = 1 << 2
+CTRL_HEAVY_STATS = 1 << 3
+CTRL_MERGE_PAUSE = 1 << 4
+
+STATUS_INIT_DONE = 1 << 0
+STATUS_COMMIT_PENDING = 1 << 1
+
+CONFIG = {
+    "PANE_NS": (0x100, 6_250_000),
+    "SKEW_NS": (0x104, 1_000_000),
+    "FLEETING_NS": (0x108, 0),
+    "AWAY_TICKS": (0x10C, 0),
+    "CROSS_GRACE_NS": (0x110, 0),
+    "CLASS_ENABLE": (0x114, 0),
+    "KEY_MODE": (0x118, 0),
+    "SEED0": (0x120, 0),
+    "SEED1": (0x124, 0),
+    "SEED2": (0x128, 0),
+    "SEED3": (0x12C, 0),
+    "RATE_ON": (0x130, MASK32),
+    "RATE_OFF": (0x134, MASK32),
+    "CANCEL_NUM": (0x138, MASK32),
+    "CANCEL_DEN": (0x13C, 1),
+    "CANCEL_MIN": (0x140, MASK32),
+    "ORDER_NUM": (0x144, MASK32),
+    "ORDER_DEN": (0x148, 1),
+    "ORDER_MIN": (0x14C, MASK32),
+    "FLEET_ON": (0x150, MASK32),
+    "FLEET_OFF": (0x154, MASK32),
+    "PAIR_ON": (0x158, MASK32),
+    "PAIR_OFF": (0x15C, MASK32),
+    "TOKEN_NS": (0x160, 1000),
+    "TOKEN_DEPTH": (0x164, 4),
+}
+
+CLASS_RATE = 1 << 0
+CLASS_CANCEL = 1 << 1
+CLASS_ORDER = 1 << 2
+CLASS_FLEETING = 1 << 3
+CLASS_PAIR = 1 << 4
+CLASS_ALL = 0x1F
+
+COUNTERS = ([0x400 + 4 * code for code in range(17)]
+            + [0x480 + 4 * index for index in range(11)]
+            + [0x500 + 4 * index for index in range(16)]
+            + [0x540 + 4 * index for index in range(16)])
+
+OP_SESSION_RESYNC = 1
+OP_SYMBOL_RESYNC = 2
+OP_READ = 3
+OP_WRITE = 4
+
+TABLE_LIMITS = 0
+TABLE_SESSION = 1
+TABLE_SYMBOL = 2
+TABLE_ORDER = 3
+TABLE_LEVEL = 4
+TABLE_PARTICIPANT = 5
+TABLE_SKETCH = 6
+TABLE_HEAVY = 7
+TABLE_ALERT = 8
+
+# response words that carry data, per table
+TABLE_WORDS = {TABLE_LIMITS: 3, TABLE_SESSION: 2, TABLE_SYMBOL: 4, TABLE_ORDER: 5,
+               TABLE_LEVEL: 1, TABLE_PARTICIPANT: 6, TABLE_SKETCH: 2, TABLE_HEAVY: 4,
+               TABLE_ALERT: 4}
+
+ADDRESSES = (
+    wire.PortAddress(mac="01:00:5e:0a:00:01", ip="239.10.0.1", udp=26400),
+    wire.PortAddress(mac="01:00:5e:0a:00:02", ip="239.10.0.2", udp=26401),
+)
+
+# faults made here rather than in the frame builder
+LABELS = {"oversize", "partial", "filtered_mac", "filtered_ip", "filtered_udp", "disabled"}
+
+# faults after which the frame passes its header checks
+PASSING_FAULTS = {None, "udp_checksum", "udp_zero_checksum", "frame_error",
+                  "udp_length_long", "partial"}
+
+
+def way_bucket(way, session, order_id, bucket_bits):
+    key = (order_id ^ (session << 26)) & MASK32
+    return ((key * WAY_MULTIPLIERS[way]) & MASK32) >> (32 - bucket_bits)
+
+
+def sketch_column(key, seed, sketch_bits):
+    return ((key * (seed | 1)) & MASK32) >> (32 - sketch_bits)
+
+
+class Script:
+    """The testbench script, with a rough count of core cycles for timing."""
+
+    def __init__(self):
+        self.lines = []
+        self.cycle = 0
+
+    def add(self, text, cycles=0):
+        self.lines.append(text)
+        self.cycle += cycles
+
+    def wait(self, cycles):
+        self.add(f"WAIT {cycles:x}", cycles)
+
+    def write(self, addr, data):
+        self.add(f"APBW {addr:03x} {data & MASK32:08x}", 3)
+
+    def read(self, addr):
+        self.add(f"APBR {addr:03x}", 3)
+
+    def poll(self, addr, mask, value):
+        self.add(f"POLL {addr:03x} {mask:08x} {value:08x}", 12)
+
+    def send(self, port, name):
+        self.add(f"SEND {port} {name}")
+
+    def drain(self):
+        self.add("DRAIN", 600)
+
+    def reset(self, domain, cycles):
+        self.add(f"RESET {domain} {cycles:x}", cycles)
+
+    def backpressure(self, percent):
+        self.add(f"DMABP {percent:x}")
+
+    def time(self, value):
+        self.add(f"TIME {value:x}")
+
+    def end(self):
+        self.add("END")
+
+    def commit(self):
+        """A commit that applies at once, before the first message after reset."""
+        self.write(COMMIT, 1)
+        self.poll(STATUS, STATUS_COMMIT_PENDING, 0)
+
+    def applied(self):
+        """Waits for a commit that applies at the next pane advance."""
+        self.poll(STATUS, STATUS_COMMIT_PENDING, 0)
+
+    def table(self, op, table, index, data=(), words=0):
+        self.write(TBL_INDEX, index)
+        for number, word in enumerate(data):
+            self.write(TBL_WDATA + 4 * number, word)
+        self.write(TBL_CTRL, op | (table << 4))
+        self.poll(TBL_STATUS, 3, 2)
+        for number in range(words):
+            self.read(TBL_RDATA + 4 * number)
+
+    def table_read(self, table, index, data=()):
+        self.table(OP_READ, table, index, data, TABLE_WORDS[table])
+
+    def set_limits(self, symbol, low, high, quantity):
+        self.table(OP_WRITE, TABLE_LIMITS, symbol, (low, high, quantity))
+
+    def session_resync(self, session):
+        self.table(OP_SESSION_RESYNC, TABLE_SESSION, session)
+
+    def symbol_resync(self, symbol):
+        self.table(OP_SYMBOL_RESYNC, TABLE_SYMBOL, symbol)
+
+    def counters(self):
+        for addr in COUNTERS:
+            self.read(addr)
+        self.read(STATUS)
+        self.read(IRQ_STATUS)
+
+
+class Port:
+    """Frames queued on one MAC port, written as numbered frame files."""
+
+    def __init__(self, gen, number):
+        self.gen = gen
+        self.number = number
+        self.address = ADDRESSES[number]
+        self.lines = []
+        self.frames = []
+        self.files = 0
+        self.position = 0
+        self.ip_id = 0
+        self.messages = 0
+
+    def catch_up(self):
+        """Moves the port's time to the script's time after a wait or drain."""
+        self.position = max(self.position, self.gen.script.cycle * CORE_PS // MAC_PS)
+
+    def idle(self, cycles):
+        if cycles > 0:
+            self.lines.append(wire.gap_line(cycles))
+            self.position += cycles
+
+    def frame(self, msgs, *, fault=None, vlan=None, ip_options=b"", bad_crc=(), extra=b"",
+              padding=0, gap=None, dst_mac=None, dst_ip=None, dst_udp=None, tuser=None):
+        """Appends one frame of messages, then its gap (the minimum if not given)."""
+        for msg in msgs:
+            if msg.timestamp is None:
+                msg.timestamp = self.gen.stamp(self.position)
+        payload = b"".join(msg.pack(bad_crc=index in bad_crc) for index, msg in enumerate(msgs))
+        payload += extra
+        if fault == "partial" and not extra:
+            payload += bytes(7)
+        if fault == "oversize":
+            payload = payload.ljust(wire.MAX_PAYLOAD + wire.MSG_BYTES, b"\0")
+        if fault == "filtered_mac":
+            dst_mac = "01:00:5e:0a:00:09"
+        if fault == "filtered_ip":
+            dst_ip = "239.10.0.9"
+        if fault == "filtered_udp":
+            dst_udp = self.address.udp + 100
+        data, frame_tuser, payload_at = wire.build_frame(
+            payload, self.address, vlan=vlan, ip_options=ip_options, ip_id=self.ip_id,
+            fault=None if fault in LABELS else fault, padding=padding,
+            dst_mac=dst_mac, dst_ip=dst_ip, dst_udp=dst_udp)
+        self.ip_id += 1
+        if tuser is not None:
+            frame_tuser = tuser
+        named = ()
+        if fault in PASSING_FAULTS or (fault or "").startswith("truncate:"):
+            named = tuple((payload_at + wire.MSG_BYTES * index, msg.session & 0xFF,
+                           msg.seq & MASK32) for index, msg in enumerate(msgs))
+        frame = wire.Frame(data=data, tuser=frame_tuser, messages=named, note=fault or "")
+        self.frames.append(frame)
+        self.lines.extend(wire.frame_lines(frame))
+        self.messages += len(msgs)
+        self.position += (len(data) + wire.BEAT_BYTES - 1) // wire.BEAT_BYTES
+        self.idle(wire.minimum_gap(len(data)) if gap is None else gap)
+        return frame
+
+    def send(self):
+        """Writes the queued frames as one file and queues it on the port."""
+        if not self.lines:
+            return
+        name = f"p{self.number}_{self.files:03d}.txt"
+        self.files += 1
+        with open(os.path.join(self.gen.out, name), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+        self.lines = []
+        self.gen.script.send(self.number, name)
+
+
+class Order:
+    __slots__ = ("participant", "symbol", "side", "price", "qty")
+
+    def __init__(self, participant, symbol, side, price, qty):
+        self.participant = participant
+        self.symbol = symbol
+        self.side = side
+        self.price = price
+        self.qty = qty
+
+
+class Session:
+    def __init__(self, number, symbols, participants, seq):
+        self.number = number
+        self.symbols = list(symbols)
+        self.participants = list(participants)
+        self.seq = seq
+        self.next_id = 1 + number * 1_000_003 % 9_000_000
+        self.orders = {}
+        self.history = []
+
+
+class Feed:
+    """The sender's side of the order flow: sequence numbers, order IDs and the
+    orders it has placed, so that cancels, replaces and executions name them."""
+
+    MIX = ((ADD, 40), (CANCEL, 22), (PARTIAL, 8), (REPLACE, 12), (EXECUTE, 12),
+           (HEARTBEAT, 6))
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.sessions = {}
+        self.band = 40
+        self.random_ids = False
+
+    def session(self, number, symbols, participants, seq=None):
+        if seq is None:
+            seq = self.rng.randrange(1, 1 << 20)
+        self.sessions[number] = Session(number, symbols, participants, seq)
+        return self.sessions[number]
+
+    @staticmethod
+    def mid(symbol):
+        return 100_000 + 1_000 * symbol
+
+    def price(self, symbol, side):
+        offset = self.rng.randrange(1, self.band + 1)
+        return self.mid(symbol) - offset if side == BID else self.mid(symbol) + offset
+
+    def _stamp(self, session, msg):
+        msg.seq = session.seq
+        session.seq = (session.seq + 1) & MASK32
+        session.history.append(msg)
+        return msg
+
+    def add(self, session, participant=None, symbol=None, side=None, price=None, qty=None,
+            order_id=None):
+        if participant is None:
+            participant = self.rng.choice(session.participants)
+        if symbol is None:
+            symbol = self.rng.choice(session.symbols)
+        if side is None:
+            side = self.rng.randrange(2)
+        if price is None:
+            price = self.price(symbol, side)
+        if qty is None:
+            qty = self.rng.randrange(1, 200)
+        if order_id is None and self.random_ids:
+            order_id = self.rng.getrandbits(32)
+            while order_id in session.orders:
+                order_id = self.rng.getrandbits(32)
+        if order_id is None:
+            order_id = session.next_id
+            session.next_id = (session.next_id + 1) & MASK32
+        session.orders[order_id] = Order(participant, symbol, side, price, qty)
+        return self._stamp(session, Msg(ADD, session.number, 0, participant, symbol, side,
+                                        order_id, price, qty))
+
+    def pick(self, session, order_id=None):
+        if order_id is None:
+            order_id = self.rng.choice(list(session.orders))
+        return order_id, session.orders[order_id]
+
+    def cancel(self, session, order_id=None):
+        order_id, order = self.pick(session, order_id)
+        del session.orders[order_id]
+        return self._stamp(session, Msg(CANCEL, session.number, 0, order.participant,
+                                        order.symbol, order.side, order_id))
+
+    def partial(self, session, order_id=None, qty=None):
+        order_id, order = self.pick(session, order_id)
+        if qty is None:
+            qty = self.rng.randrange(1, order.qty + 1)
+        order.qty -= qty
+        if order.qty <= 0:
+            del session.orders[order_id]
+        return self._stamp(session, Msg(PARTIAL, session.number, 0, order.participant,
+                                        order.symbol, order.side, order_id, qty=qty))
+
+    def execute(self, session, order_id=None, qty=None):
+        order_id, order = self.pick(session, order_id)
+        if qty is None:
+            qty = self.rng.randrange(1, order.qty + 1)
+        order.qty -= qty
+        if order.qty <= 0:
+            del session.orders[order_id]
+        return self._stamp(session, Msg(EXECUTE, session.number, 0, order.participant,
+                                        order.symbol, order.side, order_id, qty=qty))
+
+    def replace(self, session, order_id=None, price=None, qty=None):
+        order_id, order = self.pick(session, order_id)
+        order.price = self.price(order.symbol, order.side) if price is None else price
+        order.qty = self.rng.randrange(1, 200) if qty is None else qty
+        return self._stamp(session, Msg(REPLACE, session.number, 0, order.participant,
+                                        order.symbol, order.side, order_id, order.price,
+                                        order.qty))
+
+    def heartbeat(self, session):
+        msg = Msg(HEARTBEAT, session.number, session.seq)
+        session.history.append(msg)
+        return msg
+
+    def event(self, session, mix=None, limit=None):
+        """One random event; adds only while the session holds no order, and no
+        adds once it holds limit orders."""
+        mix = mix or self.MIX
+        kinds = [kind for kind, _ in mix]
+        weights = [weight for _, weight in mix]
+        while True:
+            kind = self.rng.choices(kinds, weights)[0]
+            if kind != ADD and kind != HEARTBEAT and not session.orders:
+                kind = ADD
+            if kind == ADD and limit is not None and len(session.orders) >= limit:
+                continue
+            break
+        if kind == ADD:
+            return self.add(session)
+        if kind == CANCEL:
+            return self.cancel(session)
+        if kind == PARTIAL:
+            return self.partial(session)
+        if kind == REPLACE:
+            return self.replace(session)
+        if kind == EXECUTE:
+            return self.execute(session)
+        return self.heartbeat(session)
+
+    def skip(self, session, count=1):
+        session.seq = (session.seq + count) & MASK32
+
+    def forget_symbol(self, symbol):
+        for session in self.sessions.values():
+            for order_id in [key for key, order in session.orders.items()
+                             if order.symbol == symbol]:
+                del session.orders[order_id]
+
+
+class Gen:
+    def __init__(self, name, seed, out, build):
+        self.name = name
+        self.rng = random.Random(seed)
+        self.out = out
+        self.build = build
+        self.size = SIZES[build]
+        self.script = Script()
+        self.ports = [Port(self, 0), Port(self, 1)]
+        self.feed = Feed(self.rng)
+        self.config = {name: value for name, (_, value) in CONFIG.items()}
+        self.ctrl = 0
+        self.time_offset = 0
+        self.speed = 1
+        self.notes = []
+
+    # time
+    def stamp(self, position):
+        """Timestamp of a message whose frame starts at a port position, in MAC cycles.
+        Timestamps run speed times faster than the testbench's time input."""
+        return T0 + self.time_offset + position * MAC_PS * self.speed // 1000
+
+    def set_speed(self, speed):
+        """Changes the timestamp rate without a step at the ports' current position."""
+        position = max(port.position for port in self.ports)
+        now = self.stamp(position)
+        self.speed = speed
+        self.time_offset = now - T0 - position * MAC_PS * speed // 1000
+
+    def jump(self, nanoseconds):
+        """Moves the time input and the timestamps forward together."""
+        self.time_offset += nanoseconds
+        now = self.script.cycle * CORE_PS // 1000
+        self.script.time(T0 + self.time_offset + now * self.speed)
+
+    # configuration
+    def configure(self, **values):
+        for name, value in values.items():
+            self.config[name] = value
+            self.script.write(CONFIG[name][0], value)
+
+    def setup(self, ctrl=CTRL_P0 | CTRL_P1, mac_filter=(False, False), **config):
+        script = self.script
+        script.time(T0)
+        script.poll(STATUS, STATUS_INIT_DONE, STATUS_INIT_DONE)
+        for port, address in enumerate(ADDRESSES):
+            base = PORT_BASE[port]
+            mac = wire.mac_value(address.mac)
+            script.write(base + 0x0, (mac >> 32) | (int(mac_filter[port]) << 16))
+            script.write(base + 0x4, mac & MASK32)
+            script.write(base + 0x8, wire.ip_value(address.ip))
+            script.write(base + 0xC, address.udp)
+        self.configure(**config)
+        script.commit()
+        script.write(IRQ_ENABLE, 0x7F)
+        self.set_ctrl(ctrl)
+
+    def set_ctrl(self, value):
+        self.ctrl = value
+        self.script.write(CTRL, value)
+
+    # traffic
+    def send(self):
+        for port in self.ports:
+            port.send()
+
+    def drain(self):
+        self.send()
+        self.script.drain()
+        end = max(port.position for port in self.ports) * MAC_PS // CORE_PS + 600
+        self.script.cycle = max(self.script.cycle, end)
+        for port in self.ports:
+            port.catch_up()
+
+    def wait(self, cycles):
+        self.script.wait(cycles)
+        for port in self.ports:
+            port.catch_up()
+
+    def stream(self, port, sessions, count, *, per_frame=(1, wire.MAX_MESSAGES), gap=(0, 40),
+               mix=None, limit=None):
+        """Random events from the sessions, packed into frames on one port."""
+        port = self.ports[port]
+        left = count
+        while left > 0:
+            size = min(left, self.rng.randint(*per_frame))
+            msgs = [self.feed.event(self.rng.choice(sessions), mix, limit)
+                    for _ in range(size)]
+            extra = self.rng.randint(*gap)
+            port.frame(msgs, gap=wire.minimum_gap(wire.MSG_BYTES * size + 42) + extra)
+            left -= size
+
+    # reads
+    def read_orders(self, session, order_ids):
+        for order_id in order_ids:
+            self.script.table_read(TABLE_ORDER, 0, (order_id, session.number))
+
+    def read_state(self, sessions=(), symbols=(), participants=(), orders=24, levels=True,
+                   sketch_keys=(), heavy=False, alerts=()):
+        script = self.script
+        script.counters()
+        for number in sessions:
+            script.table_read(TABLE_SESSION, number)
+        for symbol in symbols:
+            script.table_read(TABLE_SYMBOL, symbol)
+        for participant in participants:
+            script.table_read(TABLE_PARTICIPANT, participant)
+        for participant in alerts:
+            script.table_read(TABLE_ALERT, participant)
+
+        # live orders, a few removed ones, and the levels they stand at
+        prices = set()
+        for number in sessions:
+            session = self.feed.sessions.get(number)
+            if session is None:
+                continue
+            live = list(session.orders)
+            chosen = self.rng.sample(live, min(orders, len(live)))
+            gone = [msg.order_id for msg in session.history if msg.kind == ADD
+                    and msg.order_id not in session.orders]
+            chosen += self.rng.sample(gone, min(4, len(gone)))
+            self.read_orders(session, chosen)
+            for order in session.orders.values():
+                if order.symbol in symbols:
+                    prices.add((order.symbol, order.side, order.price))
+        if levels:
+            chosen = sorted(prices)
+            if len(chosen) > 64:
+                chosen = sorted(self.rng.sample(chosen, 64))
+            for symbol, side, price in chosen:
+                script.table_read(TABLE_LEVEL, symbol, (side, price))
+
+        seeds = [self.config[f"SEED{row}"] for row in range(4)]
+        for key in sketch_keys:
+            for row in range(4):
+                column = sketch_column(key, seeds[row], self.size["sketch_bits"])
+                script.table_read(TABLE_SKETCH, 0, (row | (column << 16),))
+        if heavy:
+            for slot in range(self.size["heavy"]):
+                script.table_read(TABLE_HEAVY, slot)
+
+    def read_active(self):
+        for name, (addr, _) in CONFIG.items():
+            self.script.read(addr + ACTIVE_OFFSET)
+
+    # output
+    def finish(self):
+        self.send()
+        self.script.end()
+        with open(os.path.join(self.out, "stim.txt"), "w") as handle:
+            handle.write("\n".join(self.script.lines) + "\n")
+        for port in self.ports:
+            if port.frames:
+                wire.write_pcap(os.path.join(self.out, f"port{port.number}.pcap"), port.frames)
+        with open(os.path.join(self.out, "gen.log"), "w") as handle:
+            handle.write(f"test {self.name} build {self.build}\n")
+            for port in self.ports:
+                handle.write(f"port {port.number}: {len(port.frames)} frames, "
+                             f"{port.messages} messages, {port.files} files\n")
+            handle.write(f"script: {len(self.script.lines)} lines, "
+                         f"about {self.script.cycle} core cycles\n")
+            for note in self.notes:
+                handle.write(note + "\n")
+
+
+TESTS = {}
+
+
+def test(function):
+    TESTS[function.__name__.replace("test_", "").replace("_", "-")] = function
+    return function
+
+
+@test
+def test_smoke(g):
+    g.setup(ctrl=CTRL_P0, PANE_NS=100_000, CLASS_ENABLE=CLASS_RATE, RATE_ON=5, RATE_OFF=2)
+    script = g.script
+    for addr in (ID, VERSION, STATUS):
+        script.read(addr)
+
+    session = g.feed.session(1, (3, 4), (7, 8), seq=100)
+    feed = g.feed
+    port = g.ports[0]
+    first = [
+        feed.add(session, 7, 3, BID, 99_990, 50),
+        feed.add(session, 7, 3, ASK, 100_010, 40),
+        feed.add(session, 8, 4, BID, 100_980, 30),
+        feed.add(session, 7, 4, ASK, 101_020, 20),
+        feed.add(session, 8, 3, BID, 99_995, 10),
+    ]
+    port.frame(first, gap=50)
+    bid, ask, other_bid, other_ask, last_bid = (msg.order_id for msg in first)
+    second = [
+        feed.cancel(session, last_bid),
+        feed.partial(session, bid, 20),
+        feed.replace(session, ask, 100_012, 45),
+        feed.execute(session, other_bid, 5),
+        feed.heartbeat(session),
+        feed.add(session, 7, 3, BID, 99_980, 15),
+        feed.cancel(session, other_ask),
+    ]
+    port.frame(second, gap=50)
+    g.drain()
+    g.read_state(sessions=(1,), symbols=(3, 4), participants=(7, 8), alerts=(7, 8),
+                 sketch_keys=((7 << 16) | 3,))
+
+
+def clean_setup(g, **extra):
+    config = dict(PANE_NS=6250, SKEW_NS=50_000_000, FLEETING_NS=3000, AWAY_TICKS=10,
+                  CLASS_ENABLE=CLASS_ALL, RATE_ON=60, RATE_OFF=30,
+                  CANCEL_NUM=(2 << 16) | 4, CANCEL_DEN=1, CANCEL_MIN=12,
+                  ORDER_NUM=(4 << 16) | 8, ORDER_DEN=1, ORDER_MIN=20,
+                  FLEET_ON=8, FLEET_OFF=3, PAIR_ON=40, PAIR_OFF=20,
+                  TOKEN_NS=2000, TOKEN_DEPTH=8)
+    config.update(extra)
+    g.setup(**config)
+
+
+@test
+def test_clean(g):
+    g.speed = 4
+    clean_setup(g, ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS)
+    symbols = range(16)
+    participants = range(24)
+    sessions = [g.feed.session(number, symbols, participants) for number in range(8)]
+    for round_number in range(3):
+        g.stream(0, sessions[:4], 600, limit=150)
+        g.stream(1, sessions[4:], 600, limit=150)
+        g.send()
+        if round_number == 1:
+            # a resynchronized session starts again from any number
+            g.drain()
+            g.script.session_resync(3)
+            g.feed.skip(sessions[3], 5000)
+    g.drain()
+    keys = [(participant << 16) | symbol for participant in (0, 5, 11) for symbol in (1, 7)]
+    g.read_state(sessions=range(8), symbols=symbols, participants=participants,
+                 alerts=participants, sketch_keys=keys, heavy=True)
+
+
+FRAME_FAULTS = ("ip_checksum", "udp_checksum", "udp_zero_checksum", "ethertype", "ip_version",
+                "ihl", "protocol", "more_fragments", "fragment_offset", "oversize",
+                "filtered_ip", "filtered_udp", "filtered_mac", "runt", "truncate", "partial", "frame_error",
+                "udp_length_short", "udp_length_long", "vlan", "ip_options", "padding", "empty")
+
+VALID_VARIANTS = ("udp_zero_checksum", "vlan", "ip_options", "padding", "empty")
+
+MESSAGE_FAULTS = ("crc", "session_range", "unknown_type", "symbol_range", "participant_range",
+                  "price_range", "qty_range", "time_skew", "duplicate", "replay", "dup_order",
+                  "unknown_order", "field_mismatch", "over_resting", "gap")
+
+LIMITED = range(16, 20)
+
+
+def faulty_message(g, session, fault):
+    """One bad message for a session, or None where the session cannot make it now.
+    Rejected messages that pass the CRC and session checks use a sequence number."""
+    feed = g.feed
+    rng = g.rng
+    live = [order_id for order_id, order in session.orders.items()]
+
+    def rejected(msg):
+        return feed._stamp(session, msg)
+
+    if fault == "crc":
+        msg = feed.add(session)
+        del session.orders[msg.order_id]
+        feed.skip(session, -1)
+        session.history.pop()
+        msg.crc_bad = True
+        return msg
+    if fault == "session_range":
+        return Msg(ADD, rng.randrange(SESSIONS, 256), rng.randrange(1 << 20), 1, 1, BID, 77,
+                   feed.mid(1) - 5, 10)
+    if fault == "unknown_type":
+        return rejected(Msg(rng.choice((0, 7, 9, 15)), session.number, 0,
+                            session.participants[0], session.symbols[0], BID, 5, 5, 5))
+    if fault == "symbol_range":
+        return rejected(Msg(ADD, session.number, 0, session.participants[0],
+                            g.size["symbols"] + rng.randrange(100), BID, 0xA0000000, 1000, 5))
+    if fault == "participant_range":
+        return rejected(Msg(ADD, session.number, 0, g.size["participants"] + rng.randrange(100),
+                            session.symbols[0], BID, 0xA0000001, 1000, 5))
+    if fault == "price_range":
+        symbol = rng.choice(LIMITED)
+        return rejected(Msg(ADD, session.number, 0, session.participants[0], symbol, ASK,
+                            0xA0000002, feed.mid(symbol) + 500, 5))
+    if fault == "qty_range":
+        symbol = rng.choice(LIMITED)
+        qty = rng.choice((0, 5000))
+        return rejected(Msg(ADD, session.number, 0, session.participants[0], symbol, BID,
+                            0xA0000003, feed.mid(symbol) - 5, qty))
+    if fault == "time_skew":
+        symbol = session.symbols[0]
+        return rejected(Msg(ADD, session.number, 0, session.participants[0], symbol, BID,
+                            0xA0000004, feed.price(symbol, BID), 5,
+                            timestamp=T0 + g.time_offset + 60_000_000_000))
+    if fault in ("duplicate", "replay"):
+        old = [msg for msg in session.history[-60:-3] if msg.kind != HEARTBEAT]
+        if not old:
+            return None
+        return rng.choice(old).copy(retrans=fault == "replay")
+    if fault == "dup_order":
+        if not live:
+            return None
+        order_id, order = feed.pick(session)
+        return rejected(Msg(ADD, session.number, 0, order.participant, order.symbol, order.side,
+                            order_id, order.price, 3))
+    if fault == "unknown_order":
+        return rejected(Msg(CANCEL, session.number, 0, session.participants[0],
+                            session.symbols[0], BID, 0xDEAD0000 + rng.randrange(1 << 16)))
+    if fault == "field_mismatch":
+        if not live:
+            return None
+        order_id, order = feed.pick(session)
+        return rejected(Msg(CANCEL, session.number, 0, order.participant ^ 1, order.symbol,
+                            order.side, order_id))
+    if fault == "over_resting":
+        if not live:
+            return None
+        order_id, order = feed.pick(session)
+        kind = rng.choice((PARTIAL, EXECUTE))
+        return rejected(Msg(kind, session.number, 0, order.participant, order.symbol,
+                            order.side, order_id, qty=order.qty + 5))
+    if fault == "gap":
+        feed.skip(session, rng.randrange(1, 4))
+        return feed.event(session)
+    raise ValueError(fault)
+
+
+def faulty_frame(g, port, msgs, fault):
+    if fault == "truncate":
+        port.frame(msgs, fault=f"truncate:{42 + wire.MSG_BYTES * (len(msgs) // 2) + 13}")
+    elif fault == "vlan":
+        port.frame(msgs, vlan=g.rng.randrange(1, 4095))
+    elif fault == "ip_options":
+        port.frame(msgs, ip_options=b"\x01\x01\x01\x00")
+    elif fault == "padding":
+        port.frame(msgs, padding=g.rng.randrange(1, 40))
+    elif fault == "empty":
+        port.frame([], padding=18)
+    else:
+        port.frame(msgs, fault=fault)
+
+
+def message_frame(g, port, msgs):
+    bad = {index for index, msg in enumerate(msgs) if getattr(msg, "crc_bad", False)}
+    port.frame(msgs, bad_crc=bad, gap=g.rng.randrange(3, 30))
+
+
+@test
+def test_errors(g):
+    g.speed = 2
+    clean_setup(g, mac_filter=(True, True), PANE_NS=25_000, RATE_ON=80, RATE_OFF=40)
+    for symbol in LIMITED:
+        g.script.set_limits(symbol, g.feed.mid(symbol) - 100, g.feed.mid(symbol) + 100, 1000)
+
+    clean = [g.feed.session(number, range(16), range(32)) for number in range(4)]
+    dirty = [g.feed.session(number, range(16, 32), range(32, 64)) for number in range(8, 12)]
+    lanes = ((clean[:2], dirty[:2]), (clean[2:], dirty[2:]))
+    frame_faults = list(FRAME_FAULTS)
+    message_faults = list(MESSAGE_FAULTS) * 3
+    g.rng.shuffle(message_faults)
+    bad = 0
+    total = 0
+
+    def traffic(frames):
+        nonlocal bad, total
+        for number in range(frames):
+            for port_number, (good, poor) in enumerate(lanes):
+                port = g.ports[port_number]
+                size = g.rng.randint(4, 30)
+                if number % 3 != 2:
+                    msgs = [g.feed.event(g.rng.choice(good), limit=120) for _ in range(size)]
+                    port.frame(msgs, gap=g.rng.randrange(3, 30))
+                    total += size
+                    continue
+                msgs = []
+                framed = bool(frame_faults) and number % 12 == 11
+                if framed:
+                    size = 3
+                for _ in range(size):
+                    session = g.rng.choice(poor)
+                    msg = None
+                    if not framed and message_faults and g.rng.random() < 0.08:
+                        msg = faulty_message(g, session, message_faults[-1])
+                        if msg is not None:
+                            message_faults.pop()
+                            bad += 1
+                    msgs.append(msg or g.feed.event(session, limit=120))
+                total += size
+                if framed:
+                    fault = frame_faults.pop()
+                    faulty_frame(g, port, msgs, fault)
+                    if fault not in VALID_VARIANTS:
+                        bad += size
+                else:
+                    message_frame(g, port, msgs)
+
+    traffic(80)
+    g.drain()
+
+    # stale orders after a symbol resynchronization, then a session resynchronization
+    g.script.symbol_resync(17)
+    stale = [(session, order_id) for session in dirty for order_id, order in
+             session.orders.items() if order.symbol == 17][:3]
+    g.feed.forget_symbol(17)
+    for session, order_id in stale:
+        msg = Msg(CANCEL, session.number, 0, 0, 17, BID, order_id)
+        g.feed._stamp(session, msg)
+        g.ports[0 if session.number in (8, 9) else 1].frame([msg], gap=20)
+    g.drain()
+    g.script.session_resync(9)
+    g.feed.skip(dirty[1], 1000)
+
+    # the remaining faults
+    while frame_faults or message_faults:
+        traffic(12)
+    g.drain()
+
+    # a full message fifo behind a paused merge
+    g.set_ctrl(g.ctrl | CTRL_MERGE_PAUSE)
+    for _ in range(3):
+        msgs = [g.feed.event(dirty[0], limit=120) for _ in range(wire.MAX_MESSAGES)]
+        g.ports[0].frame(msgs)
+    g.send()
+    g.wait(3000)
+    g.set_ctrl(g.ctrl & ~CTRL_MERGE_PAUSE)
+    g.drain()
+
+    # a frame on a disabled port, and register errors
+    g.set_ctrl(CTRL_P0)
+    g.wait(100)
+    g.ports[1].frame([g.feed.event(dirty[2], limit=120)], fault="disabled")
+    g.drain()
+    address = ADDRESSES[1]
+    g.script.write(PORT_BASE[1] + 0xC, address.udp)
+    g.script.write(PORT_BASE[0] + 0xC, ADDRESSES[0].udp)
+    g.script.write(ID, 0)
+    g.script.read(0xFFC)
+    g.script.write(0x7F0, 1)
+    g.set_ctrl(CTRL_P0 | CTRL_P1)
+
+    g.notes.append(f"{bad} of {total} messages bad or in bad frames")
+    g.read_state(sessions=[s.number for s in clean + dirty], symbols=range(32),
+                 participants=range(0, 64, 3), alerts=range(0, 64, 7))
+
+
+def copies(g, sessions, frames, size):
+    out = []
+    for _ in range(frames):
+        out.append([g.feed.event(g.rng.choice(sessions), limit=60) for _ in range(size)])
+    return out
+
+
+@test
+def test_dual(g):
+    clean_setup(g)
+    cases = ((20, 0, 3, "lead"), (21, 1, 5, "lead"), (22, 0, 4, "lag"))
+    for number, lead, lost, where in cases:
+        session = g.feed.session(number, range(8 * (number - 20), 8 * (number - 19)),
+                                 range(16 * (number - 20), 16 * (number - 19)))
+        frames = copies(g, [session], 10, 8)
+        first = g.ports[lead]
+        second = g.ports[1 - lead]
+        second.idle(600)
+        for index, msgs in enumerate(frames):
+            first.frame(msgs, gap=100, fault="ip_checksum" if index == lost and where == "lead"
+                        else None)
+            second.frame(msgs, gap=100, fault="ip_checksum" if index == lost and where == "lag"
+                         else None)
+        g.drain()
+        g.script.table_read(TABLE_SESSION, number)
+    g.script.session_resync(20)
+    g.feed.skip(g.feed.sessions[20], 10)
+    g.ports[1].frame(copies(g, [g.feed.sessions[20]], 1, 6)[0])
+    g.drain()
+    g.read_state(sessions=(20, 21, 22), symbols=range(24), participants=range(48))
+
+
+@test
+def test_silence(g):
+    clean_setup(g, PANE_NS=6250, SKEW_NS=1_000_000, RATE_ON=40, RATE_OFF=20)
+    sessions = [g.feed.session(number, range(16), range(16)) for number in range(8)]
+    participants = range(16)
+
+    def burst(count):
+        g.stream(0, sessions[:4], count, limit=80)
+        g.stream(1, sessions[4:], count, limit=80)
+        g.drain()
+        for participant in participants:
+            g.script.table_read(TABLE_PARTICIPANT, participant)
+
+    burst(300)
+    g.jump(5_000_000)
+    burst(200)
+    g.jump(40_000)
+    burst(100)
+
+    # a single timestamp beyond the skew allowance, then ordinary traffic
+    msg = g.feed.add(sessions[0])
+    msg.timestamp = T0 + g.time_offset + 10_000_000_000
+    g.ports[0].frame([msg], gap=50)
+    burst(100)
+
+    # the same, accepted under a wide allowance: every window empties
+    g.configure(SKEW_NS=4_000_000_000)
+    g.script.write(COMMIT, 1)
+    g.jump(10_000)
+    burst(100)
+    g.script.applied()
+    msg = g.feed.add(sessions[1])
+    msg.timestamp = T0 + g.time_offset + 2_000_000_000
+    g.ports[0].frame([msg], gap=50)
+    burst(100)
+    g.read_state(sessions=range(8), symbols=range(16), participants=participants,
+                 alerts=participants)
+
+
+def long_stream(g, frames):
+    sessions = [g.feed.sessions[number] for number in range(8)]
+    for port in (0, 1):
+        for _ in range(frames):
+            size = g.rng.randint(20, wire.MAX_MESSAGES)
+            msgs = [g.feed.event(g.rng.choice(sessions[4 * port:4 * port + 4]), limit=100)
+                    for _ in range(size)]
+            g.ports[port].frame(msgs, gap=g.rng.randrange(0, 8))
+
+
+@test
+def test_port_reset(g):
+    clean_setup(g)
+    for number in range(8):
+        g.feed.session(number, range(16), range(24))
+    for domain in ("p0", "p1"):
+        long_stream(g, 30)
+        g.send()
+        g.wait(3000 + g.rng.randrange(500))
+        g.script.reset(domain, 40)
+        g.drain()
+    g.read_state(sessions=range(8), symbols=range(16), participants=range(24))
+
+    g.script.write(COUNTER_CLEAR, 1)
+    long_stream(g, 6)
+    g.drain()
+    g.read_state(sessions=range(8), symbols=range(16), participants=range(24), orders=8)
+
+
+@test
+def test_core_reset(g):
+    clean_setup(g)
+    for number in range(8):
+        g.feed.session(number, range(16), range(24))
+    long_stream(g, 30)
+    g.send()
+    g.wait(4000)
+    g.script.reset("core", 20)
+    g.script.read(ID)
+    g.script.read(VERSION)
+
+    # every register is lost, so the block is set up again while the ports run
+    clean_setup_again(g)
+    g.drain()
+    g.script.write(COUNTER_CLEAR, 1)
+    for number in range(8):
+        g.feed.sessions[number].orders.clear()
+    long_stream(g, 8)
+    g.drain()
+    g.read_state(sessions=range(8), symbols=range(16), participants=range(24))
+
+
+def clean_setup_again(g):
+    script = g.script
+    script.poll(STATUS, STATUS_INIT_DONE, STATUS_INIT_DONE)
+    for port, address in enumerate(ADDRESSES):
+        base = PORT_BASE[port]
+        mac = wire.mac_value(address.mac)
+        script.write(base + 0x0, mac >> 32)
+        script.write(base + 0x4, mac & MASK32)
+        script.write(base + 0x8, wire.ip_value(address.ip))
+        script.write(base + 0xC, address.udp)
+    for name, (addr, default) in CONFIG.items():
+        if g.config[name] != default:
+            script.write(addr, g.config[name])
+    script.commit()
+    script.write(IRQ_ENABLE, 0x7F)
+    g.set_ctrl(g.ctrl)
+
+
+def hot_frames(g, port, frames, sessions, hot_sessions, hot_pool, burst, every=1, phase=0):
+    """Packed frames of background events in which a hot participant's burst of
+    messages ends at a different position of every chosen frame."""
+    size = wire.MAX_MESSAGES
+    plan = [[None] * size for _ in range(frames)]
+    for number in range(0, frames, every):
+        position = (17 * number + 23 * port + phase) % size
+        participant = hot_pool[(number // every) % len(hot_pool)]
+        session = hot_sessions[number % len(hot_sessions)]
+        free = [(number, index) for index in range(position)]
+        if number > 0:
+            free += [(number - 1, index) for index in range(size)
+                     if plan[number - 1][index] is None]
+        if len(free) < burst - 1:
+            continue
+        slots = sorted(g.rng.sample(free, burst - 1)) + [(number, position)]
+        for frame, index in slots:
+            plan[frame][index] = (session, participant)
+    for number in range(frames):
+        msgs = []
+        for entry in plan[number]:
+            if entry is None:
+                msgs.append(g.feed.event(g.rng.choice(sessions), limit=120))
+            else:
+                session, participant = entry
+                msgs.append(g.feed.add(session, participant=participant))
+        g.ports[port].frame(msgs)
+
+
+@test
+def test_latency(g, frames=60):
+    g.speed = 32
+    g.setup(PANE_NS=6250, SKEW_NS=0x04000000, CLASS_ENABLE=CLASS_RATE, RATE_ON=12, RATE_OFF=6,
+            TOKEN_NS=1, TOKEN_DEPTH=255)
+    participants = g.size["participants"]
+    background = range(participants * 3 // 4)
+    hot = list(range(participants * 3 // 4, participants))
+    half = len(hot) // 2
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
+                    for number in range(6)]
+        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
+                                       hot[half * port:half * (port + 1)])
+                        for number in (6, 7)]
+        hot_frames(g, port, frames, sessions, hot_sessions, hot[half * port:half * (port + 1)],
+                   RATE_BURST)
+    g.drain()
+    g.read_state(sessions=range(16), symbols=range(0, g.size["symbols"], 8),
+                 participants=hot[:8], alerts=hot[:8], orders=4, levels=False)
+
+
+RATE_BURST = 13
+
+
+@test
+def test_backpressure(g):
+    burst = 21
+    g.speed = 8
+    g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
+            SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
+            TOKEN_NS=1, TOKEN_DEPTH=255)
+    participants = g.size["participants"]
+    background = range(participants * 3 // 4)
+    hot = list(range(participants * 3 // 4, participants))
+    half = len(hot) // 2
+    lanes = []
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
+                    for number in range(6)]
+        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
+                                       hot[half * port:half * (port + 1)])
+                        for number in (6, 7)]
+        lanes.append((sessions, hot_sessions, hot[half * port:half * (port + 1)]))
+
+    def phase(frames, every, shift):
+        for port, (sessions, hot_sessions, pool) in enumerate(lanes):
+            hot_frames(g, port, frames, sessions, hot_sessions, pool, burst, every, shift)
+        g.send()
+
+    # statistics at every pane behind a slow sink
+    g.script.backpressure(25)
+    phase(24, 2, 0)
+    g.drain()
+
+    # several panes a frame: statistics outrun the sink and are dropped
+    g.set_speed(64)
+    g.script.backpressure(40)
+    phase(16, 2, 5)
+    g.drain()
+
+    # a stalled sink: alerts back up and are dropped
+    g.set_speed(8)
+    g.script.backpressure(100)
+    phase(8, 1, 11)
+    g.wait(8000)
+    g.script.backpressure(0)
+    g.drain()
+    g.read_state(sessions=range(16), participants=hot[::4], alerts=hot[::4], orders=0,
+                 levels=False, heavy=True)
+
+
+@test
+def test_reconfig(g):
+    g.speed = 4
+    clean_setup(g, PANE_NS=12_500, CLASS_ENABLE=CLASS_RATE | CLASS_CANCEL, RATE_ON=30,
+                RATE_OFF=10, FLEETING_NS=1000, AWAY_TICKS=5)
+    sessions = [g.feed.session(number, range(16), range(24)) for number in range(8)]
+    participants = range(24)
+
+    def traffic(count):
+        g.stream(0, sessions[:4], count, limit=100)
+        g.stream(1, sessions[4:], count, limit=100)
+        g.drain()
+
+    traffic(400)
+    g.read_active()
+
+    # thresholds, lifetime, distance and classes; a second commit while the first waits
+    g.configure(RATE_ON=20, RATE_OFF=5, FLEETING_NS=5000, AWAY_TICKS=20, CLASS_ENABLE=CLASS_ALL,
+                FLEET_ON=4, FLEET_OFF=1)
+    g.script.write(COMMIT, 1)
+    g.script.write(COMMIT, 1)
+    g.script.read(STATUS)
+    g.configure(RATE_ON=999)
+    g.read_active()
+    traffic(400)
+    g.script.applied()
+    g.read_active()
+    g.read_state(participants=participants, alerts=participants, levels=False)
+
+    # window length, key mode and seeds
+    seeds = {f"SEED{row}": g.rng.getrandbits(32) for row in range(4)}
+    g.configure(PANE_NS=25_000, KEY_MODE=1, **seeds)
+    g.script.write(COMMIT, 1)
+    traffic(400)
+    g.script.applied()
+    g.read_active()
+    keys = [(participant << 16) | session for participant in (1, 9, 17) for session in (0, 5)]
+    g.read_state(sessions=range(8), symbols=range(16), participants=participants,
+                 alerts=participants, sketch_keys=keys)
+
+
+@test
+def test_seed_switch(g):
+    g.speed = 8
+    seeds = {f"SEED{row}": g.rng.getrandbits(32) for row in range(4)}
+    clean_setup(g, CLASS_ENABLE=CLASS_PAIR, PAIR_ON=30, PAIR_OFF=12, **seeds)
+    sessions = [g.feed.session(number, range(4), range(6)) for number in range(4)]
+    keys = [(participant << 16) | symbol for participant in range(6) for symbol in range(4)]
+
+    def traffic(count):
+        g.stream(0, sessions[:2], count, limit=60)
+        g.stream(1, sessions[2:], count, limit=60)
+        g.drain()
+
+    traffic(500)
+    g.read_state(participants=range(6), sketch_keys=keys[:8], orders=0, levels=False)
+    g.configure(**{f"SEED{row}": g.rng.getrandbits(32) for row in range(4)})
+    g.script.write(COMMIT, 1)
+    traffic(300)
+    g.script.applied()
+    g.read_state(participants=range(6), alerts=range(6), sketch_keys=keys[:8], orders=0,
+                 levels=False)
+    g.jump(16 * 6250)
+    traffic(300)
+    g.read_state(sessions=range(4), symbols=range(4), participants=range(6), alerts=range(6),
+                 sketch_keys=keys)
+
+
+@test
+def test_crossed(g):
+    clean_setup(g, CROSS_GRACE_NS=2000, CLASS_ENABLE=CLASS_RATE, RATE_ON=3, RATE_OFF=1)
+    feed = g.feed
+    port = g.ports[0]
+    session = feed.session(30, (40,), (1, 2, 3))
+    bid = feed.add(session, 1, 40, BID, 1000, 10)
+    port.frame([bid, feed.add(session, 2, 40, ASK, 1010, 10)], gap=200)
+
+    # the cancel of the best bid is lost, so the next ask crosses a stale bid
+    port.frame([feed.cancel(session, bid.order_id)], fault="ip_checksum", gap=200)
+    port.frame([feed.add(session, 3, 40, ASK, 995, 10)], gap=2000)
+    port.frame([feed.add(session, 1, 40, BID, 990, 10), feed.add(session, 1, 40, BID, 989, 10),
+                feed.add(session, 1, 40, BID, 988, 10), feed.add(session, 1, 40, BID, 987, 10)])
+    g.drain()
+    g.script.table_read(TABLE_SYMBOL, 40)
+    for price in (1000, 990, 995):
+        g.script.table_read(TABLE_LEVEL, 40, (BID, price))
+    g.script.table_read(TABLE_LEVEL, 40, (ASK, 995))
+    g.script.symbol_resync(40)
+    g.script.session_resync(30)
+    feed.forget_symbol(40)
+    feed.skip(session, 3)
+    port.frame([feed.add(session, 2, 40, BID, 1001, 5), feed.add(session, 2, 40, ASK, 1003, 5)])
+    g.drain()
+
+    # a crossing on one port healed by a cancel on the other within the grace
+    left = feed.session(31, (41,), (4,))
+    right = feed.session(32, (41,), (5,))
+    resting = feed.add(left, 4, 41, BID, 2000, 10)
+    g.ports[0].frame([resting], gap=100)
+    g.drain()
+    crossing = feed.add(right, 5, 41, ASK, 1995, 10)
+    cancel = feed.cancel(left, resting.order_id)
+    crossing.timestamp = g.stamp(g.ports[1].position)
+    cancel.timestamp = crossing.timestamp + 500
+    g.ports[1].frame([crossing])
+    g.ports[0].frame([cancel])
+    g.drain()
+    g.ports[0].frame([feed.add(left, 4, 41, BID, 1990, 10)])
+    g.drain()
+    g.read_state(sessions=(30, 31, 32), symbols=(40, 41), participants=range(1, 6),
+                 alerts=range(1, 6))
+
+
+@test
+def test_replace_window(g):
+    clean_setup(g)
+    feed = g.feed
+    port = g.ports[0]
+    session = feed.session(40, (50, 51), (1, 2, 3, 4))
+    asks = [feed.add(session, 1, 50, ASK, 20_000 + tick, 10) for tick in range(4)]
+    bids = [feed.add(session, 2, 50, BID, 10_000 + tick, 10) for tick in range(10)]
+    port.frame(asks + bids)
+    g.drain()
+
+    # replaces beyond the window on both sides
+    port.frame([feed.replace(session, bids[0].order_id, 10_300, 10),
+                feed.replace(session, asks[0].order_id, 20_400, 10)])
+    g.drain()
+    port.frame([feed.replace(session, bids[1].order_id, 9_600, 10)])
+    g.drain()
+
+    # far levels until the overflow is full
+    far = [feed.add(session, 3, 50, BID, 9_000 - 10 * step, 5) for step in range(30)]
+    port.frame(far[:15])
+    port.frame(far[15:])
+    g.drain()
+
+    # a moving touch: the window follows the best bid up and back down
+    climb = [feed.add(session, 4, 51, BID, 5_000 + 60 * step, 5) for step in range(12)]
+    port.frame(climb[:6], gap=50)
+    port.frame(climb[6:], gap=50)
+    g.drain()
+    port.frame([feed.cancel(session, msg.order_id) for msg in climb[-5:]])
+    g.drain()
+
+    levels = sorted({(order.symbol, order.side, order.price)
+                     for order in session.orders.values()})
+    levels += [(50, BID, 10_000), (50, BID, 10_001), (51, BID, 5_000 + 60 * 11)]
+    for symbol, side, price in levels:
+        g.script.table_read(TABLE_LEVEL, symbol, (side, price))
+    g.read_state(sessions=(40,), symbols=(50, 51), participants=range(1, 5), orders=64,
+                 levels=False)
+
+
+def bucket_tuple(key, bits):
+    return tuple(((key * WAY_MULTIPLIERS[way]) & MASK32) >> (32 - bits) for way in range(WAYS))
+
+
+@test
+def test_stash(g):
+    clean_setup(g)
+    bits = g.size["bucket_bits"]
+    feed = g.feed
+
+    # every session's order (s, k XOR s << 26) has the same 32-bit key, so the
+    # 64 orders share their four buckets
+    first = g.rng.getrandbits(32)
+    second = g.rng.getrandbits(32)
+    while any(a == b for a, b in zip(bucket_tuple(first, bits), bucket_tuple(second, bits))):
+        second = g.rng.getrandbits(32)
+    sessions = [feed.session(number, (10, 11), range(1, 9)) for number in range(SESSIONS)]
+
+    def adds(key, symbol, numbers):
+        return [feed.add(sessions[number], symbol=symbol, side=BID,
+                         order_id=key ^ (number << 26)) for number in numbers]
+
+    g.ports[0].frame(adds(first, 10, range(32)))
+    g.ports[0].frame(adds(first, 10, range(32, 64)))
+    g.drain()
+
+    # the second key fills its buckets and the rest of the stash, then overflows
+    taken = set(bucket_tuple(first, bits)) | set(bucket_tuple(second, bits))
+    other = g.rng.getrandbits(32)
+    while set(bucket_tuple(other, bits)) & taken:
+        other = g.rng.getrandbits(32)
+    g.ports[1].frame(adds(second, 11, range(40)))
+    late = adds(second, 11, range(40, 64))
+    lone = feed.add(sessions[0], symbol=10, side=ASK, order_id=other)
+    g.ports[1].frame(late[:12] + [lone] + late[12:])
+    g.drain()
+    g.script.counters()
+
+    # freed entries take stash entries, and as many new adds fit again
+    cancels = [feed.cancel(sessions[number], first ^ (number << 26)) for number in range(8)]
+    g.ports[0].frame(cancels)
+    g.drain()
+    g.ports[1].frame([feed.add(sessions[number], symbol=11, side=BID,
+                               order_id=second ^ (number << 26)) for number in range(40, 49)])
+    g.drain()
+    for number in range(SESSIONS):
+        g.script.table_read(TABLE_ORDER, 0, (first ^ (number << 26), number))
+        g.script.table_read(TABLE_ORDER, 0, (second ^ (number << 26), number))
+    g.script.table_read(TABLE_ORDER, 0, (other, 0))
+    g.read_state(sessions=range(0, SESSIONS, 9), symbols=(10, 11), participants=range(1, 9),
+                 orders=0)
+
+
+@test
+def test_pane_expiry(g):
+    pane = 6250
+    clean_setup(g, PANE_NS=pane, SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE | CLASS_CANCEL,
+                RATE_ON=4, RATE_OFF=1)
+    feed = g.feed
+    port = g.ports[0]
+    hot = 5
+    session = feed.session(2, (1, 2), (hot,))
+    filler = feed.session(3, (3,), (6, 7, 8))
+    start = T0 + 1000
+
+    def one(msg, stamp, gap=40):
+        msg.timestamp = stamp
+        port.frame([msg], gap=gap)
+
+    def fill(first, last, base):
+        for number in range(first, last + 1):
+            one(feed.event(filler, limit=20), base + number * pane + 100)
+
+    # adds in pane 0 and a cancel whose own timestamp expires pane 0
+    one(feed.add(filler), start)
+    orders = []
+    for offset in range(5):
+        msg = feed.add(session, hot, 1, BID, feed.mid(1) - 3, 10)
+        orders.append(msg.order_id)
+        one(msg, start + 200 + offset)
+    fill(1, 15, start)
+    one(feed.cancel(session, orders.pop()), start + 16 * pane + 10)
+    one(feed.cancel(session, orders.pop()), start + 16 * pane + 20, gap=0)
+    g.drain()
+    g.script.table_read(TABLE_PARTICIPANT, hot)
+
+    # a jump of thirteen panes by the participant's own partial cancel
+    base = start + 17 * pane
+    for offset in range(3):
+        msg = feed.add(session, hot, 2, ASK, feed.mid(2) + 3, 10)
+        orders.append(msg.order_id)
+        one(msg, base + offset)
+    fill(1, 3, base)
+    one(feed.partial(session, orders[-1], 4), base + 16 * pane + 5)
+    g.drain()
+    g.script.table_read(TABLE_PARTICIPANT, hot)
+
+    # a jump of sixteen panes or more restarts every window
+    base = base + 40 * pane
+    one(feed.cancel(session, orders.pop()), base)
+    one(feed.event(filler, limit=20), base + 50, gap=0)
+    one(feed.cancel(session, orders.pop()), base + pane + 1, gap=0)
+    g.drain()
+    g.read_state(sessions=(2, 3), symbols=(1, 2, 3), participants=(hot, 6, 7, 8),
+                 alerts=(hot,), sketch_keys=((hot << 16) | 1, (hot << 16) | 2))
+
+
+class TableEstimate:
+    """A rough occupancy model of the order table, used only to report how many
+    adds of a run are likely to find their four buckets full. Each add takes the
+    first way with room, and a freed entry takes back a waiting stash entry."""
+
+    def __init__(self, bits):
+        self.bits = bits
+        self.count = np.zeros((WAYS, 1 << bits), dtype=np.int32)
+        self.where = {}
+        self.stash = []
+        self.full_adds = 0
+        self.adds = 0
+
+    def place(self, session, order_id):
+        key = (order_id ^ (session << 26)) & MASK32
+        for way, bucket in enumerate(bucket_tuple(key, self.bits)):
+            if self.count[way, bucket] < ENTRIES_PER_BUCKET:
+                self.count[way, bucket] += 1
+                self.where[(session, order_id)] = (way, bucket)
+                return True
+        return False
+
+    def add(self, session, order_id):
+        self.adds += 1
+        if not self.place(session, order_id):
+            self.full_adds += 1
+            self.stash.append((session, order_id))
+
+    def remove(self, session, order_id):
+        place = self.where.pop((session, order_id), None)
+        if place is None:
+            if (session, order_id) in self.stash:
+                self.stash.remove((session, order_id))
+            return
+        self.count[place] -= 1
+        for waiting in list(self.stash):
+            if self.place(*waiting):
+                self.stash.remove(waiting)
+                break
+
+
+@test
+def test_throughput(g, preload_fraction=0.9, frames=100):
+    g.setup(CLASS_ENABLE=0)
+    g.feed.random_ids = True
+    entries = WAYS * ENTRIES_PER_BUCKET * g.size["buckets"]
+    target = int(entries * preload_fraction)
+    estimate = TableEstimate(g.size["bucket_bits"])
+    size = wire.MAX_MESSAGES
+    lanes = [[g.feed.session(8 * port + number, range(g.size["symbols"]),
+                             range(g.size["participants"])) for number in range(8)]
+             for port in (0, 1)]
+
+    def add(port):
+        session = g.rng.choice(lanes[port])
+        msg = g.feed.add(session)
+        estimate.add(session.number, msg.order_id)
+        return msg
+
+    def cancel(port):
+        session = g.rng.choice([s for s in lanes[port] if s.orders])
+        order_id = g.rng.choice(list(session.orders))
+        estimate.remove(session.number, order_id)
+        return g.feed.cancel(session, order_id)
+
+    # preload to the target load at line rate
+    for port in (0, 1):
+        share = target // 2 + (target % 2 if port == 0 else 0)
+        while share > 0:
+            count = min(size, share)
+            g.ports[port].frame([add(port) for _ in range(count)])
+            share -= count
+    g.drain()
+    preload_full = estimate.full_adds
+
+    # steady load: every frame holds as many adds as cancels
+    for _ in range(frames):
+        for port in (0, 1):
+            msgs = []
+            for index in range(size):
+                msgs.append(add(port) if index % 2 == 0 else cancel(port))
+            g.ports[port].frame(msgs)
+    g.drain()
+    steady_adds = estimate.adds - target
+    g.notes.append(f"load {target} of {entries} entries; adds finding their buckets full: "
+                   f"{preload_full} of {target} in the preload, "
+                   f"{estimate.full_adds - preload_full} of {steady_adds} at steady load")
+    g.read_state(sessions=range(16), symbols=range(0, g.size["symbols"], 4), participants=(),
+                 orders=6, levels=False)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--build", choices=sorted(SIZES), default="reduced")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+    gen = Gen(args.test, args.seed, args.out, args.build)
+    TESTS[args.test](gen)
+    gen.finish()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

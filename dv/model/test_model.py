@@ -1,0 +1,717 @@
+import os
+import sys
+
+import pytest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import vq_exact  # noqa: E402
+import vq_ingest_model as ingest  # noqa: E402
+from vq_model import (  # noqa: E402
+    ADD, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, CAUSES, Model, crc16, crc16_fast,
+    encode_message, order_bucket, sketch_column,
+)
+
+NOW = 10_000_000_000
+PANE = 6_250_000
+
+
+class Feed:
+    """Drives a model with messages on port 0, one index each."""
+
+    def __init__(self, build="full"):
+        self.model = Model(build)
+        self.index = 0
+        self.seq = {}
+
+    def send(self, msg_type, session=0, seq=None, time=NOW, **fields):
+        if seq is None:
+            seq = self.seq.get(session, 1)
+        if msg_type != HEARTBEAT:
+            self.seq[session] = seq + 1
+        else:
+            self.seq[session] = seq
+        data = encode_message(msg_type, session=session, seq=seq, **fields)
+        result = self.model.message(0, self.index, data, time)
+        self.index += 1
+        return result
+
+    def cause(self, result):
+        return {code: name for name, code in CAUSES.items()}.get(result.cause, "ACCEPTED")
+
+    def write(self, addr, data):
+        assert self.model.apb_write(addr, data) == 0
+
+    def read(self, addr):
+        data, error = self.model.apb_read(addr)
+        assert error == 0
+        return data
+
+    def table(self, table, index=0, data=0):
+        return self.model.command(3, table, index, data)
+
+
+# hashes and crc
+
+def test_crc_check_value():
+    assert crc16(b"123456789") == 0x29B1
+    assert crc16_fast(b"123456789") == 0x29B1
+
+
+def test_order_bucket_by_hand():
+    # 0x9E3779B1 >> 19
+    assert order_bucket(0, 0, 1, 13) == 0x13C6
+    # session 1 sets bit 26 of the key: 0x04000000 * 0x85EBCA77 keeps 0xDC000000
+    assert order_bucket(1, 1, 0, 13) == 0xDC000000 >> 19
+    assert order_bucket(0, 0, 1, 8) == 0x9E
+
+
+def test_sketch_column_by_hand():
+    assert sketch_column(0x00010002, 0x10, 12) == 0x001
+    assert sketch_column(0x00010002, 0x11, 12) == 0x001
+    assert sketch_column(0xFFFFFFFF, 0, 12) == 0xFFF
+
+
+# checks and sequence rules
+
+def test_crc_reject_counts_and_changes_nothing():
+    feed = Feed()
+    data = bytearray(encode_message(ADD, session=1, seq=5, qty=1, timestamp=1))
+    data[31] ^= 1
+    result = feed.model.message(0, 0, bytes(data), NOW)
+    assert feed.cause(result) == "CRC"
+    assert feed.model.sessions[1].state == 0
+    assert feed.read(0x404) == 1
+    assert feed.read(0x500) == 1
+
+
+def test_sequence_rules():
+    feed = Feed()
+    assert feed.cause(feed.send(HEARTBEAT, session=2, seq=100, timestamp=1)) == "ACCEPTED"
+    session = feed.model.sessions[2]
+    assert (session.state, session.expected) == (1, 100)
+    feed.send(ADD, session=2, seq=100, order_id=1, price=10, qty=1, timestamp=2)
+    assert session.expected == 101
+    assert feed.cause(feed.send(ADD, session=2, seq=99, order_id=2, price=10, qty=1)) == "DUPLICATE"
+    assert feed.cause(feed.send(ADD, session=2, seq=99, retrans=1, order_id=2, price=10, qty=1)) == "REPLAY"
+    result = feed.send(ADD, session=2, seq=105, order_id=3, price=10, qty=1, timestamp=3)
+    assert result.gap and feed.cause(result) == "ACCEPTED"
+    assert (session.state, session.expected) == (2, 106)
+    assert feed.read(0x480) == 1
+    # a heartbeat above expected opens a gap and takes its own number as expected
+    feed.send(HEARTBEAT, session=2, seq=110, timestamp=4)
+    assert session.expected == 110
+    assert feed.read(0x480) == 2
+
+
+def test_rejected_message_advances_expected():
+    feed = Feed()
+    feed.send(ADD, session=3, seq=1, order_id=1, price=5, qty=1, timestamp=1)
+    bad = encode_message(9, session=3, seq=2)
+    assert feed.cause(feed.model.message(0, 9, bad, NOW)) == "UNKNOWN_TYPE"
+    assert feed.model.sessions[3].expected == 3
+    # the same number again is now a duplicate, not a gap
+    assert feed.cause(feed.send(CANCEL, session=3, seq=2, order_id=1)) == "DUPLICATE"
+    assert feed.read(0x480) == 0
+
+
+def test_check_order():
+    feed = Feed("reduced")
+    assert feed.cause(feed.send(ADD, session=64, seq=1)) == "SESSION_RANGE"
+    assert feed.cause(feed.send(ADD, session=0, seq=1, symbol=64, qty=1)) == "SYMBOL_RANGE"
+    assert feed.cause(feed.send(ADD, session=0, seq=2, participant=256, qty=1)) == "PARTICIPANT_RANGE"
+    feed.model.command(4, 0, 7, 100 | (200 << 32) | (50 << 64))
+    assert feed.cause(feed.send(ADD, seq=3, symbol=7, price=99, qty=1)) == "PRICE_RANGE"
+    assert feed.cause(feed.send(ADD, seq=4, symbol=7, price=100, qty=51)) == "QTY_RANGE"
+    assert feed.cause(feed.send(ADD, seq=5, symbol=7, price=200, qty=0)) == "QTY_RANGE"
+    assert feed.cause(feed.send(CANCEL, seq=6, symbol=7, qty=0, order_id=9)) == "UNKNOWN_ORDER"
+    skewed = NOW + 1_000_001
+    assert feed.cause(feed.send(ADD, seq=7, symbol=7, price=150, qty=5, timestamp=skewed)) == "TIME_SKEW"
+    assert feed.cause(feed.send(ADD, seq=8, symbol=7, price=150, qty=5, timestamp=NOW + 1_000_000)) == "ACCEPTED"
+    assert feed.table(0, 7) == 100 | (200 << 32) | (50 << 64)
+
+
+# order table and book
+
+def test_book_levels_and_best_prices():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=4, side=0, price=100, qty=10, timestamp=1)
+    feed.send(ADD, order_id=2, symbol=4, side=0, price=101, qty=5, timestamp=2)
+    feed.send(ADD, order_id=3, symbol=4, side=1, price=105, qty=7, timestamp=3)
+    status = feed.table(2, 4)
+    assert (status >> 8) & 3 == 3
+    assert (status >> 32) & 0xFFFFFFFF == 101
+    assert (status >> 64) & 0xFFFFFFFF == 105
+
+    feed.send(PARTIAL, order_id=2, symbol=4, side=0, qty=2, timestamp=4)
+    assert feed.table(4, 4, 101 << 32) == 3
+    feed.send(EXECUTE, order_id=2, symbol=4, side=0, qty=3, price=999, timestamp=5)
+    assert feed.table(4, 4, 101 << 32) == 0
+    assert (feed.table(2, 4) >> 32) & 0xFFFFFFFF == 100
+    assert feed.table(3, 0, 2) == 0
+
+    feed.send(REPLACE, order_id=1, symbol=4, side=0, price=102, qty=4, timestamp=6)
+    order = feed.table(3, 0, 1)
+    assert order & 1
+    assert (order >> 64) & 0xFFFFFFFF == 102
+    assert (order >> 96) & 0xFFFFFFFF == 4
+    assert (order >> 128) & 0xFFFFFFFF == 1
+    assert feed.table(4, 4, 100 << 32) == 0
+    assert feed.table(4, 4, 102 << 32) == 4
+
+    feed.send(CANCEL, order_id=3, symbol=4, side=1, timestamp=7)
+    assert (feed.table(2, 4) >> 9) & 1 == 0
+    assert feed.model.symbols[4].suspect is False
+
+
+def test_suspect_causes():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=1, price=10, qty=5, timestamp=1)
+    assert feed.cause(feed.send(ADD, order_id=1, symbol=1, price=10, qty=5)) == "DUP_ORDER"
+    assert feed.model.symbols[1].suspect
+    feed.send(ADD, order_id=2, symbol=2, price=10, qty=5, timestamp=1)
+    assert feed.cause(feed.send(CANCEL, order_id=2, symbol=2, side=1)) == "FIELD_MISMATCH"
+    feed.send(ADD, order_id=3, symbol=3, price=10, qty=5, timestamp=1)
+    assert feed.cause(feed.send(EXECUTE, order_id=3, symbol=3, qty=6)) == "OVER_RESTING"
+    assert feed.cause(feed.send(CANCEL, order_id=99, symbol=5)) == "UNKNOWN_ORDER"
+    assert [feed.model.symbols[i].suspect for i in range(1, 6)] == [True, True, True, False, False]
+    assert feed.read(0x4A4) == 3
+    assert feed.read(0x014) & 1
+
+
+def test_symbol_resync_makes_orders_stale():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=6, price=10, qty=5, timestamp=1)
+    feed.model.command(2, 0, 6, 0)
+    assert (feed.table(2, 6) >> 4) & 0xF == 1
+    assert feed.cause(feed.send(CANCEL, order_id=1, symbol=6)) == "STALE_ORDER"
+    # a stale entry is free, so the key can be added again
+    assert feed.cause(feed.send(ADD, order_id=1, symbol=6, price=11, qty=2)) == "ACCEPTED"
+    assert feed.table(4, 6, 11 << 32) == 2
+
+
+def test_crossed_book_grace():
+    feed = Feed()
+    feed.write(0x110, 1000)
+    feed.write(0x010, 1)
+    feed.send(ADD, order_id=1, symbol=9, side=1, price=100, qty=1, timestamp=10_000)
+    feed.send(ADD, order_id=2, symbol=9, side=0, price=100, qty=1, timestamp=10_100)
+    assert feed.model.symbols[9].cross_time == 10_100
+    feed.send(ADD, order_id=3, symbol=9, side=0, price=90, qty=1, timestamp=11_100)
+    assert not feed.model.symbols[9].suspect
+    feed.send(ADD, order_id=4, symbol=9, side=0, price=91, qty=1, timestamp=11_101)
+    assert feed.model.symbols[9].suspect
+    assert feed.read(0x4A0) == 1
+    assert (feed.table(2, 9) >> 96) & 1
+
+
+def test_aggregate_overflow():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=1, price=10, qty=0xFFFFFFFF, timestamp=1)
+    assert feed.cause(feed.send(ADD, order_id=2, symbol=1, price=10, qty=1, timestamp=2)) == "ACCEPTED"
+    assert feed.read(0x49C) == 1
+    assert feed.model.symbols[1].suspect
+    assert feed.table(4, 1, 10 << 32) == 0xFFFFFFFF
+
+
+# panes
+
+def test_panes_and_pane_records():
+    feed = Feed()
+    feed.write(0x008, 0x4)
+    feed.send(ADD, order_id=1, price=1, qty=1, timestamp=1_000)
+    assert feed.model.pane_end == 1_000 + PANE
+    result = feed.send(ADD, order_id=2, price=1, qty=1, timestamp=1_000 + PANE)
+    assert result.advanced and result.pane == 1
+    result = feed.send(ADD, order_id=3, price=1, qty=1, timestamp=1_000 + 3 * PANE + 5)
+    assert result.pane == 3
+    assert feed.model.pane_end == 1_000 + 4 * PANE
+    # an older timestamp counts in the current pane
+    assert feed.send(ADD, order_id=4, price=1, qty=1, timestamp=2).pane == 3
+    # 16 panes or more empties every window and rephases
+    late = 1_000 + 4 * PANE + 15 * PANE
+    result = feed.send(HEARTBEAT, timestamp=late)
+    assert result.pane == 19 and feed.model.pane_end == late + PANE
+    assert len(feed.model.stats) == 3
+    first, second, third = feed.model.stats
+    assert first[0] == (0x02 << 56) | (5 << 48) | 1
+    assert first[1] == 1_000 + PANE
+    assert first[2] == 1
+    assert first[3] == (1 << 32) | 0
+    assert second[2] == 2
+    assert third[0] & 0xFFFFFFFF == 19 and third[2] == 0
+    assert third[3] == (4 << 32) | 0
+
+
+def test_fourteen_and_fifteen_panes():
+    feed = Feed()
+    feed.send(HEARTBEAT, timestamp=0)
+    result = feed.send(HEARTBEAT, timestamp=PANE + 14 * PANE - 1)
+    assert result.pane == 14
+    result = feed.send(HEARTBEAT, timestamp=15 * PANE + 15 * PANE)
+    assert result.pane == 30 and feed.model.pane_end == 30 * PANE + PANE
+
+
+def test_window_expiry():
+    feed = Feed()
+    for pane in range(17):
+        feed.send(ADD, order_id=pane + 1, participant=5, price=1, qty=1, timestamp=pane * PANE)
+    lanes = feed.table(5, 5)
+    assert lanes & 0xFFFFFFFF == 16
+    assert (lanes >> 32) & 0xFFFFFFFF == 16
+
+
+# participant lanes
+
+def test_fleeting_and_away():
+    feed = Feed()
+    feed.write(0x108, 500)
+    feed.write(0x10C, 3)
+    feed.write(0x010, 1)
+    feed.send(ADD, order_id=1, participant=7, side=0, price=100, qty=1, timestamp=1_000)
+    feed.send(ADD, order_id=2, participant=7, side=0, price=97, qty=1, timestamp=1_100)
+    feed.send(ADD, order_id=3, participant=7, side=0, price=96, qty=1, timestamp=1_200)
+    feed.send(ADD, order_id=4, participant=7, side=1, price=120, qty=1, timestamp=1_300)
+    feed.send(CANCEL, order_id=1, participant=7, side=0, timestamp=1_499)
+    feed.send(CANCEL, order_id=2, participant=7, side=0, timestamp=1_600)
+    feed.send(PARTIAL, order_id=3, participant=7, side=0, qty=1, timestamp=1_201)
+    feed.send(EXECUTE, order_id=4, participant=7, side=1, qty=1, timestamp=1_400)
+    lanes = feed.table(5, 7)
+    counts = [(lanes >> (32 * i)) & 0xFFFFFFFF for i in range(6)]
+    assert counts == [8, 4, 3, 1, 1, 1]
+
+
+def test_away_not_counted_on_quarantined_symbol():
+    feed = Feed()
+    feed.send(ADD, session=1, seq=1, order_id=1, symbol=3, side=1, price=100, qty=1, timestamp=1)
+    feed.send(ADD, session=1, seq=5, order_id=2, symbol=3, side=1, price=200, qty=1, timestamp=2)
+    assert feed.model.symbols[3].quarantined
+    assert (feed.table(5, 0) >> 160) & 0xFFFFFFFF == 0
+    assert feed.table(2, 3) & 1
+
+
+def test_quarantine_through_session_symbol_map():
+    feed = Feed()
+    feed.send(ADD, session=4, seq=1, order_id=1, symbol=10, price=1, qty=1, timestamp=1)
+    feed.send(ADD, session=4, seq=2, order_id=2, symbol=11, price=1, qty=1, timestamp=1)
+    feed.send(ADD, session=5, seq=1, order_id=1, symbol=12, price=1, qty=1, timestamp=1)
+    feed.send(HEARTBEAT, session=4, seq=9, timestamp=2)
+    assert [feed.model.symbols[i].quarantined for i in (10, 11, 12)] == [True, True, False]
+    feed.send(ADD, session=4, seq=9, order_id=3, symbol=13, price=1, qty=1, timestamp=3)
+    assert feed.model.symbols[13].quarantined
+    feed.model.command(1, 0, 4, 0)
+    feed.model.command(2, 0, 13, 0)
+    assert feed.table(1, 4) == 0
+    feed.send(ADD, session=4, seq=10, order_id=4, symbol=13, price=1, qty=1, timestamp=4)
+    assert not feed.model.symbols[13].quarantined
+    assert feed.table(1, 4) & 3 == 1
+
+
+# sketch
+
+def test_conservative_update_by_hand():
+    feed = Feed("reduced")
+    # seed 0 multiplies by 1, so rows 0 to 2 take the top 8 bits of the key and put
+    # keys 0x10000 and 0x10001 both in column 0; row 3 (0x01000001) splits them
+    seeds = [0, 0, 0, 0x01000000]
+    for row, seed in enumerate(seeds):
+        feed.write(0x120 + 4 * row, seed)
+    feed.write(0x010, 1)
+    assert sketch_column(0x10000, seeds[3], 8) == 0
+    assert sketch_column(0x10001, seeds[3], 8) == 1
+    results = [feed.send(ADD, order_id=i + 1, participant=1, symbol=i % 2, price=1, qty=1, timestamp=1)
+               for i in range(4)]
+    # a, b, a, b: the second b finds rows 0 to 2 at 2 and row 3 at 1, so only row 3 moves
+    assert [r.estimate for r in results] == [1, 1, 2, 2]
+    assert feed.table(6, 0, 0) & 0xFFFFFFFF == 2
+    assert feed.table(6, 0, 3 | (1 << 16)) & 0xFFFFFFFF == 2
+    assert feed.table(6, 0, 3) & 0xFFFFFFFF == 2
+
+
+def test_restart_upper_bound():
+    feed = Feed()
+    for pane in range(3):
+        feed.send(ADD, order_id=pane + 1, participant=2, symbol=1, price=1, qty=1, timestamp=pane * PANE)
+    feed.write(0x120, 12345)
+    feed.write(0x010, 1)
+    assert feed.read(0x00C) & 2
+    result = feed.send(ADD, order_id=10, participant=2, symbol=1, price=1, qty=1, timestamp=3 * PANE)
+    assert result.epoch
+    assert feed.read(0x220) == 12345
+    assert result.estimate == 1 + 3
+    # the pre-restart panes leave the window 15 panes after the restart pane
+    result = feed.send(ADD, order_id=11, participant=2, symbol=1, price=1, qty=1, timestamp=17 * PANE)
+    assert result.pane == 17 and result.estimate == 2 + 1
+    result = feed.send(ADD, order_id=12, participant=2, symbol=1, price=1, qty=1, timestamp=18 * PANE)
+    assert result.estimate == 3
+
+
+# alerts
+
+def rate_alerts(feed):
+    feed.write(0x114, 0x01)
+    feed.write(0x130, 2)
+    feed.write(0x134, 1)
+    feed.write(0x010, 1)
+
+
+def test_rate_alert_hysteresis():
+    feed = Feed()
+    rate_alerts(feed)
+    for i in range(4):
+        feed.send(ADD, order_id=i + 1, participant=3, symbol=2, price=1, qty=1, timestamp=100)
+    assert len(feed.model.alerts) == 1
+    record = feed.model.alerts[0]
+    assert record[0] == (0x01 << 56) | (9 << 48) | (1 << 40) | (3 << 16) | 2
+    assert record[1] == (0 << 56) | (1 << 52) | 3
+    assert record[2] == (3 << 32) | 0
+    assert record[5] == (3 << 32) | 3
+    assert record[8] == 3 << 32
+    assert feed.table(8, 3) & 0x1F == 1
+    # the window empties, the off test clears the bit, and a new burst raises again
+    for i in range(3):
+        feed.send(ADD, order_id=10 + i, participant=3, symbol=2, price=1, qty=1, timestamp=100 + 20 * PANE)
+    assert feed.table(8, 3) & 0x1F == 1
+    assert len(feed.model.alerts) == 2
+    assert feed.read(0x484) == 2
+
+
+def test_rate_limit_virtual_schedule():
+    feed = Feed()
+    feed.write(0x164, 2)
+    feed.write(0x160, 1000)
+    feed.write(0x114, 0x01)
+    feed.write(0x130, 0)
+    feed.write(0x134, 0)
+    feed.write(0x010, 1)
+    # each event raises (on 1 > 0), and the next one clears (1 <= 0 fails); use one
+    # participant per alert so the state bit does not get in the way
+    times = [0, 0, 0, 1000, 1500, 2000]
+    for number, time in enumerate(times):
+        feed.model.alert_bits.clear()
+        feed.send(ADD, order_id=number + 1, participant=1, price=1, qty=1, timestamp=time)
+    # schedule: T 1000, 2000, then 0+1000 < 2000 refused; at 1000: 2000>=2000 allowed, T 3000;
+    # at 1500: 2500 < 3000 refused; at 2000: 3000 allowed
+    assert len(feed.model.alerts) == 4
+    assert feed.read(0x48C) == 2
+    assert feed.table(8, 1) >> 64 == 4000
+
+
+def test_suppressed_by_suspect_symbol_raises_later():
+    feed = Feed()
+    rate_alerts(feed)
+    feed.send(ADD, order_id=1, participant=4, symbol=8, price=1, qty=1, timestamp=1)
+    feed.send(ADD, order_id=1, participant=4, symbol=8, price=1, qty=1, timestamp=1)
+    feed.send(ADD, order_id=2, participant=4, symbol=8, price=1, qty=1, timestamp=1)
+    feed.send(ADD, order_id=3, participant=4, symbol=8, price=1, qty=1, timestamp=1)
+    assert feed.read(0x488) == 1
+    assert feed.model.alerts == []
+    feed.send(ADD, order_id=4, participant=4, symbol=9, price=1, qty=1, timestamp=1)
+    assert len(feed.model.alerts) == 1
+
+
+def test_cancel_ratio_cross_multiplied():
+    feed = Feed()
+    feed.write(0x114, 0x02)
+    feed.write(0x138, (1 << 16) | 3)
+    feed.write(0x13C, 1)
+    feed.write(0x140, 2)
+    feed.write(0x010, 1)
+    for i in range(4):
+        feed.send(ADD, order_id=i + 1, participant=9, price=1, qty=2, timestamp=1)
+    feed.send(EXECUTE, order_id=1, participant=9, qty=2, timestamp=1)
+    feed.send(CANCEL, order_id=2, participant=9, timestamp=1)
+    feed.send(CANCEL, order_id=3, participant=9, timestamp=1)
+    feed.send(CANCEL, order_id=4, participant=9, timestamp=1)
+    assert feed.model.alerts == []
+    feed.send(ADD, order_id=5, participant=9, price=1, qty=2, timestamp=1)
+    feed.send(PARTIAL, order_id=5, participant=9, qty=1, timestamp=1)
+    assert len(feed.model.alerts) == 1
+    assert (feed.model.alerts[0][0] >> 40) & 0x1F == 0x02
+
+
+# registers and configuration
+
+def test_reset_values_and_errors():
+    model = Model()
+    expected = {0x000: 0x56515344, 0x004: 0x00010000, 0x100: 6_250_000, 0x104: 1_000_000,
+                0x160: 1000, 0x164: 4, 0x13C: 1, 0x148: 1, 0x130: 0xFFFFFFFF, 0x140: 0xFFFFFFFF,
+                0x138: 0xFFFFFFFF, 0x264: 4, 0x00C: 1, 0x014: 0x20, 0x008: 0}
+    for addr, value in expected.items():
+        assert model.apb_read(addr) == (value, 0), hex(addr)
+    assert model.apb_read(0x020)[1] == 1
+    assert model.apb_write(0x000, 1) == 1
+    assert model.apb_write(0x400, 1) == 1
+    assert model.apb_write(0x204, 1) == 1
+    assert model.apb_write(0x008, 1) == 0
+    assert model.apb_write(0x048, 1) == 1
+    assert model.apb_write(0x058, 1) == 0
+
+
+def test_commit_applies_at_the_epoch():
+    feed = Feed()
+    feed.send(HEARTBEAT, timestamp=0)
+    feed.write(0x104, 5)
+    feed.write(0x010, 1)
+    assert feed.model.apb_write(0x010, 1) == 1
+    assert feed.read(0x204) == 1_000_000
+    feed.send(HEARTBEAT, timestamp=100)
+    assert feed.read(0x204) == 1_000_000
+    result = feed.send(HEARTBEAT, timestamp=PANE)
+    assert result.epoch
+    assert feed.read(0x204) == 5 and feed.read(0x00C) == 1
+
+
+def test_pane_width_change_restarts_windows():
+    feed = Feed()
+    feed.send(ADD, order_id=1, participant=1, price=1, qty=1, timestamp=0)
+    feed.write(0x100, 10_000)
+    feed.write(0x010, 1)
+    result = feed.send(HEARTBEAT, timestamp=PANE + 7)
+    assert result.epoch and result.pane == 16
+    assert feed.model.pane_end == PANE + 7 + 10_000
+    assert feed.table(5, 1) == 0
+
+
+def test_counter_clear():
+    feed = Feed()
+    feed.send(HEARTBEAT, timestamp=1)
+    feed.send(HEARTBEAT, seq=0, timestamp=1)
+    assert feed.read(0x400) == 1 and feed.read(0x424) == 1
+    feed.write(0x01C, 1)
+    assert feed.read(0x400) == 0 and feed.read(0x424) == 0 and feed.read(0x500) == 0
+
+
+# ingest
+
+def udp_frame(payload, udp_port=5000, ip=0x0A000001, checksum=True, vlan=False, ihl=5, flags=0):
+    options = bytes(4 * (ihl - 5))
+    udp_length = 8 + len(payload)
+    total = 4 * ihl + udp_length
+    header = bytearray(bytes([0x40 | ihl, 0]) + total.to_bytes(2, "big") + bytes(2)
+                       + flags.to_bytes(2, "big") + bytes([64, 17, 0, 0])
+                       + (0x0A000002).to_bytes(4, "big") + ip.to_bytes(4, "big") + options)
+    header[10:12] = (0xFFFF - ingest.ones_sum(header)).to_bytes(2, "big")
+    udp = bytearray((1234).to_bytes(2, "big") + udp_port.to_bytes(2, "big")
+                    + udp_length.to_bytes(2, "big") + bytes(2)) + payload
+    if checksum:
+        pseudo = header[12:20] + bytes([0, 17]) + udp_length.to_bytes(2, "big")
+        value = 0xFFFF - ingest.ones_sum(pseudo + udp)
+        udp[6:8] = (value or 0xFFFF).to_bytes(2, "big")
+    ethernet = bytes(6) + bytes(6) + (b"\x81\x00\x00\x05" if vlan else b"") + b"\x08\x00"
+    return ethernet + bytes(header) + bytes(udp)
+
+
+def port_config():
+    return ingest.PortConfig(enable=True, ip=0x0A000001, udp=5000)
+
+
+def test_frame_acceptance():
+    messages = [encode_message(ADD, seq=i + 1, qty=1) for i in range(3)]
+    frame = ingest.Frame(udp_frame(b"".join(messages)), False, "test")
+    verdict = ingest.check_frame(frame, port_config())
+    assert verdict.drop is None and verdict.counts == [] and verdict.messages == messages
+
+    tagged = ingest.Frame(udp_frame(messages[0], vlan=True, ihl=6), True, "test")
+    verdict = ingest.check_frame(tagged, port_config())
+    assert verdict.drop is None and verdict.counts == ["FRAME_ERROR"]
+
+    assert ingest.check_frame(frame, ingest.PortConfig()).drop == "DISABLED"
+    assert ingest.check_frame(frame, port_config(), ready=False).drop == "NOT_READY"
+    assert ingest.check_frame(ingest.Frame(frame.data[:41], False, "t"), port_config()).drop == "RUNT"
+    filtered = ingest.Frame(udp_frame(messages[0], udp_port=5001), False, "t")
+    assert ingest.check_frame(filtered, port_config()).drop == "FILTERED"
+    fragment = ingest.Frame(udp_frame(messages[0], flags=0x2000), False, "t")
+    assert ingest.check_frame(fragment, port_config()).drop == "FRAGMENT"
+    broken = bytearray(frame.data)
+    broken[24] ^= 1
+    assert ingest.check_frame(ingest.Frame(bytes(broken), False, "t"), port_config()).drop == "IP_CHECKSUM"
+
+
+def test_frame_end_counts():
+    payload = b"".join(encode_message(ADD, seq=i + 1, qty=1) for i in range(2))
+    data = bytearray(udp_frame(payload + bytes(5)))
+    data[-1] ^= 0xFF
+    verdict = ingest.check_frame(ingest.Frame(bytes(data), False, "t"), port_config())
+    assert verdict.counts == ["UDP_CHECKSUM", "PARTIAL"] and len(verdict.messages) == 2
+    truncated = ingest.Frame(udp_frame(payload)[:-10], False, "t")
+    verdict = ingest.check_frame(truncated, port_config())
+    assert verdict.counts == ["LENGTH", "UDP_CHECKSUM", "PARTIAL"] and len(verdict.messages) == 1
+    no_checksum = ingest.Frame(udp_frame(payload, checksum=False) + bytes(20), False, "t")
+    verdict = ingest.check_frame(no_checksum, port_config())
+    assert verdict.counts == [] and len(verdict.messages) == 2
+
+
+def test_frame_file(tmp_path):
+    data = udp_frame(encode_message(ADD, seq=1, qty=1))
+    lines = []
+    for start in range(0, len(data), 8):
+        chunk = data[start:start + 8]
+        last = start + 8 >= len(data)
+        word = int.from_bytes(chunk.ljust(8, b"\0"), "little")
+        lines.append(f"B {word:016x} {(1 << len(chunk)) - 1:02x} {int(last)} 0")
+        if start == 8:
+            lines.append("G 3")
+    path = tmp_path / "f.txt"
+    path.write_text("\n".join(lines) + "\nM 0 1\n")
+    frames = ingest.read_frame_file(str(path))
+    assert len(frames) == 1 and frames[0].data == data
+    path.write_text("B 00 ff 1\n")
+    with pytest.raises(ingest.FrameFileError):
+        ingest.read_frame_file(str(path))
+
+
+# exact counts
+
+def test_exact_counts_bound_the_sketch():
+    feed = Feed("reduced")
+    for row, seed in enumerate((0x9E3779B1, 0x85EBCA77, 0xC2B2AE3D, 0x27D4EB2F)):
+        feed.write(0x120 + 4 * row, seed)
+    feed.write(0x010, 1)
+    exact = vq_exact.ExactCounts(8)
+    exact.attach(feed.model)
+    for i in range(600):
+        feed.send(ADD, order_id=i + 1, participant=i % 37, symbol=i % 5, price=1, qty=1,
+                  timestamp=(i // 20) * PANE)
+    counts = exact.exact_at_events()
+    assert counts[0] == 1 and counts[37 * 5] == 2
+    problems, report = exact.check()
+    assert problems == [], problems
+    assert any("accuracy" in line for line in report)
+
+
+# checker, on logs written by the model standing in for the design
+
+def frame_lines(data):
+    lines = []
+    for start in range(0, len(data), 8):
+        chunk = data[start:start + 8]
+        last = start + 8 >= len(data)
+        word = int.from_bytes(chunk.ljust(8, b"\0"), "little")
+        lines.append(f"B {word:016x} {(1 << len(chunk)) - 1:02x} {int(last)} 0")
+    return lines
+
+
+def write_loopback_test(directory, messages, writes, reads):
+    """Writes stimulus, frames and the logs that a design equal to the model would give."""
+    frames = [messages[i:i + 4] for i in range(0, len(messages), 4)]
+    stim = [f"APBW {addr:x} {data:x}" for addr, data in writes]
+    for number, frame in enumerate(frames):
+        name = f"frame{number}.txt"
+        (directory / name).write_text("\n".join(frame_lines(udp_frame(b"".join(frame)))) + "\n")
+        stim.append(f"SEND 0 {name}")
+    stim += ["DRAIN"] + [f"APBR {addr:x}" for addr in reads] + ["END"]
+    (directory / "stim.txt").write_text("\n".join(stim) + "\n")
+
+    model = Model()
+    merge, apb = [], []
+    cycle = 10
+    for addr, data in writes:
+        error = model.apb_write(addr, data)
+        merge.append(f"A {cycle:x} {addr:x} {data:x}")
+        apb.append(f"W {cycle:x} {addr:03x} {data:08x} {error}")
+        cycle += 10
+    cycle += 1000
+    time_ns = 10 ** 12
+    for index, data in enumerate(messages):
+        wire = bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+        result = model.message(0, index, data, time_ns)
+        crc_ok = int(result.cause != CAUSES["CRC"])
+        merge.append(f"E {cycle:x} 0 {index:08x} {time_ns:016x} {wire.hex()} {crc_ok}")
+        cycle += 3
+    model.port_counts[0][1] = len(frames)
+    cycle += 2000
+    for addr in reads:
+        data, error = model.apb_read(addr)
+        apb.append(f"R {cycle:x} {addr:03x} {data:08x} {error}")
+        cycle += 3
+    (directory / "merge.log").write_text("\n".join(merge) + "\n")
+    (directory / "apb.log").write_text("\n".join(apb) + "\n")
+    dma = [f"R {2000 + 10 * i:x} " + " ".join(f"{beat:016x}" for beat in record)
+           for i, record in enumerate(model.alerts + model.stats)]
+    (directory / "dma.log").write_text("\n".join(dma) + ("\n" if dma else ""))
+    lat = [f"L {record[1] >> 56:x} {record[1] & 0xFFFFFFFF:x} 3c" for record in model.alerts]
+    (directory / "lat.log").write_text("\n".join(lat) + ("\n" if lat else ""))
+    return model
+
+
+def loopback_case(directory):
+    writes = [(0x04C, 5000), (0x048, 0x0A000001), (0x008, 0x5), (0x114, 1), (0x130, 3),
+              (0x134, 1), (0x100, 1000), (0x010, 1)]
+    messages = []
+    for i in range(40):
+        messages.append(encode_message(ADD, seq=i + 1, order_id=i + 1, participant=i % 3, symbol=1,
+                                       price=10, qty=1, timestamp=10 ** 12 - 50_000 + 400 * i))
+    # a damaged copy is rejected under CRC and takes no sequence number
+    messages.insert(7, messages[6][:31] + bytes([messages[6][31] ^ 1]))
+    reads = list(range(0x400, 0x444, 4)) + [0x500, 0x504, 0x540, 0x480, 0x484, 0x00C, 0x014, 0x204]
+    return write_loopback_test(directory, messages, writes, reads)
+
+
+def run_checker(directory):
+    import check
+    checker = check.Checker(str(directory), "full")
+    checker.check()
+    return checker
+
+
+def test_checker_passes_matching_logs(tmp_path):
+    model = loopback_case(tmp_path)
+    assert model.alerts and model.stats
+    checker = run_checker(tmp_path)
+    assert checker.problems == [], checker.problems
+
+
+def test_checker_flags_differences(tmp_path):
+    loopback_case(tmp_path)
+    dma = (tmp_path / "dma.log").read_text().splitlines()
+    fields = dma[0].split()
+    fields[2 + 5] = f"{int(fields[2 + 5], 16) + 1:016x}"
+    dma[0] = " ".join(fields)
+    (tmp_path / "dma.log").write_text("\n".join(dma) + "\n")
+    apb = (tmp_path / "apb.log").read_text().replace(" 504 0000000b 0", " 504 0000000c 0")
+    (tmp_path / "apb.log").write_text(apb)
+    problems = run_checker(tmp_path).problems
+    assert any(p.startswith("alert record 0") for p in problems)
+    assert any("P0_FRAMES" in p for p in problems)
+
+
+def test_checker_fails_on_missing_log(tmp_path):
+    loopback_case(tmp_path)
+    (tmp_path / "lat.log").unlink()
+    assert run_checker(tmp_path).problems == ["missing lat.log"]
+
+
+def test_checker_infers_fifo_drops(tmp_path):
+    loopback_case(tmp_path)
+    merge = (tmp_path / "merge.log").read_text().splitlines()
+    dropped = next(i for i, line in enumerate(merge) if line.startswith("E ") and line.split()[3] == "00000003")
+    del merge[dropped]
+    (tmp_path / "merge.log").write_text("\n".join(merge) + "\n")
+    checker = run_checker(tmp_path)
+    assert any("P0_MESSAGES: 41, model 40" in p for p in checker.problems)
+    assert checker.model.port_counts[0][14] == 1
+    assert checker.model.irq_status & (1 << 4)
+
+
+def test_port_alignment_after_reset():
+    messages = [encode_message(ADD, seq=i + 1, qty=1) for i in range(10)]
+    config = port_config()
+    sends = []
+    for start in (0, 3, 6):
+        frame = ingest.Frame(udp_frame(b"".join(messages[start:start + 3])), False, "t")
+        sends.append(ingest.Send(0, frame, config, True, 0, ingest.check_frame(frame, config)))
+
+    def wire(data):
+        return bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+
+    # frame 1 is cut by the reset after its first message; frame 2 starts the new run
+    alignment = ingest.PortAlignment(0, sends, resets=1)
+    assert [alignment.locate(i, wire(messages[i])) for i in range(4)] == [0, 1, 2, 3]
+    assert alignment.locate(0, wire(messages[6])) == 6
+    assert alignment.locate(1, wire(messages[7])) == 7
+    assert alignment.runs == [0, 6]
+
+    strict = ingest.PortAlignment(0, sends, resets=0)
+    assert strict.locate(0, wire(messages[0])) == 0
+    assert strict.locate(0, wire(messages[6])) is None

@@ -1,0 +1,354 @@
+import os
+from dataclasses import dataclass, field
+
+MESSAGE_BYTES = 32
+MAX_IP_LENGTH = 1500
+
+
+class FrameFileError(Exception):
+    pass
+
+
+@dataclass
+class Frame:
+    data: bytes
+    error: bool
+    source: str
+
+
+@dataclass
+class PortConfig:
+    enable: bool = False
+    mac: int = 0
+    mac_filter: bool = False
+    ip: int = 0
+    udp: int = 0
+
+
+@dataclass
+class Verdict:
+    """What the port does with one frame."""
+    drop: str = None
+    counts: list = field(default_factory=list)
+    messages: list = field(default_factory=list)
+
+
+def read_frame_file(path):
+    """Returns the frames of one file; every line must parse."""
+    frames = []
+    beats = bytearray()
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            where = f"{path}:{number}"
+            if parts[0] == "G" and len(parts) == 2:
+                try:
+                    int(parts[1], 16)
+                except ValueError:
+                    raise FrameFileError(f"{where}: cannot parse '{line.strip()}'") from None
+                continue
+            if parts[0] == "M" and len(parts) == 3:
+                continue
+            if parts[0] != "B" or len(parts) != 5:
+                raise FrameFileError(f"{where}: cannot parse '{line.strip()}'")
+            try:
+                tdata = int(parts[1], 16)
+                tkeep = int(parts[2], 16)
+                tlast = int(parts[3], 16)
+                tuser = int(parts[4], 16)
+            except ValueError:
+                raise FrameFileError(f"{where}: cannot parse '{line.strip()}'") from None
+            width = 0
+            while width < 8 and (tkeep >> width) & 1:
+                width += 1
+            if tkeep >> width:
+                raise FrameFileError(f"{where}: tkeep {tkeep:02x} is not contiguous from bit 0")
+            if width != 8 and not tlast:
+                raise FrameFileError(f"{where}: partial tkeep before the last beat")
+            beats += tdata.to_bytes(8, "little")[:width]
+            if tlast:
+                frames.append(Frame(bytes(beats), bool(tuser), f"{path}:{number}"))
+                beats = bytearray()
+    if beats:
+        raise FrameFileError(f"{path}: ends inside a frame")
+    return frames
+
+
+def ones_sum(data):
+    if len(data) % 2:
+        data = bytes(data) + b"\x00"
+    total = 0
+    for i in range(0, len(data), 2):
+        total += (data[i] << 8) | data[i + 1]
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def check_frame(frame, config, ready=True):
+    """Frame acceptance by the order of checks in the specification."""
+    data = frame.data
+    verdict = Verdict()
+    if not config.enable:
+        verdict.drop = "DISABLED"
+        return verdict
+    if not ready:
+        verdict.drop = "NOT_READY"
+        return verdict
+
+    # headers
+    ip_start = 14
+    ethertype = int.from_bytes(data[12:14], "big") if len(data) >= 14 else None
+    if ethertype == 0x8100:
+        ip_start = 18
+        ethertype = int.from_bytes(data[16:18], "big") if len(data) >= 18 else None
+    ihl = data[ip_start] & 0xF if len(data) > ip_start else 5
+    header_bytes = max(ihl, 5) * 4
+    udp_start = ip_start + header_bytes
+    payload_start = udp_start + 8
+    if len(data) < payload_start:
+        verdict.drop = "RUNT"
+        return verdict
+    version = data[ip_start] >> 4
+    if ethertype != 0x0800 or version != 4 or ihl < 5 or data[ip_start + 9] != 17:
+        verdict.drop = "NOT_IP_UDP"
+        return verdict
+    ip_header = data[ip_start:udp_start]
+    if ones_sum(ip_header) != 0xFFFF:
+        verdict.drop = "IP_CHECKSUM"
+        return verdict
+    flags = int.from_bytes(ip_header[6:8], "big")
+    if flags & 0x2000 or flags & 0x1FFF:
+        verdict.drop = "FRAGMENT"
+        return verdict
+    total_length = int.from_bytes(ip_header[2:4], "big")
+    if total_length > MAX_IP_LENGTH:
+        verdict.drop = "OVERSIZE"
+        return verdict
+    destination_mac = int.from_bytes(data[0:6], "big")
+    destination_ip = int.from_bytes(ip_header[16:20], "big")
+    destination_port = int.from_bytes(data[udp_start + 2:udp_start + 4], "big")
+    if ((config.mac_filter and destination_mac != config.mac) or destination_ip != config.ip
+            or destination_port != config.udp):
+        verdict.drop = "FILTERED"
+        return verdict
+
+    # payload and end-of-frame counts
+    udp_length = int.from_bytes(data[udp_start + 4:udp_start + 6], "big")
+    checksum = int.from_bytes(data[udp_start + 6:udp_start + 8], "big")
+    datagram_end = udp_start + max(udp_length, 8)
+    arrived_end = min(datagram_end, len(data))
+    short = len(data) < datagram_end
+    if short or udp_length < 8 or udp_length > total_length - header_bytes:
+        verdict.counts.append("LENGTH")
+    if checksum != 0:
+        pseudo = ip_header[12:20] + bytes([0, 17]) + udp_length.to_bytes(2, "big")
+        if short or ones_sum(pseudo + data[udp_start:datagram_end]) != 0xFFFF:
+            verdict.counts.append("UDP_CHECKSUM")
+    if frame.error:
+        verdict.counts.append("FRAME_ERROR")
+    payload = data[payload_start:arrived_end]
+    whole = len(payload) // MESSAGE_BYTES
+    if len(payload) % MESSAGE_BYTES:
+        verdict.counts.append("PARTIAL")
+    verdict.messages = [payload[i * MESSAGE_BYTES:(i + 1) * MESSAGE_BYTES] for i in range(whole)]
+    return verdict
+
+
+def port_config_from_registers(registers, port):
+    base = 0x040 + 0x10 * port
+    mac_high = registers.get(base, 0)
+    return PortConfig(
+        enable=bool((registers.get(0x008, 0) >> port) & 1),
+        mac=((mac_high & 0xFFFF) << 32) | registers.get(base + 4, 0),
+        mac_filter=bool((mac_high >> 16) & 1),
+        ip=registers.get(base + 8, 0),
+        udp=registers.get(base + 12, 0) & 0xFFFF,
+    )
+
+
+class StimError(Exception):
+    pass
+
+
+@dataclass
+class Send:
+    """One frame as queued by the stimulus, with the port state when it was queued."""
+    port: int
+    frame: Frame
+    config: PortConfig
+    ready: bool
+    writes_before: int
+    verdict: Verdict = None
+    uncertain: bool = False
+
+
+@dataclass
+class Stimulus:
+    sends: list
+    writes: list
+    events: list
+    dma_backpressure: bool
+
+
+INIT_CYCLES = 40_000
+
+
+def read_stimulus(directory):
+    """Walks stim.txt and tags every frame with the port configuration in force.
+
+    A frame takes the enable and filter settings of the last writes before its
+    SEND line, and the core counts as not ready from a core reset until a POLL of
+    STATUS bit 0 or 40,000 cycles of WAIT. Frames queued between the last DRAIN
+    and a core reset, or while the core is not ready, are marked uncertain: their
+    counts depend on timing that the files do not show.
+    """
+    registers = {}
+    ready = True
+    waited = 0
+    sends, writes, events = [], [], []
+    reads = 0
+    drained = 0
+    backpressure = False
+    path = os.path.join(directory, "stim.txt")
+    with open(path) as handle:
+        lines = handle.readlines()
+    for number, line in enumerate(lines, 1):
+        parts = line.split()
+        if not parts or parts[0].startswith("#"):
+            continue
+        word = parts[0]
+        try:
+            if word == "WAIT":
+                waited += int(parts[1], 16)
+                if not ready and waited >= INIT_CYCLES:
+                    ready = True
+            elif word == "APBW":
+                addr, data = int(parts[1], 16), int(parts[2], 16)
+                writes.append((addr, data))
+                port_write = 0x040 <= addr <= 0x05C and addr % 4 == 0
+                if port_write and (registers.get(0x008, 0) >> ((addr - 0x040) // 0x10)) & 1:
+                    pass
+                elif addr == 0x008 or port_write:
+                    registers[addr] = data
+            elif word == "APBR":
+                int(parts[1], 16)
+                reads += 1
+            elif word == "POLL":
+                addr, mask, value = (int(x, 16) for x in parts[1:4])
+                if addr == 0x00C and mask & 1 and value & 1:
+                    ready = True
+            elif word == "SEND":
+                port = int(parts[1])
+                if port not in (0, 1):
+                    raise StimError(f"{path}:{number}: port {port}")
+                for frame in read_frame_file(os.path.join(directory, parts[2])):
+                    sends.append(Send(port, frame, port_config_from_registers(registers, port),
+                                      ready, len(writes), uncertain=not ready))
+            elif word == "DRAIN":
+                drained = len(sends)
+            elif word == "RESET":
+                domain = parts[1]
+                if domain not in ("core", "p0", "p1"):
+                    raise StimError(f"{path}:{number}: reset domain {domain}")
+                int(parts[2], 16)
+                events.append((domain, len(writes), len(sends), reads))
+                if domain == "core":
+                    # frames queued since the last drain may be cut anywhere by the reset
+                    for send in sends[drained:]:
+                        send.uncertain = True
+                    registers = {}
+                    ready = False
+                    waited = 0
+            elif word == "DMABP":
+                if int(parts[1], 16) > 0:
+                    backpressure = True
+            elif word == "TIME":
+                int(parts[1], 16)
+            elif word == "END":
+                break
+            else:
+                raise StimError(f"{path}:{number}: unknown command '{word}'")
+        except (IndexError, ValueError):
+            raise StimError(f"{path}:{number}: cannot parse '{line.strip()}'") from None
+    for send in sends:
+        send.verdict = check_frame(send.frame, send.config, send.ready)
+    return Stimulus(sends, writes, events, backpressure)
+
+
+@dataclass
+class Cut:
+    """One message cut by a port, placed against the merge log."""
+    send: int
+    offset: int
+    data: bytes
+
+
+class PortAlignment:
+    """Matches the messages a port cut with the (port, index) slots of the merge log.
+
+    Within one run of the port (between port resets) indices count the cut
+    messages from zero. A port reset starts a new run, which is placed by the
+    content of its first slot, because the frame in progress at the reset is lost
+    at a point that the files do not show. A new run is allowed only where the
+    stimulus resets the port.
+    """
+
+    def __init__(self, port, sends, resets):
+        self.port = port
+        self.cuts = []
+        for number, send in enumerate(sends):
+            if send.port != port or send.verdict.drop:
+                continue
+            for offset, data in enumerate(send.verdict.messages):
+                self.cuts.append(Cut(number, offset, data))
+        self.resets_left = resets
+        self.run_start = 0
+        self.last_index = None
+        self.last_cut = None
+        self.runs = [0]
+
+    def locate(self, index, wire):
+        """Returns the cut position of a merge-log slot, or None when no cut matches."""
+        position = self.run_start + index
+        in_order = self.last_index is None or index > self.last_index
+        if in_order and position < len(self.cuts) and same_fields(self.cuts[position].data, wire):
+            self.last_index = index
+            self.last_cut = position
+            return position
+        if self.resets_left <= 0:
+            return None
+        for run_start in self.send_starts(self.next_send_start()):
+            position = run_start + index
+            if position < len(self.cuts) and same_fields(self.cuts[position].data, wire):
+                self.resets_left -= 1
+                self.runs.append(run_start)
+                self.run_start = run_start
+                self.last_index = index
+                self.last_cut = position
+                return position
+        return None
+
+    def next_send_start(self):
+        if self.last_cut is None:
+            return 0
+        send = self.cuts[self.last_cut].send
+        position = self.last_cut
+        while position < len(self.cuts) and self.cuts[position].send == send:
+            position += 1
+        return position
+
+    def send_starts(self, start):
+        position = start
+        while position < len(self.cuts):
+            yield position
+            send = self.cuts[position].send
+            while position < len(self.cuts) and self.cuts[position].send == send:
+                position += 1
+
+
+def same_fields(data, wire):
+    """Compares a cut message with a merge-log message, which carries fields only."""
+    return (data[0] & 0xF3) == (wire[0] & 0xF3) and data[1:30] == wire[1:30]

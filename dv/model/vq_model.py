@@ -1,0 +1,998 @@
+from dataclasses import dataclass
+
+MASK32 = 0xFFFFFFFF
+MASK64 = (1 << 64) - 1
+PANES = 16
+
+
+@dataclass(frozen=True)
+class Sizes:
+    symbols: int
+    participants: int
+    sessions: int
+    bucket_bits: int
+    sketch_bits: int
+    heavy_slots: int
+    sketch_rows: int = 4
+
+    @property
+    def sketch_width(self):
+        return 1 << self.sketch_bits
+
+    @property
+    def buckets(self):
+        return 1 << self.bucket_bits
+
+    @property
+    def table_load_limit(self):
+        return (4 * 4 * self.buckets * 9) // 10
+
+
+BUILDS = {
+    "full": Sizes(symbols=1024, participants=4096, sessions=64, bucket_bits=13, sketch_bits=12, heavy_slots=256),
+    "reduced": Sizes(symbols=64, participants=256, sessions=64, bucket_bits=8, sketch_bits=8, heavy_slots=32),
+}
+
+# message types
+ADD, CANCEL, PARTIAL, REPLACE, EXECUTE, HEARTBEAT = 1, 2, 3, 4, 5, 6
+EVENT_TYPES = (ADD, CANCEL, PARTIAL, REPLACE, EXECUTE)
+
+# reject causes, numbered as their counters
+CAUSES = {
+    "CRC": 1, "UNKNOWN_TYPE": 2, "SESSION_RANGE": 3, "SYMBOL_RANGE": 4,
+    "PARTICIPANT_RANGE": 5, "PRICE_RANGE": 6, "QTY_RANGE": 7, "TIME_SKEW": 8,
+    "DUPLICATE": 9, "REPLAY": 10, "DUP_ORDER": 11, "UNKNOWN_ORDER": 12,
+    "FIELD_MISMATCH": 13, "STALE_ORDER": 14, "TABLE_FULL": 15, "OVER_RESTING": 16,
+}
+CAUSE_NAMES = {code: name for name, code in CAUSES.items()}
+
+EVENT_COUNTERS = [
+    "GAPS", "ALERTS", "SUPPRESSED_SYMBOL", "SUPPRESSED_RATE", "ALERT_DROPPED",
+    "STATS_DROPPED", "OVERFLOW_FULL", "AGG_OVERFLOW", "CROSSED", "SUSPECT_SYMBOLS",
+    "RELOCATIONS",
+]
+PORT_COUNTERS = [
+    "MESSAGES", "FRAMES", "NOT_IP_UDP", "FILTERED", "FRAGMENT", "OVERSIZE",
+    "IP_CHECKSUM", "RUNT", "NOT_READY", "DISABLED", "UDP_CHECKSUM", "FRAME_ERROR",
+    "LENGTH", "PARTIAL", "FIFO_FULL", "PORT_RESET",
+]
+
+# interrupt status bits
+IRQ_SUSPECT, IRQ_GAP, IRQ_RECORD_DROPPED, IRQ_STASH_FULL = 0, 1, 2, 3
+IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE = 4, 5, 6
+
+# alert classes, as in the class mask
+RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR = range(5)
+
+# session states
+UNSYNCED, IN_SEQUENCE, GAP_OPEN = 0, 1, 2
+
+# table commands
+CMD_SESSION_RESYNC, CMD_SYMBOL_RESYNC, CMD_TABLE_READ, CMD_TABLE_WRITE = 1, 2, 3, 4
+TBL_LIMITS, TBL_SESSION, TBL_SYMBOL, TBL_ORDER, TBL_LEVEL = 0, 1, 2, 3, 4
+TBL_PARTICIPANT, TBL_SKETCH, TBL_HEAVY, TBL_ALERT = 5, 6, 7, 8
+
+REC_ALERT, REC_PANE, REC_HEAVY = 0x01, 0x02, 0x03
+ALERT_BEATS, PANE_BEATS, HEAVY_BEATS = 9, 5, 4
+PANE_TAG_BITS = 20
+
+ORDER_HASH = (0x9E3779B1, 0x85EBCA77, 0xC2B2AE3D, 0x27D4EB2F)
+
+
+# shadow configuration: address, name, field mask, reset value
+SHADOWS = [
+    (0x100, "PANE_NS", MASK32, 6_250_000),
+    (0x104, "SKEW_NS", MASK32, 1_000_000),
+    (0x108, "FLEETING_NS", MASK32, 0),
+    (0x10C, "AWAY_TICKS", MASK32, 0),
+    (0x110, "CROSS_GRACE_NS", MASK32, 0),
+    (0x114, "CLASS_ENABLE", 0x1F, 0),
+    (0x118, "KEY_MODE", 0x1, 0),
+    (0x120, "SEED0", MASK32, 0x2545F491),
+    (0x124, "SEED1", MASK32, 0x9E3779B9),
+    (0x128, "SEED2", MASK32, 0x7FEB352D),
+    (0x12C, "SEED3", MASK32, 0x846CA68B),
+    (0x130, "RATE_ON", MASK32, MASK32),
+    (0x134, "RATE_OFF", MASK32, MASK32),
+    (0x138, "CANCEL_NUM", MASK32, MASK32),
+    (0x13C, "CANCEL_DEN", 0xFFFF, 1),
+    (0x140, "CANCEL_MIN", MASK32, MASK32),
+    (0x144, "ORDER_NUM", MASK32, MASK32),
+    (0x148, "ORDER_DEN", 0xFFFF, 1),
+    (0x14C, "ORDER_MIN", MASK32, MASK32),
+    (0x150, "FLEET_ON", MASK32, MASK32),
+    (0x154, "FLEET_OFF", MASK32, MASK32),
+    (0x158, "PAIR_ON", MASK32, MASK32),
+    (0x15C, "PAIR_OFF", MASK32, MASK32),
+    (0x160, "TOKEN_NS", MASK32, 1_000),
+    (0x164, "TOKEN_DEPTH", 0xFF, 4),
+]
+SHADOW_ADDR = {name: addr for addr, name, _, _ in SHADOWS}
+SHADOW_MASK = {addr: mask for addr, _, mask, _ in SHADOWS}
+SHADOW_RESET = {addr: value for addr, _, _, value in SHADOWS}
+SKETCH_FIELDS = ("KEY_MODE", "SEED0", "SEED1", "SEED2", "SEED3")
+
+# plain read-write registers outside the shadow set
+PLAIN_RW = {
+    0x008: 0x1F,        # CTRL
+    0x018: 0x7F,        # IRQ_ENABLE
+    0x040: 0x1FFFF,     # P0_MAC_HI
+    0x044: MASK32,      # P0_MAC_LO
+    0x048: MASK32,      # P0_IP
+    0x04C: 0xFFFF,      # P0_UDP
+    0x050: 0x1FFFF,
+    0x054: MASK32,
+    0x058: MASK32,
+    0x05C: 0xFFFF,
+    0x300: 0xF7,        # TBL_CTRL
+    0x304: MASK32,      # TBL_INDEX
+    0x310: MASK32,
+    0x314: MASK32,
+    0x318: MASK32,
+    0x31C: MASK32,
+}
+
+ID_VALUE = 0x56515344
+VERSION_VALUE = 0x00010000
+
+
+def crc16(data):
+    crc = 0xFFFF
+    for byte in data:
+        crc ^= byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021) if crc & 0x8000 else (crc << 1)
+            crc &= 0xFFFF
+    return crc
+
+
+def _crc_table():
+    table = []
+    for byte in range(256):
+        crc = byte << 8
+        for _ in range(8):
+            crc = ((crc << 1) ^ 0x1021) if crc & 0x8000 else (crc << 1)
+            crc &= 0xFFFF
+        table.append(crc)
+    return table
+
+
+CRC_TABLE = _crc_table()
+
+
+def crc16_fast(data):
+    crc = 0xFFFF
+    for byte in data:
+        crc = ((crc << 8) & 0xFFFF) ^ CRC_TABLE[(crc >> 8) ^ byte]
+    return crc
+
+
+class Message:
+    __slots__ = ("raw", "type", "retrans", "side", "session", "participant", "symbol",
+                 "seq", "order_id", "price", "qty", "timestamp", "crc_ok")
+
+    def __init__(self, raw):
+        if len(raw) != 32:
+            raise ValueError("a message is 32 bytes")
+        self.raw = bytes(raw)
+        head = raw[0]
+        self.type = head >> 4
+        self.retrans = (head >> 1) & 1
+        self.side = head & 1
+        self.session = raw[1]
+        self.participant = int.from_bytes(raw[2:4], "big")
+        self.symbol = int.from_bytes(raw[4:6], "big")
+        self.seq = int.from_bytes(raw[6:10], "big")
+        self.order_id = int.from_bytes(raw[10:14], "big")
+        self.price = int.from_bytes(raw[14:18], "big")
+        self.qty = int.from_bytes(raw[18:22], "big")
+        self.timestamp = int.from_bytes(raw[22:30], "big")
+        self.crc_ok = crc16_fast(raw[:30]) == int.from_bytes(raw[30:32], "big")
+
+
+def encode_message(msg_type, session=0, seq=0, participant=0, symbol=0, order_id=0,
+                   price=0, qty=0, timestamp=0, side=0, retrans=0, crc=None):
+    body = bytes([(msg_type << 4) | (retrans << 1) | side, session])
+    body += participant.to_bytes(2, "big") + symbol.to_bytes(2, "big")
+    body += seq.to_bytes(4, "big") + order_id.to_bytes(4, "big")
+    body += price.to_bytes(4, "big") + qty.to_bytes(4, "big")
+    body += timestamp.to_bytes(8, "big")
+    if crc is None:
+        crc = crc16_fast(body)
+    return body + crc.to_bytes(2, "big")
+
+
+def order_bucket(way, session, order_id, bucket_bits):
+    key = (order_id ^ (session << 26)) & MASK32
+    return ((key * ORDER_HASH[way]) & MASK32) >> (32 - bucket_bits)
+
+
+def sketch_column(key, seed, column_bits):
+    return ((key * (seed | 1)) & MASK32) >> (32 - column_bits)
+
+
+class WindowBank:
+    """Per-key windowed counters: a pane tag, 16 pane counters and a running total per lane."""
+
+    def __init__(self, lanes):
+        self.lanes = lanes
+        self.words = {}
+
+    def word(self, key, pane):
+        word = self.words.get(key)
+        if word is None:
+            word = [pane, [0] * self.lanes, [[0] * PANES for _ in range(self.lanes)]]
+            self.words[key] = word
+            return word
+        step = pane - word[0]
+        if step >= PANES:
+            word[1] = [0] * self.lanes
+            word[2] = [[0] * PANES for _ in range(self.lanes)]
+        elif step > 0:
+            totals, panes = word[1], word[2]
+            for lane in range(self.lanes):
+                counts = panes[lane]
+                for p in range(word[0] + 1, pane + 1):
+                    index = p & (PANES - 1)
+                    totals[lane] -= counts[index]
+                    counts[index] = 0
+        word[0] = pane
+        return word
+
+    def totals(self, key, pane):
+        if key not in self.words:
+            return [0] * self.lanes
+        return list(self.word(key, pane)[1])
+
+    def add(self, key, pane, increments):
+        word = self.word(key, pane)
+        index = pane & (PANES - 1)
+        for lane, amount in enumerate(increments):
+            if amount:
+                word[1][lane] += amount
+                word[2][lane][index] += amount
+        return word[1]
+
+    def pane_count(self, key, pane, lane, at_pane):
+        """Count of one earlier pane still in the window at at_pane."""
+        if key not in self.words or pane < at_pane - (PANES - 1) or pane > at_pane:
+            return 0
+        return self.word(key, at_pane)[2][lane][pane & (PANES - 1)]
+
+    def clear(self):
+        self.words = {}
+
+
+class Order:
+    __slots__ = ("symbol", "participant", "side", "price", "qty", "add_time", "generation")
+
+    def __init__(self, symbol, participant, side, price, qty, add_time, generation):
+        self.symbol = symbol
+        self.participant = participant
+        self.side = side
+        self.price = price
+        self.qty = qty
+        self.add_time = add_time
+        self.generation = generation
+
+
+class BookSide:
+    __slots__ = ("levels", "best", "is_bid")
+
+    def __init__(self, is_bid):
+        self.levels = {}
+        self.best = None
+        self.is_bid = is_bid
+
+    def better(self, a, b):
+        return a > b if self.is_bid else a < b
+
+    def add(self, price, qty):
+        """Adds to a level; returns False when the aggregate would overflow."""
+        total = self.levels.get(price, 0) + qty
+        if total > MASK32:
+            return False
+        self.levels[price] = total
+        if self.best is None or self.better(price, self.best):
+            self.best = price
+        return True
+
+    def sub(self, price, qty):
+        total = self.levels.get(price, 0) - qty
+        if total > 0:
+            self.levels[price] = total
+            return
+        self.levels.pop(price, None)
+        if price == self.best:
+            if self.levels:
+                self.best = max(self.levels) if self.is_bid else min(self.levels)
+            else:
+                self.best = None
+
+
+class Symbol:
+    __slots__ = ("suspect", "quarantined", "generation", "cross_time", "bid", "ask",
+                 "min_price", "max_price", "max_qty")
+
+    def __init__(self):
+        self.suspect = False
+        self.quarantined = False
+        self.generation = 0
+        self.cross_time = None
+        self.bid = BookSide(True)
+        self.ask = BookSide(False)
+        self.min_price = 0
+        self.max_price = MASK32
+        self.max_qty = MASK32
+
+    def side(self, side):
+        return self.ask if side else self.bid
+
+    def crossed(self):
+        return self.bid.best is not None and self.ask.best is not None and self.bid.best >= self.ask.best
+
+
+class Session:
+    __slots__ = ("state", "expected", "symbols")
+
+    def __init__(self):
+        self.state = UNSYNCED
+        self.expected = 0
+        self.symbols = set()
+
+
+class Result:
+    """What became of one message slot."""
+    __slots__ = ("cause", "pane", "advanced", "epoch", "gap", "estimate", "alert",
+                 "stream_time", "accepted")
+
+    def __init__(self):
+        self.cause = 0
+        self.pane = 0
+        self.advanced = False
+        self.epoch = False
+        self.gap = False
+        self.estimate = None
+        self.alert = None
+        self.stream_time = 0
+        self.accepted = False
+
+
+class Model:
+    def __init__(self, build="full"):
+        self.sizes = BUILDS[build]
+        # hooks that say whether an output FIFO takes a record; the checker sets
+        # them when the design's drops must be followed
+        self.alert_fifo_takes = lambda record: True
+        self.stats_fifo_takes = lambda record: True
+        # observers, for the exact counts and the accuracy measure
+        self.on_sketch_event = None
+        self.on_pane_advance = None
+        self.on_sketch_restart = None
+        self.alerts = []
+        self.stats = []
+        self.reset_core()
+
+    # core reset
+    def reset_core(self):
+        sizes = self.sizes
+        self.registers = {addr: 0 for addr in PLAIN_RW}
+        self.shadow = dict(SHADOW_RESET)
+        self.active = dict(SHADOW_RESET)
+        self.pending = None
+        self.irq_status = 1 << IRQ_INIT_DONE
+        self.table_busy = False
+        self.table_done = False
+        self.table_start = None
+        self.rdata = [0] * 8
+
+        self.counters = {name: 0 for name in EVENT_COUNTERS}
+        self.cause_counts = [0] * 17
+        self.accepted_count = 0
+        self.port_counts = [[0] * len(PORT_COUNTERS) for _ in range(2)]
+        self.accepted_since_reset = 0
+        self.rejected_since_reset = 0
+        self.stale_either = 0
+
+        self.sessions = [Session() for _ in range(sizes.sessions)]
+        self.symbols = [Symbol() for _ in range(sizes.symbols)]
+        self.orders = {}
+        self.live_orders = 0
+        self.peak_orders = 0
+
+        self.started = False
+        self.phased = False
+        self.pane = 0
+        self.pane_end = 0
+        self.stream_time = 0
+
+        self.participants = WindowBank(6)
+        self.window_total = WindowBank(1)
+        self.sketch = [WindowBank(1) for _ in range(sizes.sketch_rows)]
+        self.sketch_restart_pane = None
+        self.alert_bits = {}
+        self.alert_time = {}
+
+    # configuration helpers
+    def cfg(self, name):
+        return self.active[SHADOW_ADDR[name]]
+
+    def ctrl(self, bit):
+        return (self.registers[0x008] >> bit) & 1
+
+    def raise_irq(self, bit):
+        self.irq_status |= 1 << bit
+
+    def count(self, name, amount=1):
+        self.counters[name] = (self.counters[name] + amount) & MASK32
+
+    def reject(self, result, cause):
+        result.cause = CAUSES[cause]
+        self.cause_counts[result.cause] = (self.cause_counts[result.cause] + 1) & MASK32
+        self.rejected_since_reset += 1
+        return result
+
+    def make_suspect(self, symbol):
+        state = self.symbols[symbol]
+        if not state.suspect:
+            state.suspect = True
+            self.count("SUSPECT_SYMBOLS")
+            self.raise_irq(IRQ_SUSPECT)
+
+    def apply_config(self, new):
+        old = self.active
+        self.active = dict(new)
+        pane_changed = old[SHADOW_ADDR["PANE_NS"]] != new[SHADOW_ADDR["PANE_NS"]]
+        sketch_changed = any(old[SHADOW_ADDR[name]] != new[SHADOW_ADDR[name]] for name in SKETCH_FIELDS)
+        return pane_changed, sketch_changed
+
+    def restart_sketch(self):
+        for row in self.sketch:
+            row.clear()
+        self.sketch_restart_pane = self.pane
+        if self.on_sketch_restart:
+            self.on_sketch_restart(self.pane)
+
+    # message slot
+    def message(self, port, index, data, time_ns):
+        msg = data if isinstance(data, Message) else Message(data)
+        result = Result()
+        sizes = self.sizes
+        self.port_counts[port][0] = (self.port_counts[port][0] + 1) & MASK32
+
+        if not msg.crc_ok:
+            return self.finish(self.reject(result, "CRC"))
+        if msg.session >= sizes.sessions:
+            return self.finish(self.reject(result, "SESSION_RANGE"))
+
+        # sequence rules, applied whatever the later checks give
+        session = self.sessions[msg.session]
+        heartbeat = msg.type == HEARTBEAT
+        next_expected = msg.seq if heartbeat else (msg.seq + 1) & MASK32
+        if session.state == UNSYNCED:
+            session.state = IN_SEQUENCE
+            session.expected = next_expected
+        elif msg.seq == session.expected:
+            session.expected = next_expected
+        elif msg.seq > session.expected:
+            result.gap = True
+            self.count("GAPS")
+            self.raise_irq(IRQ_GAP)
+            session.state = GAP_OPEN
+            session.expected = next_expected
+        else:
+            return self.finish(self.reject(result, "REPLAY" if msg.retrans else "DUPLICATE"))
+
+        if result.gap:
+            for symbol in session.symbols:
+                self.symbols[symbol].quarantined = True
+
+        if msg.type < ADD or msg.type > HEARTBEAT:
+            return self.finish(self.reject(result, "UNKNOWN_TYPE"))
+        if not heartbeat:
+            if msg.symbol >= sizes.symbols:
+                return self.finish(self.reject(result, "SYMBOL_RANGE"))
+            if msg.participant >= sizes.participants:
+                return self.finish(self.reject(result, "PARTICIPANT_RANGE"))
+            limits = self.symbols[msg.symbol]
+            if msg.type in (ADD, REPLACE) and not limits.min_price <= msg.price <= limits.max_price:
+                return self.finish(self.reject(result, "PRICE_RANGE"))
+            if msg.type in (ADD, PARTIAL, REPLACE, EXECUTE) and not 0 < msg.qty <= limits.max_qty:
+                return self.finish(self.reject(result, "QTY_RANGE"))
+        if msg.timestamp > time_ns + self.cfg("SKEW_NS"):
+            return self.finish(self.reject(result, "TIME_SKEW"))
+
+        # accepted by the sequencer
+        if not heartbeat:
+            session.symbols.add(msg.symbol)
+            if session.state == GAP_OPEN:
+                self.symbols[msg.symbol].quarantined = True
+        self.advance_time(msg.timestamp, result)
+        result.stream_time = self.stream_time
+
+        if heartbeat:
+            return self.finish(self.accept(result))
+        return self.finish(self.event(msg, result, time_ns))
+
+    def finish(self, result):
+        result.pane = self.pane
+        return result
+
+    def accept(self, result):
+        result.accepted = True
+        self.accepted_count = (self.accepted_count + 1) & MASK32
+        self.accepted_since_reset += 1
+        return result
+
+    def advance_time(self, timestamp, result):
+        width = self.cfg("PANE_NS")
+        if not self.phased:
+            self.phased = True
+            self.started = True
+            self.pane_end = timestamp + width
+            self.stream_time = max(self.stream_time, timestamp)
+            return
+        self.stream_time = max(self.stream_time, timestamp)
+        if timestamp < self.pane_end:
+            return
+
+        # pane advance; the slot is the epoch when a commit is pending
+        old_pane = self.pane
+        steps = sum(1 for j in range(PANES) if timestamp >= self.pane_end + j * width)
+        if timestamp < self.pane_end + (PANES - 1) * width:
+            new_pane = self.pane + steps
+            new_end = self.pane_end + steps * width
+        else:
+            new_pane = self.pane + PANES
+            new_end = timestamp + width
+        sketch_changed = False
+        if self.pending is not None:
+            result.epoch = True
+            pane_changed, sketch_changed = self.apply_config(self.pending)
+            self.pending = None
+            if pane_changed:
+                new_pane = self.pane + PANES
+                new_end = timestamp + self.cfg("PANE_NS")
+        self.pane = new_pane & MASK32
+        self.pane_end = new_end
+        result.advanced = True
+        if sketch_changed:
+            self.restart_sketch()
+        if self.on_pane_advance:
+            self.on_pane_advance(old_pane, self.pane)
+        if self.ctrl(2):
+            window = self.window_total.totals(0, self.pane)[0]
+            record = (
+                (REC_PANE << 56) | (PANE_BEATS << 48) | self.pane,
+                self.stream_time & MASK64,
+                window & MASK32,
+                ((self.accepted_since_reset & MASK32) << 32) | (self.rejected_since_reset & MASK32),
+                0,
+            )
+            self.queue_stats(record)
+
+    def queue_stats(self, record):
+        if self.stats_fifo_takes(record):
+            self.stats.append(record)
+        else:
+            self.count("STATS_DROPPED")
+            self.raise_irq(IRQ_RECORD_DROPPED)
+
+    # order table, book, counters, sketch and alerts
+    def event(self, msg, result, time_ns):
+        key = (msg.session, msg.order_id)
+        symbol = self.symbols[msg.symbol]
+        stored = self.orders.get(key)
+        stale = stored is not None and stored.generation != self.symbols[stored.symbol].generation
+
+        if msg.type == ADD:
+            if stored is not None and not stale:
+                self.make_suspect(msg.symbol)
+                return self.reject(result, "DUP_ORDER")
+        else:
+            if stored is None:
+                return self.reject(result, "UNKNOWN_ORDER")
+            if stale:
+                # the scrubber may already have removed the entry
+                self.stale_either += 1
+                return self.reject(result, "STALE_ORDER")
+            if (stored.participant != msg.participant or stored.symbol != msg.symbol
+                    or stored.side != msg.side):
+                self.make_suspect(msg.symbol)
+                return self.reject(result, "FIELD_MISMATCH")
+            if msg.type in (PARTIAL, EXECUTE) and msg.qty > stored.qty:
+                self.make_suspect(msg.symbol)
+                return self.reject(result, "OVER_RESTING")
+
+        # crossed-book grace, tested before the event's own operations
+        if (symbol.cross_time is not None and symbol.crossed()
+                and self.stream_time - symbol.cross_time > self.cfg("CROSS_GRACE_NS")):
+            self.count("CROSSED")
+            self.make_suspect(msg.symbol)
+
+        side = symbol.side(msg.side)
+        best_before = side.best
+        lanes = [1, 0, 0, 0, 0, 0]
+        if msg.type == ADD:
+            self.orders[key] = Order(msg.symbol, msg.participant, msg.side, msg.price, msg.qty,
+                                     msg.timestamp & MASK32, symbol.generation)
+            self.live_orders += 1
+            self.peak_orders = max(self.peak_orders, self.live_orders)
+            self.book_add(msg.symbol, side, msg.price, msg.qty)
+            lanes[1] = 1
+        elif msg.type == CANCEL:
+            del self.orders[key]
+            self.live_orders -= 1
+            self.book_sub(msg.symbol, side, stored.price, stored.qty)
+            lanes[2] = 1
+            if ((msg.timestamp - stored.add_time) & MASK32) < self.cfg("FLEETING_NS"):
+                lanes[4] = 1
+        elif msg.type in (PARTIAL, EXECUTE):
+            stored.qty -= msg.qty
+            if stored.qty == 0:
+                del self.orders[key]
+                self.live_orders -= 1
+            self.book_sub(msg.symbol, side, stored.price, msg.qty)
+            lanes[2 if msg.type == PARTIAL else 3] = 1
+        else:
+            self.book_sub(msg.symbol, side, stored.price, stored.qty)
+            stored.price = msg.price
+            stored.qty = msg.qty
+            self.book_add(msg.symbol, side, msg.price, msg.qty)
+
+        excluded = symbol.suspect or symbol.quarantined
+        if msg.type == ADD and not excluded and best_before is not None:
+            distance = best_before - msg.price if msg.side == 0 else msg.price - best_before
+            if distance > self.cfg("AWAY_TICKS"):
+                lanes[5] = 1
+
+        self.accept(result)
+        pane = self.pane
+        counts = self.participants.add(msg.participant, pane, lanes)
+        self.window_total.add(0, pane, (1,))
+        estimate = self.sketch_update(msg, pane)
+        result.estimate = estimate
+        self.alert(msg, result, counts, estimate, excluded, time_ns)
+        return result
+
+    def book_add(self, symbol_index, side, price, qty):
+        if not side.add(price, qty):
+            self.count("AGG_OVERFLOW")
+            self.make_suspect(symbol_index)
+        self.track_cross(symbol_index)
+
+    def book_sub(self, symbol_index, side, price, qty):
+        side.sub(price, qty)
+        self.track_cross(symbol_index)
+
+    def track_cross(self, symbol_index):
+        symbol = self.symbols[symbol_index]
+        if symbol.crossed():
+            if symbol.cross_time is None:
+                symbol.cross_time = self.stream_time
+        else:
+            symbol.cross_time = None
+
+    def sketch_key(self, msg):
+        low = msg.session if self.cfg("KEY_MODE") else msg.symbol
+        return ((msg.participant << 16) | low) & MASK32
+
+    def sketch_columns(self, key):
+        bits = self.sizes.sketch_bits
+        return [sketch_column(key, self.active[SHADOW_ADDR[f"SEED{row}"]], bits)
+                for row in range(self.sizes.sketch_rows)]
+
+    def sketch_update(self, msg, pane):
+        key = self.sketch_key(msg)
+        index = pane & (PANES - 1)
+        words = [row.word(column, pane) for row, column in zip(self.sketch, self.sketch_columns(key))]
+        current = [word[2][0][index] for word in words]
+        smallest = min(current)
+        for word, value in zip(words, current):
+            if value == smallest:
+                word[1][0] += 1
+                word[2][0][index] += 1
+        estimate = min(word[1][0] for word in words) + self.restart_bound(msg.participant, pane)
+        if self.on_sketch_event:
+            self.on_sketch_event(key, pane, estimate)
+        return estimate
+
+    def restart_bound(self, participant, pane):
+        restart = self.sketch_restart_pane
+        if restart is None or pane - restart >= PANES - 1:
+            return 0
+        total = 0
+        for earlier in range(max(pane - (PANES - 1), 0), restart):
+            total += self.participants.pane_count(participant, earlier, 0, pane)
+        return total
+
+    def seeds_programmed(self):
+        return all(self.cfg(f"SEED{row}") for row in range(self.sizes.sketch_rows))
+
+    def sketch_estimate(self, key, pane):
+        """Estimate of a key without an update, for the accuracy measure."""
+        return min(row.totals(column, pane)[0] for row, column in zip(self.sketch, self.sketch_columns(key)))
+
+    def alert(self, msg, result, counts, estimate, excluded, time_ns):
+        messages, adds, cancels, executions, fleeting, away = counts
+        enable = self.cfg("CLASS_ENABLE")
+        bits = self.alert_bits.get(msg.participant, 0)
+
+        cancel_on_num = self.cfg("CANCEL_NUM") & 0xFFFF
+        cancel_off_num = self.cfg("CANCEL_NUM") >> 16
+        cancel_den = self.cfg("CANCEL_DEN")
+        cancel_min = self.cfg("CANCEL_MIN")
+        order_on_num = self.cfg("ORDER_NUM") & 0xFFFF
+        order_off_num = self.cfg("ORDER_NUM") >> 16
+        order_den = self.cfg("ORDER_DEN")
+        order_min = self.cfg("ORDER_MIN")
+        on = [
+            messages > self.cfg("RATE_ON"),
+            cancels * cancel_den > executions * cancel_on_num and cancels >= cancel_min,
+            adds * order_den > executions * order_on_num and adds >= order_min,
+            fleeting > self.cfg("FLEET_ON"),
+            estimate > self.cfg("PAIR_ON"),
+        ]
+        off = [
+            messages <= self.cfg("RATE_OFF"),
+            not (cancels * cancel_den > executions * cancel_off_num and cancels >= cancel_min),
+            not (adds * order_den > executions * order_off_num and adds >= order_min),
+            fleeting <= self.cfg("FLEET_OFF"),
+            estimate <= self.cfg("PAIR_OFF"),
+        ]
+        mask = 0
+        cleared = bits
+        for cls in range(5):
+            if not (enable >> cls) & 1:
+                continue
+            if (bits >> cls) & 1:
+                if off[cls]:
+                    cleared &= ~(1 << cls)
+            elif on[cls]:
+                mask |= 1 << cls
+        bits = cleared
+        self.alert_bits[msg.participant] = bits
+        if not mask:
+            return
+
+        if excluded:
+            self.count("SUPPRESSED_SYMBOL")
+            return
+        depth = self.cfg("TOKEN_DEPTH")
+        period = self.cfg("TOKEN_NS")
+        now = self.stream_time
+        schedule = self.alert_time.get(msg.participant, 0)
+        if depth == 0 or now + (depth - 1) * period < schedule:
+            self.count("SUPPRESSED_RATE")
+            return
+
+        record = (
+            (REC_ALERT << 56) | (ALERT_BEATS << 48) | (mask << 40) | (msg.participant << 16) | msg.symbol,
+            (msg.session << 56) | (msg.type << 52) | msg.seq,
+            (msg.order_id << 32) | (self.pane & MASK32),
+            msg.timestamp,
+            time_ns & MASK64,
+            ((messages & MASK32) << 32) | (adds & MASK32),
+            ((cancels & MASK32) << 32) | (executions & MASK32),
+            ((fleeting & MASK32) << 32) | (away & MASK32),
+            (estimate & MASK32) << 32,
+        )
+        if not self.alert_fifo_takes(record):
+            self.count("ALERT_DROPPED")
+            self.raise_irq(IRQ_RECORD_DROPPED)
+            return
+        self.alerts.append(record)
+        self.alert_time[msg.participant] = max(schedule, now) + period
+        self.alert_bits[msg.participant] = bits | mask
+        self.count("ALERTS")
+        result.alert = record
+
+    # table commands
+    def command(self, op, table, index, data):
+        response = None
+        if op == CMD_SESSION_RESYNC:
+            if index < self.sizes.sessions:
+                session = self.sessions[index]
+                session.state = UNSYNCED
+                session.expected = 0
+                session.symbols = set()
+        elif op == CMD_SYMBOL_RESYNC:
+            if index < self.sizes.symbols:
+                self.resync_symbol(index)
+        elif op == CMD_TABLE_READ:
+            response = self.table_read(table, index, data)
+        elif op == CMD_TABLE_WRITE:
+            if table == TBL_LIMITS and index < self.sizes.symbols:
+                symbol = self.symbols[index]
+                symbol.min_price = data & MASK32
+                symbol.max_price = (data >> 32) & MASK32
+                symbol.max_qty = (data >> 64) & MASK32
+        if response is not None:
+            self.rdata = [(response >> (32 * i)) & MASK32 for i in range(8)]
+        self.table_busy = False
+        self.table_done = True
+        self.raise_irq(IRQ_CMD_DONE)
+        return response
+
+    def resync_symbol(self, index):
+        symbol = self.symbols[index]
+        # entries two generations old are gone, because the command waits for a scrubber pass
+        dead = [key for key, order in self.orders.items()
+                if order.symbol == index and order.generation != symbol.generation]
+        for key in dead:
+            del self.orders[key]
+        for key, order in self.orders.items():
+            if order.symbol == index:
+                self.live_orders -= 1
+        symbol.generation = (symbol.generation + 1) & 0xF
+        symbol.bid = BookSide(True)
+        symbol.ask = BookSide(False)
+        symbol.cross_time = None
+        symbol.suspect = False
+        symbol.quarantined = False
+
+    def table_read(self, table, index, data):
+        sizes = self.sizes
+        pane = self.pane
+        if table == TBL_LIMITS:
+            if index >= sizes.symbols:
+                return 0
+            symbol = self.symbols[index]
+            return symbol.min_price | (symbol.max_price << 32) | (symbol.max_qty << 64)
+        if table == TBL_SESSION:
+            if index >= sizes.sessions:
+                return 0
+            session = self.sessions[index]
+            return session.state | (session.expected << 32)
+        if table == TBL_SYMBOL:
+            if index >= sizes.symbols:
+                return 0
+            symbol = self.symbols[index]
+            value = int(symbol.quarantined) | (int(symbol.suspect) << 1) | (symbol.generation << 4)
+            if symbol.bid.best is not None:
+                value |= (1 << 8) | (symbol.bid.best << 32)
+            if symbol.ask.best is not None:
+                value |= (1 << 9) | (symbol.ask.best << 64)
+            if symbol.crossed():
+                value |= 1 << 96
+            return value
+        if table == TBL_ORDER:
+            key = ((data >> 32) & 0xFF, data & MASK32)
+            order = self.orders.get(key)
+            if order is None or order.generation != self.symbols[order.symbol].generation:
+                return 0
+            return (1 | (order.participant << 4) | (order.symbol << 16) | (order.side << 32)
+                    | (order.price << 64) | (order.qty << 96) | (order.add_time << 128))
+        if table == TBL_LEVEL:
+            if index >= sizes.symbols:
+                return 0
+            side = self.symbols[index].side(data & 1)
+            return side.levels.get((data >> 32) & MASK32, 0)
+        if table == TBL_PARTICIPANT:
+            if index >= sizes.participants:
+                return 0
+            value = 0
+            for lane, total in enumerate(self.participants.totals(index, pane)):
+                value |= (total & MASK32) << (32 * lane)
+            return value
+        if table == TBL_SKETCH:
+            row = data & 3
+            column = (data >> 16) & 0xFFFF
+            if column >= sizes.sketch_width:
+                return 0
+            total = self.sketch[row].totals(column, pane)[0]
+            return (total & MASK32) | ((pane & ((1 << PANE_TAG_BITS) - 1)) << 32)
+        if table == TBL_ALERT:
+            if index >= sizes.participants:
+                return 0
+            return self.alert_bits.get(index, 0) | ((self.alert_time.get(index, 0) & MASK64) << 64)
+        return 0
+
+    # apb
+    def apb_write(self, addr, data):
+        """Returns the error flag; a write with an error changes nothing."""
+        data &= MASK32
+        if addr in SHADOW_MASK:
+            self.shadow[addr] = data & SHADOW_MASK[addr]
+            return 0
+        if addr == 0x010:
+            if self.pending is not None:
+                return 1
+            if data & 1:
+                if not self.started:
+                    pane_changed, sketch_changed = self.apply_config(self.shadow)
+                    if sketch_changed:
+                        self.restart_sketch()
+                else:
+                    self.pending = dict(self.shadow)
+            return 0
+        if addr == 0x014:
+            self.irq_status &= ~data
+            return 0
+        if addr == 0x01C:
+            if data & 1:
+                self.counters = {name: 0 for name in EVENT_COUNTERS}
+                self.cause_counts = [0] * 17
+                self.accepted_count = 0
+                self.port_counts = [[0] * len(PORT_COUNTERS) for _ in range(2)]
+                self.stale_either = 0
+            return 0
+        if 0x040 <= addr <= 0x05C and addr in PLAIN_RW:
+            port = (addr - 0x040) // 0x10
+            if self.ctrl(port):
+                return 1
+        if addr == 0x300:
+            if self.table_busy:
+                return 1
+            self.registers[addr] = data & PLAIN_RW[addr]
+            self.table_busy = True
+            self.table_done = False
+            self.table_start = (data & 7, (data >> 4) & 0xF, self.registers[0x304],
+                                sum(self.registers[0x310 + 4 * i] << (32 * i) for i in range(4)))
+            return 0
+        if addr in PLAIN_RW:
+            self.registers[addr] = data & PLAIN_RW[addr]
+            return 0
+        return 1
+
+    def apb_read(self, addr):
+        """Returns (data, error)."""
+        if addr == 0x000:
+            return ID_VALUE, 0
+        if addr == 0x004:
+            return VERSION_VALUE, 0
+        if addr == 0x00C:
+            return 1 | (int(self.pending is not None) << 1) | (int(self.table_busy) << 2), 0
+        if addr in (0x010, 0x01C):
+            return 0, 0
+        if addr == 0x014:
+            return self.irq_status, 0
+        if addr in SHADOW_MASK:
+            return self.shadow[addr], 0
+        if addr - 0x100 in SHADOW_MASK and 0x200 <= addr <= 0x264:
+            return self.active[addr - 0x100], 0
+        if addr == 0x320:
+            return int(self.table_busy) | (int(self.table_done) << 1), 0
+        if 0x340 <= addr <= 0x35C and addr % 4 == 0:
+            return self.rdata[(addr - 0x340) // 4], 0
+        if addr in PLAIN_RW:
+            return self.registers[addr], 0
+        if addr == 0x400:
+            return self.accepted_count, 0
+        if 0x404 <= addr <= 0x440 and addr % 4 == 0:
+            return self.cause_counts[(addr - 0x400) // 4], 0
+        if 0x480 <= addr <= 0x4A8 and addr % 4 == 0:
+            return self.counters[EVENT_COUNTERS[(addr - 0x480) // 4]], 0
+        if 0x500 <= addr <= 0x57C and addr % 4 == 0:
+            port, index = divmod((addr - 0x500) // 4, 16)
+            return self.port_counts[port][index] & MASK32, 0
+        return 0, 1
+
+
+def register_name(addr):
+    fixed = {
+        0x000: "ID", 0x004: "VERSION", 0x008: "CTRL", 0x00C: "STATUS", 0x010: "COMMIT",
+        0x014: "IRQ_STATUS", 0x018: "IRQ_ENABLE", 0x01C: "COUNTER_CLEAR",
+        0x040: "P0_MAC_HI", 0x044: "P0_MAC_LO", 0x048: "P0_IP", 0x04C: "P0_UDP",
+        0x050: "P1_MAC_HI", 0x054: "P1_MAC_LO", 0x058: "P1_IP", 0x05C: "P1_UDP",
+        0x300: "TBL_CTRL", 0x304: "TBL_INDEX", 0x320: "TBL_STATUS", 0x400: "ACCEPTED",
+    }
+    if addr in fixed:
+        return fixed[addr]
+    for shadow_addr, name, _, _ in SHADOWS:
+        if addr == shadow_addr:
+            return name
+        if addr == shadow_addr + 0x100:
+            return "ACTIVE_" + name
+    if 0x310 <= addr <= 0x31C:
+        return f"TBL_WDATA{(addr - 0x310) // 4}"
+    if 0x340 <= addr <= 0x35C:
+        return f"TBL_RDATA{(addr - 0x340) // 4}"
+    if 0x404 <= addr <= 0x440:
+        return CAUSE_NAMES.get((addr - 0x400) // 4, f"0x{addr:03x}")
+    if 0x480 <= addr <= 0x4A8:
+        return EVENT_COUNTERS[(addr - 0x480) // 4]
+    if 0x500 <= addr <= 0x57C:
+        port, index = divmod((addr - 0x500) // 4, 16)
+        return f"P{port}_{PORT_COUNTERS[index]}"
+    return f"0x{addr:03x}"
