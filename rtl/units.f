@@ -1,0 +1,2 @@
+-f rtl/alert/alert.f
+-f rtl/csr/csr.f

@@ -1,3 +1,6 @@
 `verilator_config
 // package constants serve the builds that need them, so unused ones are expected
 lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
+// the assertion macros sample the reset in disable iff, which the linter takes
+// for a synchronous use of a net that resets flops asynchronously elsewhere
+lint_off -rule SYNCASYNCNET -match "*rst_n*"

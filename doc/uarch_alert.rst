@@ -1,0 +1,254 @@
+Alert engine
+============
+
+The alert engine (``vq_alert``) is the last unit of the core pipeline. It
+takes every slot from the sketch engine, tests each evaluated event against
+the enabled alert classes, applies hysteresis and the per-participant rate
+limit, and builds alert records. It also builds the pane statistics records,
+takes heavy-hitter records from the tracker, and drives the DMA stream. Like
+every core unit it passes each slot on after a fixed latency and never stalls
+the pipeline.
+
+An evaluated event is a slot of kind event with cause none that is not a
+heartbeat. It is tested with the participant's windowed counts
+(``slot.counts``), the pair estimate, the symbol's suspect and quarantine
+flags and the slot's stream time, as the specification describes under
+Alerts.
+
+Ports
+-----
+
+======================= === ================= =============================================
+Port                    Dir Type              Description
+======================= === ================= =============================================
+``clk_i``               in  logic             core clock
+``rst_ni``              in  logic             core reset, active low
+``cfg_pending_i``       in  ``vq_cfg_t``      pending configuration set
+``cfg_load_i``          in  logic             load the pending set now
+``slot_i``              in  ``vq_slot_t``     slot from the sketch engine
+``slot_o``              out ``vq_slot_t``     ``slot_i`` delayed by 8 cycles
+``tbl_resp_o``          out ``vq_tbl_resp_t`` alert state read response
+``init_done_o``         out logic             RAM sweep after reset finished
+``time_ns_i``           in  logic [63:0]      time input, for the detection time
+``pane_stats_en_i``     in  logic             pane records enabled (``CTRL`` bit 2)
+``hh_stats_en_i``       in  logic             heavy-hitter records enabled (``CTRL`` bit 3)
+``hh_valid_i``          in  logic             heavy-hitter record valid
+``hh_rec_i``            in  ``vq_hh_rec_t``   heavy-hitter record
+``hh_ready_o``          out logic             heavy-hitter record taken
+``dma_tdata_o``         out logic [63:0]      record stream data
+``dma_tkeep_o``         out logic [7:0]       all ones
+``dma_tlast_o``         out logic             last beat of a record
+``dma_tvalid_o``        out logic             beat valid, low in reset
+``dma_tready_i``        in  logic             beat taken
+``alert_o``             out logic             pulse, a record was queued (``ALERTS``)
+``suppressed_symbol_o`` out logic             pulse, ``SUPPRESSED_SYMBOL``
+``suppressed_rate_o``   out logic             pulse, ``SUPPRESSED_RATE``
+``alert_dropped_o``     out logic             pulse, ``ALERT_DROPPED``
+``stats_dropped_o``     out logic             pulse, ``STATS_DROPPED``
+======================= === ================= =============================================
+
+Pipeline
+--------
+
+Stages are counted from the cycle in which a slot is on ``slot_i`` (stage 0).
+
+=====  ==========================================================================
+Stage  Work
+=====  ==========================================================================
+0      state RAM and pair-bit RAM reads, search of the slots ahead for the same
+       participant and the same sketch key, configuration load at an epoch
+1      16 x 16 partial products, plain threshold compares, distance in stream
+       time to the source event (low half)
+2      products summed, RAM data, distance (high half) and saturation
+3      products compared in two halves, lag of the stored schedule time
+4      class tests, state of a source event two or more slots ahead
+5      decision, with the previous slot's result forwarded
+6      record queued in the alert FIFO, pair-bit row written, event pulses
+7      new schedule time
+8      state RAM written, ``slot_o``, table read response
+=====  ==========================================================================
+
+With empty FIFOs and ``dma_tready_i`` high, the first beat of an alert record
+is on the stream 8 cycles after its slot is on ``slot_i``.
+
+Class tests
+-----------
+
+The ratio classes are compared by cross-multiplication. Each 32 x 16 product
+is formed from two 16 x 16 partial products in stage 1 and summed in stage 2,
+and the two 48-bit products are compared as 24-bit halves in stage 3. No
+divide is used. The minimum counts and the plain thresholds are compared in
+stage 1. Stage 4 gives one on result and one off result per class.
+
+Configuration
+-------------
+
+The unit keeps one active copy of the configuration and loads it from
+``cfg_pending_i`` when a slot with ``epoch`` set is on ``slot_i``, or when
+``cfg_load_i`` is high. The copy is read by stage 1, so the epoch slot and
+every later slot see the new values and earlier slots the old. The values used
+after stage 1 (class enables, ``TOKEN_NS`` and the rate-limit tolerance)
+travel with the slot.
+
+The tolerance ``(TOKEN_DEPTH - 1) * TOKEN_NS`` is computed from the pending set
+over two cycles and loaded with it. This relies on the control block holding
+the pending set stable for at least two cycles before any load or epoch, which
+it does (see the control and status chapter).
+
+Participant state and rate limit
+--------------------------------
+
+Each participant has four class bits (rate, cancel, order, fleeting) and the
+schedule time ``T`` of the rate limit, 68 bits in a RAM of one word per
+participant with a read latency of 2. The word is read in stage 0 and written
+in stage 8. The token bucket is the virtual schedule of the specification: an
+alert at stream time ``t`` is allowed when ``t + tau >= T`` with
+``tau = (TOKEN_DEPTH - 1) * TOKEN_NS``, and then sets
+``T = max(T, t) + TOKEN_NS``.
+
+The decision works on the lag ``r = max(T - t, 0)`` rather than on ``T``. The
+alert is allowed when ``r <= tau``, and after it the lag is ``r + TOKEN_NS``.
+The lag never exceeds ``TOKEN_DEPTH * TOKEN_NS``, which is below ``2^40``, so
+41 bits hold it and every sum stays within 45 signed bits. Distances in stream
+time are saturated at ``2^42 - 1``, which gives the exact result because any
+such distance empties the lag. ``T`` itself is rebuilt as ``t + r + TOKEN_NS``
+in stages 6 and 7 for the RAM and for table reads.
+
+Back-to-back events of one participant are forwarded. Stage 0 finds the
+nearest older evaluated event of the same participant among the 8 slots ahead
+(the distance from the RAM read to the RAM write). For an event two or more
+slots ahead, stage 4 takes its result from the pipeline registers. For the
+event directly ahead, whose result is decided in the same cycle that the next
+event reaches stage 4, stage 3 precomputes the offset and the limit for both
+outcomes of that event, and stage 5 selects with its registered result. The
+decision loop is then a compare, a multiplexer and the mask logic, and closes
+in one cycle.
+
+Pair-rate state per sketch key
+------------------------------
+
+The specification's rule for the pair class is that its state bit belongs to
+the sketch key, not to the participant. The key is the participant with the
+symbol in symbol keying, and the participant with the session in session
+keying. With one bit per participant, a second abused symbol would raise no
+alert, and a quiet symbol would clear the bit of an abused one.
+
+The pair bits are held in a RAM of ``PARTICIPANTS x SYMBOLS`` bits, of which
+``PARTICIPANTS x SESSIONS`` are used in session keying. A row holds 128 keys
+(64 in the reduced build) and a 12-bit tag, so the full build has 32,768 rows
+and the reduced build 256. Each evaluated event reads its row in stage 0 and
+writes it back in stage 6 with its bit updated. The row is forwarded from the
+nearest older writer of the same row among the 6 slots ahead, and the bit from
+the nearest older event of the same key.
+
+The bits are cleared whenever the sketch restarts (``restart_sketch`` or
+``restart_all`` on a slot). The restart slot advances the current tag, and a
+row whose tag differs from the slot's tag reads as zero, so every bit clears
+at once and the restart slot itself already sees cleared bits. Forwarding never
+crosses a restart. A scrubber rewrites one row in every slot that does not use
+the RAM, clearing stale rows, so a tag cannot wrap onto a live row unless
+4,096 restarts fall within one scrubber pass.
+
+Decision
+--------
+
+The steps of the specification are applied in stage 5. For each enabled class
+whose bit is set, a passing off test clears the bit. The enabled classes whose
+bit was clear and whose on test passes form the mask. A non-zero mask is then
+counted under the first of these that applies: suspect or quarantined symbol,
+rate limit, full alert FIFO, or queued. The bits of the mask are set, and
+``T`` is advanced, only when the record is queued, so an alert that was
+suppressed or dropped leaves the participant's state as an event without an
+alert would, and the next qualifying event raises it. A ``TOKEN_DEPTH`` of
+zero allows no alert.
+
+Records
+-------
+
+Alert records are queued in stage 6 with the detection time, which is
+``time_ns_i`` in that cycle. The alert FIFO holds 8 records, counting the one
+on the stream, and an entry is reserved at the decision so that a record never
+finds the FIFO full after it was counted as queued.
+
+Pane records are built for every slot of kind event with a non-zero
+``pane_step`` while ``pane_stats_en_i`` is high. The unit keeps 16 pane
+counters of accepted events other than heartbeats, indexed by the low 4 bits of
+the pane number, and the accepted and rejected counts since reset. The
+advancing slot first clears the panes that leave the window (all of them for a
+step of 16), and the window total in its record is the sum of the remaining
+counters, taken before its own event is counted and added by a four-stage
+adder tree. The accepted and rejected counts in the record are those before
+the slot.
+
+Heavy-hitter records are taken from the tracker's valid and ready port. While
+``hh_stats_en_i`` is high, ``hh_ready_o`` is high when the statistics FIFO has
+at least two free entries and no pane record is being written, so that a pane
+record always finds room behind a run of heavy-hitter records. While it is
+low, records are taken and discarded. ``hh_ready_o`` is low in reset and
+during the RAM sweep. The statistics FIFO holds 16 records.
+
+The stream takes the alert FIFO first at every record boundary. Beats follow
+each other without a gap, so the stream sustains one alert record every 9
+cycles. A pane record that finds the statistics FIFO full is dropped and
+counted.
+
+Alert burst
+~~~~~~~~~~~
+
+An alert waits for the alert records ahead of it (9 beats each) and for the
+rest of at most one statistics record that started before it was queued (at
+most 4 further beats). With ``n`` alert records ahead, its first beat is at
+most ``8 + 4 + 9n`` cycles after its slot is on ``slot_i``. The upstream units
+take 58 cycles of the 120-cycle target, so the alert FIFO absorbs a burst with
+up to five records ahead of an alert (57 cycles here, 115 in all). The
+specification's bound of four records ahead gives 48 cycles here and 106 in
+all.
+
+Table reads
+-----------
+
+A table read of table 8 (alert state) returns, for the participant in the
+index, the four class bits in bits 3:0, the pair bit in bit 4 and ``T`` in bits
+127:64. The pair bit is that of the key given in bits 15:0 of the command data,
+a symbol or a session by the key mode. A participant not below the
+participant count reads as zero, and so does the pair bit of a key not below
+the symbol count. The response is valid for one cycle, together with the
+command slot on ``slot_o``. A read during the RAM sweep returns zero.
+
+Reset
+-----
+
+A core reset clears the control state and the FIFOs and holds
+``dma_tvalid_o`` low. Both RAMs are then swept with zero words, one row a
+cycle. The sweep takes 32,768 cycles in the full build and 256 in the reduced
+build, and ``init_done_o`` rises when it ends. Events that arrive during the
+sweep are passed on but not evaluated. The active configuration resets to all
+zeros, which enables no class, until the first load.
+
+Verification
+------------
+
+The unit testbench (``make test-alert``) drives slots directly and checks every
+output against a reference model written from the specification, with exact
+arithmetic for the products and the virtual schedule and a map of pair bits
+per key. It runs on both builds, and on the full build again from a random
+start state.
+
+=====================================================  ==================================================
+Test                                                   Result
+=====================================================  ==================================================
+each class raised, held, cleared and raised again      12 alerts, as counted by hand and by the model
+suppression by suspect or quarantine, then raised      1 alert, 2 suppressed
+rate limit with a bucket of one, then raised           2 alerts, 2 suppressed
+saturated distances in stream time                     4 alerts
+pair class on two symbols, restart, session keying     per-key bits, table reads match the model
+back-to-back events of one participant                 model match, table reads match
+pane and heavy-hitter record formats                   every beat matches the model
+latency with empty FIFOs                               8 cycles
+five alerts in consecutive slots behind a pane record  43 cycles for the last
+full alert FIFO, DMA stalled                           8 queued, 4 dropped, the dropped ones raised later
+full statistics FIFO                                   16 queued, 4 dropped
+alert behind queued statistics                         taken at the first record boundary
+random traffic, 2 x 20,000 slots, with epochs          model match, 4,401 alerts, 4,355 rate-suppressed
+reset with records in flight                           ``dma_tvalid_o`` low, state cleared
+=====================================================  ==================================================

@@ -1,0 +1,180 @@
+Control and status
+==================
+
+The control and status block (``vq_csr``) is the APB4 slave of the design. It
+holds the block's registers, the shadow, pending and active configuration, the
+counters by cause, the interrupt status and the table command register. It
+watches the slot at the end of the core pipeline to count messages by cause,
+to apply a commit at its epoch and to complete table commands. It runs on the
+core clock and is reset by the core reset.
+
+The block is made of ``vq_csr`` (APB, registers, configuration and interrupts),
+``vq_csr_cmd`` (table commands) and ``vq_csr_counters`` (counters). The
+register addresses and field positions are in ``vq_csr_pkg``, and software
+finds the same map in ``sw/vq_regs.h``.
+
+Ports
+-----
+
+============================================ === ================== ===============================================================
+Port                                         Dir Type               Description
+============================================ === ================== ===============================================================
+``clk_i``                                    in  logic              core clock
+``rst_ni``                                   in  logic              core reset, active low
+``psel_i`` ... ``pprot_i``                   in  APB4               request, ``paddr_i`` is 12 bits and ``pprot_i`` is ignored
+``prdata_o``                                 out logic [31:0]       read data, from a register
+``pready_o``                                 out logic              low in reset, high from the first cycle after it
+``pslverr_o``                                out logic              error, from a register, valid with ``pready_o``
+``cfg_pending_o``                            out ``vq_cfg_t``       pending configuration set
+``cfg_load_o``                               out logic              pulse, units load the pending set now
+``commit_pending_o``                         out logic              a commit waits for its epoch slot
+``accepted_any_i``                           in  logic              a message has been accepted since core reset
+``port0_cfg_o``, ``port1_cfg_o``             out ``vq_port_cfg_t``  port configuration and enable
+``pause_o``                                  out logic              merge pause (``CTRL`` bit 4)
+``pane_stats_en_o``                          out logic              ``CTRL`` bit 2
+``hh_stats_en_o``                            out logic              ``CTRL`` bit 3
+``cmd_valid_o``                              out logic              command offered to the merge
+``cmd_o``                                    out ``vq_cmd_t``       command
+``cmd_ready_i``                              in  logic              command taken into an empty slot
+``resync_ready_i``                           in  logic              a symbol resync may be offered
+``tbl_resp_i``                               in  ``vq_tbl_resp_t``  OR of every unit's table response
+``end_slot_i``                               in  ``vq_slot_t``      slot at the end of the pipeline (the alert engine's ``slot_o``)
+``init_done_i``                              in  logic              every unit's RAM sweep has finished
+``gap_i`` ... ``relocation_i``               in  logic              event pulses, one count each
+``stash_full_i``                             in  logic              order-table stash full, level or pulse
+``port0_count_inc_i``, ``port1_count_inc_i`` in  logic [15:0][15:0] per-cycle increments of the port counters
+``irq_o``                                    out logic              interrupt, level, from a register
+============================================ === ================== ===============================================================
+
+APB interface
+-------------
+
+``pready_o`` is low while the core is in reset and high from the first cycle
+after it, so every access completes without wait states. The read data and the
+error of an access are computed from the address in its setup phase and
+registered, so every APB output comes from a register. An access whose access
+phase is held across a reset completes in the second cycle after the reset
+ends.
+
+An access completes with ``pslverr_o`` set, and changes nothing, when it is one
+of these:
+
+* a read or write of an unmapped or misaligned address
+* a write to a read-only register
+* a write with any bit of ``pstrb_i`` low
+* a write to ``COMMIT`` while a commit is pending, whatever the data
+* a write to ``TBL_CTRL`` while a command is busy
+* a write to a port register while that port's enable bit is set
+
+The checks are made in the setup phase. A read of a write-only register
+returns zero without an error.
+
+The counter block at 0x400 holds 17 registers, ``ACCEPTED`` and one for each
+of the 16 reject causes, so it ends at 0x440 (``OVER_RESTING``).
+
+Configuration
+-------------
+
+The shadow registers (0x100 to 0x164) are written by software. A write of 1 to
+bit 0 of ``COMMIT`` copies all of them into the pending set on
+``cfg_pending_o`` and sets ``STATUS`` bit 1. The pending set then stays
+unchanged until the commit has been applied, because every unit loads it when
+the epoch slot reaches that unit.
+
+``cfg_pending_o`` changes in the cycle after the commit write, and
+``commit_pending_o`` rises, or ``cfg_load_o`` pulses, 4 cycles later. The
+delay gives units time to derive values from the pending set (the pane-width
+multiples of the sequencer, the rate-limit tolerance of the alert engine)
+before any unit can load it. At that point the commit takes one of two paths.
+
+* If no message has been accepted since the core reset (``accepted_any_i``
+  low), ``cfg_load_o`` pulses for one cycle and the commit is applied at once.
+  The ``ACTIVE_*`` registers take the new values and ``STATUS`` bit 1 clears.
+* Otherwise ``commit_pending_o`` rises and stays high until a slot with
+  ``epoch`` set appears on ``end_slot_i``. The commit is then applied in that
+  cycle and ``commit_pending_o`` falls.
+
+The sequencer marks the epoch on the next slot that advances the pane number,
+so the commit is applied when the last unit has loaded it. Four cycles after
+the core reset, ``cfg_load_o`` also pulses once so that every unit loads the
+reset values, which the ``ACTIVE_*`` registers show.
+
+Table commands
+--------------
+
+A write to ``TBL_CTRL`` starts a command with the operation and table written,
+``TBL_INDEX`` and ``TBL_WDATA0-3``. Any operation code starts a command. The
+command is copied into a register, so later writes to ``TBL_INDEX`` or
+``TBL_WDATA`` do not change it, and ``TBL_RDATA`` is cleared.
+
+``cmd_valid_o`` is then held with a stable ``cmd_o`` until ``cmd_ready_i``.
+A symbol resync is offered only while ``resync_ready_i`` is high. Once the
+command has been taken, the next slot of kind command on ``end_slot_i`` is its
+slot, and the command completes 8 cycles after it, which covers the
+heavy-hitter tracker beside the pipeline. Every valid ``tbl_resp_i`` from the
+start to the completion is ORed into ``TBL_RDATA``. On completion
+``TBL_STATUS`` bit 0 clears, bit 1 sets and ``CMD_DONE`` is raised.
+
+Counters and interrupts
+-----------------------
+
+Every counter input is registered once before it is added, so a counter shows
+an event two cycles after its input. A write of 1 to bit 0 of
+``COUNTER_CLEAR`` clears every counter. An increment that reaches a counter in
+the cycle it is cleared is kept.
+
+=========================================  ===============================  ==================
+Input                                      Counter                          Interrupt
+=========================================  ===============================  ==================
+``end_slot_i``, kind event, cause none     ``ACCEPTED``
+``end_slot_i``, kind event, other cause    the cause's counter
+``gap_i``                                  ``GAPS``                         ``GAP``
+``alert_i``                                ``ALERTS``
+``suppressed_symbol_i``                    ``SUPPRESSED_SYMBOL``
+``suppressed_rate_i``                      ``SUPPRESSED_RATE``
+``alert_dropped_i``                        ``ALERT_DROPPED``                ``RECORD_DROPPED``
+``stats_dropped_i``                        ``STATS_DROPPED``                ``RECORD_DROPPED``
+``overflow_full_i``                        ``OVERFLOW_FULL``
+``agg_overflow_i``                         ``AGG_OVERFLOW``
+``crossed_i``                              ``CROSSED``
+``suspect_i``                              ``SUSPECT_SYMBOLS``              ``SUSPECT``
+``relocation_i``                           ``RELOCATIONS``
+``stash_full_i``, rising                                                    ``STASH_FULL``
+``port*_count_inc_i``                      port counters, by the increment
+``port*_count_inc_i[FIFO_FULL]`` not zero                                   ``FIFO_OVERFLOW``
+``init_done_i``, rising                                                     ``INIT_DONE``
+command completion                                                          ``CMD_DONE``
+=========================================  ===============================  ==================
+
+An interrupt status bit is set by its source whether or not it is enabled, and
+is cleared by writing 1 to it in ``IRQ_STATUS``. A set and a clear in the same
+cycle leave the bit set. ``irq_o`` is registered and follows the status one
+cycle later. It is high while any enabled status bit is set.
+
+Verification
+------------
+
+The unit testbench (``make test-csr``) drives APB with a bus-functional master
+and checks against a register map and counter model written from the
+specification. It runs again from a random start state.
+
+=========================================================  ====================================================================
+Test                                                       Result
+=========================================================  ====================================================================
+reset value of every register, by a read of each           141 registers match the specification
+every word address read                                    mapped words answer, the rest and misaligned ones are errors
+RW registers written and read back, with a strobe low      writable bits only, strobe errors change nothing
+writes to RO registers and unmapped words                  errors, values unchanged
+port registers while the port is enabled                   errors, while the other port stays writable
+commit before the first message                            one load pulse, ``ACTIVE_*`` updated, no epoch request
+commit after the first message                             epoch request, second commit refused, applied at the epoch slot only
+shadow writes after a commit                               reach the pending set only with the next commit
+table read with ``cmd_ready_i`` held low                   command held and stable, responses ORed, done after the tail
+symbol resync with ``resync_ready_i`` low                  not offered until it rises, other commands not held
+counters under random traffic, 3,000 cycles                every counter matches the model
+32-bit wrap of a port counter                              wraps
+``COUNTER_CLEAR``                                          every counter zero
+each interrupt source, enables, W1C                        status, ``irq_o`` and clearing as specified
+reset with a command and a commit in flight                ``pready_o`` low, outputs low, reset values after
+access in the first cycle after reset, and held across it  zero wait states, correct data
+=========================================================  ====================================================================

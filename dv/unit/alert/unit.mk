@@ -1,0 +1,7 @@
+UNIT_TESTS += test-alert
+
+# both builds, and the full build again from a random start state
+test-alert:
+	$(call sim_run,dv/unit/alert/alert_full.f,tb_alert,$(SEED))
+	$(call sim_run,dv/unit/alert/alert_reduced.f,tb_alert,$(SEED))
+	$(call sim_run_random,dv/unit/alert/alert_full.f,tb_alert,$(SEED),vq_alert)

@@ -1,0 +1,1023 @@
+module tb_csr;
+  import vq_cfg_pkg::*;
+  import vq_pkg::*;
+
+  // numbers from the control and status chapter
+  localparam int unsigned SETTLE_CYCLES = 4;
+  localparam int unsigned CMD_TAIL_CYCLES = 8;
+  localparam int unsigned APB_WAIT_MAX = 1;
+  localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+
+  typedef enum int {
+    T_RO,
+    T_RW,
+    T_WO,
+    T_W1C
+  } reg_type_e;
+
+  typedef struct {
+    logic [11:0] addr;
+    string       name;
+    reg_type_e   kind;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_def_t;
+
+  logic clk_i = 1'b0;
+  logic rst_ni;
+  longint unsigned cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  // design under test
+  logic                                 psel_i;
+  logic                                 penable_i;
+  logic                                 pwrite_i;
+  logic         [           11:0]       paddr_i;
+  logic         [           31:0]       pwdata_i;
+  logic         [            3:0]       pstrb_i;
+  logic         [            2:0]       pprot_i;
+  logic         [           31:0]       prdata_o;
+  logic                                 pready_o;
+  logic                                 pslverr_o;
+  vq_cfg_t                              cfg_pending_o;
+  logic                                 cfg_load_o;
+  logic                                 commit_pending_o;
+  logic                                 accepted_any_i;
+  vq_port_cfg_t                         port0_cfg_o;
+  vq_port_cfg_t                         port1_cfg_o;
+  logic                                 pause_o;
+  logic                                 pane_stats_en_o;
+  logic                                 hh_stats_en_o;
+  logic                                 cmd_valid_o;
+  vq_cmd_t                              cmd_o;
+  logic                                 cmd_ready_i;
+  logic                                 resync_ready_i;
+  vq_tbl_resp_t                         tbl_resp_i;
+  vq_slot_t                             end_slot_i;
+  logic                                 init_done_i;
+  logic                                 gap_i;
+  logic                                 alert_i;
+  logic                                 suppressed_symbol_i;
+  logic                                 suppressed_rate_i;
+  logic                                 alert_dropped_i;
+  logic                                 stats_dropped_i;
+  logic                                 overflow_full_i;
+  logic                                 agg_overflow_i;
+  logic                                 crossed_i;
+  logic                                 suspect_i;
+  logic                                 relocation_i;
+  logic                                 stash_full_i;
+  logic         [PORT_COUNTS-1:0][15:0] port0_count_inc_i;
+  logic         [PORT_COUNTS-1:0][15:0] port1_count_inc_i;
+  logic                                 irq_o;
+
+  vq_csr dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .psel_i             (psel_i),
+      .penable_i          (penable_i),
+      .pwrite_i           (pwrite_i),
+      .paddr_i            (paddr_i),
+      .pwdata_i           (pwdata_i),
+      .pstrb_i            (pstrb_i),
+      .pprot_i            (pprot_i),
+      .prdata_o           (prdata_o),
+      .pready_o           (pready_o),
+      .pslverr_o          (pslverr_o),
+      .cfg_pending_o      (cfg_pending_o),
+      .cfg_load_o         (cfg_load_o),
+      .commit_pending_o   (commit_pending_o),
+      .accepted_any_i     (accepted_any_i),
+      .port0_cfg_o        (port0_cfg_o),
+      .port1_cfg_o        (port1_cfg_o),
+      .pause_o            (pause_o),
+      .pane_stats_en_o    (pane_stats_en_o),
+      .hh_stats_en_o      (hh_stats_en_o),
+      .cmd_valid_o        (cmd_valid_o),
+      .cmd_o              (cmd_o),
+      .cmd_ready_i        (cmd_ready_i),
+      .resync_ready_i     (resync_ready_i),
+      .tbl_resp_i         (tbl_resp_i),
+      .end_slot_i         (end_slot_i),
+      .init_done_i        (init_done_i),
+      .gap_i              (gap_i),
+      .alert_i            (alert_i),
+      .suppressed_symbol_i(suppressed_symbol_i),
+      .suppressed_rate_i  (suppressed_rate_i),
+      .alert_dropped_i    (alert_dropped_i),
+      .stats_dropped_i    (stats_dropped_i),
+      .overflow_full_i    (overflow_full_i),
+      .agg_overflow_i     (agg_overflow_i),
+      .crossed_i          (crossed_i),
+      .suspect_i          (suspect_i),
+      .relocation_i       (relocation_i),
+      .stash_full_i       (stash_full_i),
+      .port0_count_inc_i  (port0_count_inc_i),
+      .port1_count_inc_i  (port1_count_inc_i),
+      .irq_o              (irq_o)
+  );
+
+  int errors = 0;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors > 20) begin
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  // register map, from the specification
+
+  reg_def_t regs[$];
+
+  function automatic void add(input logic [11:0] addr, input string name, input reg_type_e kind,
+                              input logic [31:0] reset, input logic [31:0] mask);
+    reg_def_t r;
+    r.addr  = addr;
+    r.name  = name;
+    r.kind  = kind;
+    r.reset = reset;
+    r.mask  = mask;
+    regs.push_back(r);
+  endfunction
+
+  // configuration registers at their offset from 0x100, reset value and writable bits
+  typedef struct {
+    logic [7:0]  offset;
+    string       name;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } cfg_def_t;
+
+  cfg_def_t cfg_regs[$];
+
+  function automatic void add_cfg(input logic [7:0] offset, input string name,
+                                  input logic [31:0] reset, input logic [31:0] mask);
+    cfg_def_t c;
+    c.offset = offset;
+    c.name   = name;
+    c.reset  = reset;
+    c.mask   = mask;
+    cfg_regs.push_back(c);
+  endfunction
+
+  function automatic void define_map();
+    add_cfg(8'h00, "PANE_NS", 32'd6_250_000, '1);
+    add_cfg(8'h04, "SKEW_NS", 32'd1_000_000, '1);
+    add_cfg(8'h08, "FLEETING_NS", 32'd0, '1);
+    add_cfg(8'h0C, "AWAY_TICKS", 32'd0, '1);
+    add_cfg(8'h10, "CROSS_GRACE_NS", 32'd0, '1);
+    add_cfg(8'h14, "CLASS_ENABLE", 32'd0, 32'h1F);
+    add_cfg(8'h18, "KEY_MODE", 32'd0, 32'h1);
+    add_cfg(8'h20, "SEED0", 32'd0, '1);
+    add_cfg(8'h24, "SEED1", 32'd0, '1);
+    add_cfg(8'h28, "SEED2", 32'd0, '1);
+    add_cfg(8'h2C, "SEED3", 32'd0, '1);
+    add_cfg(8'h30, "RATE_ON", '1, '1);
+    add_cfg(8'h34, "RATE_OFF", '1, '1);
+    add_cfg(8'h38, "CANCEL_NUM", '1, '1);
+    add_cfg(8'h3C, "CANCEL_DEN", 32'd1, 32'hFFFF);
+    add_cfg(8'h40, "CANCEL_MIN", '1, '1);
+    add_cfg(8'h44, "ORDER_NUM", '1, '1);
+    add_cfg(8'h48, "ORDER_DEN", 32'd1, 32'hFFFF);
+    add_cfg(8'h4C, "ORDER_MIN", '1, '1);
+    add_cfg(8'h50, "FLEET_ON", '1, '1);
+    add_cfg(8'h54, "FLEET_OFF", '1, '1);
+    add_cfg(8'h58, "PAIR_ON", '1, '1);
+    add_cfg(8'h5C, "PAIR_OFF", '1, '1);
+    add_cfg(8'h60, "TOKEN_NS", 32'd1000, '1);
+    add_cfg(8'h64, "TOKEN_DEPTH", 32'd4, 32'hFF);
+
+    add(12'h000, "ID", T_RO, 32'h5651_5344, '0);
+    add(12'h004, "VERSION", T_RO, 32'h0001_0000, '0);
+    add(12'h008, "CTRL", T_RW, 0, 32'h1F);
+    add(12'h00C, "STATUS", T_RO, 0, '0);
+    add(12'h010, "COMMIT", T_WO, 0, '0);
+    add(12'h014, "IRQ_STATUS", T_W1C, 0, '0);
+    add(12'h018, "IRQ_ENABLE", T_RW, 0, 32'h7F);
+    add(12'h01C, "COUNTER_CLEAR", T_WO, 0, '0);
+    for (int p = 0; p < 2; p++) begin
+      add(12'h040 + 12'(16 * p), $sformatf("P%0d_MAC_HI", p), T_RW, 0, 32'h1_FFFF);
+      add(12'h044 + 12'(16 * p), $sformatf("P%0d_MAC_LO", p), T_RW, 0, '1);
+      add(12'h048 + 12'(16 * p), $sformatf("P%0d_IP", p), T_RW, 0, '1);
+      add(12'h04C + 12'(16 * p), $sformatf("P%0d_UDP", p), T_RW, 0, 32'hFFFF);
+    end
+    foreach (cfg_regs[i]) begin
+      add(12'h100 + 12'(cfg_regs[i].offset), cfg_regs[i].name, T_RW, cfg_regs[i].reset,
+          cfg_regs[i].mask);
+      add(12'h200 + 12'(cfg_regs[i].offset), {"ACTIVE_", cfg_regs[i].name}, T_RO, cfg_regs[i].reset,
+          '0);
+    end
+    add(12'h300, "TBL_CTRL", T_RW, 0, 32'hF7);
+    add(12'h304, "TBL_INDEX", T_RW, 0, '1);
+    for (int i = 0; i < 4; i++)
+    add(12'h310 + 12'(4 * i), $sformatf("TBL_WDATA%0d", i), T_RW, 0, '1);
+    add(12'h320, "TBL_STATUS", T_RO, 0, '0);
+    for (int i = 0; i < 8; i++)
+    add(12'h340 + 12'(4 * i), $sformatf("TBL_RDATA%0d", i), T_RO, 0, '0);
+    for (int i = 0; i <= 16; i++)
+    add(12'h400 + 12'(4 * i), $sformatf("MSG_COUNTER%0d", i), T_RO, 0, '0);
+    for (int i = 0; i < 11; i++)
+    add(12'h480 + 12'(4 * i), $sformatf("EVENT_COUNTER%0d", i), T_RO, 0, '0);
+    for (int i = 0; i < 32; i++)
+    add(12'h500 + 12'(4 * i), $sformatf("PORT_COUNTER%0d", i), T_RO, 0, '0);
+  endfunction
+
+  function automatic int find_reg(input logic [11:0] addr);
+    foreach (regs[i]) begin
+      if (regs[i].addr == addr) return i;
+    end
+    return -1;
+  endfunction
+
+  // apb master
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    int waits;
+    @(negedge clk_i);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = write;
+    paddr_i = addr;
+    pwdata_i = wdata;
+    pstrb_i = write ? strb : 4'h0;
+    pprot_i = 3'($urandom);
+    @(negedge clk_i);
+    penable_i = 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk_i);
+      if (pready_o) break;
+      waits++;
+      if (rst_ni && waits > APB_WAIT_MAX) begin
+        fail($sformatf("APB access to %03h took %0d wait states", addr, waits));
+      end
+    end
+    rdata = prdata_o;
+    err   = pslverr_o;
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input bit expect_error = 1'b0);
+    logic [31:0] unused;
+    logic        err;
+    apb(1'b1, addr, data, 4'hF, unused, err);
+    if (err !== expect_error) begin
+      fail($sformatf("write %03h: pslverr %0b, want %0b", addr, err, expect_error));
+    end
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_error = 1'b0);
+    logic err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    if (err !== expect_error) begin
+      fail($sformatf("read %03h: pslverr %0b, want %0b", addr, err, expect_error));
+    end
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] data;
+    read_reg(addr, data);
+    if (data !== want) begin
+      fail($sformatf("%s: %03h reads %08h, want %08h", what, addr, data, want));
+    end
+  endtask
+
+  // pipeline side
+
+  task automatic cycles(input int n);
+    repeat (n) @(negedge clk_i);
+  endtask
+
+  int load_pulses;
+  int commit_requests;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      load_pulses += int'(cfg_load_o);
+    end
+  end
+
+  // the pending set must settle before any unit can load it
+  vq_cfg_t         pending_seen;
+  longint unsigned pending_changed;
+  logic            commit_pending_seen;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      pending_changed = cycle;
+      commit_pending_seen = 1'b0;
+    end else begin
+      if (cfg_pending_o !== pending_seen) begin
+        pending_changed = cycle;
+      end
+      if ((cfg_load_o || (commit_pending_o && !commit_pending_seen)) &&
+          cycle - pending_changed < SETTLE_CYCLES) begin
+        fail($sformatf("pending set loaded %0d cycles after it changed", cycle - pending_changed));
+      end
+      commit_pending_seen = commit_pending_o;
+    end
+    pending_seen = cfg_pending_o;
+  end
+
+  task automatic send_end_slot(input vq_slot_t s);
+    @(negedge clk_i);
+    end_slot_i = s;
+    @(negedge clk_i);
+    end_slot_i = '0;
+  endtask
+
+  // tests
+
+  task automatic reset_dut();
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    cycles(3);
+    rst_ni = 1'b1;
+  endtask
+
+  task automatic test_reset_values();
+    logic [31:0] data;
+    logic        err;
+    int          mapped;
+    foreach (regs[i]) begin
+      if (regs[i].kind == T_WO) begin
+        expect_reg(regs[i].addr, 32'h0, {"reset ", regs[i].name});
+      end else begin
+        expect_reg(regs[i].addr, regs[i].reset, {"reset ", regs[i].name});
+      end
+    end
+    // every word address: mapped ones answer, the rest are errors
+    mapped = 0;
+    for (int a = 0; a < 4096; a += 4) begin
+      apb(1'b0, 12'(a), '0, 4'h0, data, err);
+      if (err !== (find_reg(12'(a)) < 0)) begin
+        fail($sformatf("read %03h: pslverr %0b", a, err));
+      end
+      mapped += int'(!err);
+    end
+    for (int a = 1; a < 4; a++) begin
+      apb(1'b0, 12'h008 + 12'(a), '0, 4'h0, data, err);
+      if (err !== 1'b1) fail($sformatf("misaligned read %03h without error", 12'h008 + a));
+    end
+    if (mapped != regs.size()) begin
+      fail($sformatf("%0d mapped words, the map has %0d", mapped, regs.size()));
+    end
+    $display("reset values: %0d registers", regs.size());
+  endtask
+
+  task automatic test_access_types();
+    logic [31:0] data;
+    logic [31:0] value;
+    logic        err;
+    foreach (regs[i]) begin
+      reg_def_t r;
+      r = regs[i];
+      if (r.addr == 12'h300 || r.addr == 12'h008 || r.addr == 12'h014) continue;
+      value = $urandom;
+      unique case (r.kind)
+        T_RW: begin
+          write_reg(r.addr, value);
+          expect_reg(r.addr, value & r.mask, {"read back ", r.name});
+          // a write with a strobe low changes nothing
+          apb(1'b1, r.addr, ~value, 4'b1011, data, err);
+          if (!err) fail({"strobe low accepted at ", r.name});
+          expect_reg(r.addr, value & r.mask, {"after strobe error ", r.name});
+        end
+        T_RO: begin
+          read_reg(r.addr, data);
+          write_reg(r.addr, value, 1'b1);
+          expect_reg(r.addr, data, {"after write to read-only ", r.name});
+        end
+        T_WO: begin
+          expect_reg(r.addr, 32'h0, {"write-only ", r.name});
+        end
+        default: ;
+      endcase
+    end
+    // unmapped writes are errors
+    write_reg(12'h11C, 32'h1, 1'b1);
+    write_reg(12'h21C, 32'h1, 1'b1);
+    write_reg(12'h600, 32'h1, 1'b1);
+    write_reg(12'h00A, 32'h1, 1'b1);
+    $display("access types: done");
+  endtask
+
+  task automatic test_ctrl_and_ports();
+    logic [31:0] mac_hi;
+    write_reg(12'h040, 32'h0001_A1B2);
+    write_reg(12'h044, 32'hC3D4_E5F6);
+    write_reg(12'h048, 32'h0A00_0001);
+    write_reg(12'h04C, 32'h0000_3039);
+    write_reg(12'h050, 32'h0000_1122);
+    write_reg(12'h054, 32'h3344_5566);
+    write_reg(12'h058, 32'h0A00_0002);
+    write_reg(12'h05C, 32'h0000_303A);
+    write_reg(12'h008, 32'h0000_001D);
+    cycles(1);
+    if (!port0_cfg_o.enable || port1_cfg_o.enable || !pane_stats_en_o || !hh_stats_en_o ||
+        !pause_o) begin
+      fail("CTRL bits not on their outputs");
+    end
+    if (port0_cfg_o.mac_addr !== 48'hA1B2_C3D4_E5F6 || !port0_cfg_o.mac_filter ||
+        port0_cfg_o.ip_addr !== 32'h0A00_0001 || port0_cfg_o.udp_port !== 16'h3039) begin
+      fail("port 0 configuration not on its output");
+    end
+    if (port1_cfg_o.mac_addr !== 48'h1122_3344_5566 || port1_cfg_o.mac_filter ||
+        port1_cfg_o.ip_addr !== 32'h0A00_0002 || port1_cfg_o.udp_port !== 16'h303A) begin
+      fail("port 1 configuration not on its output");
+    end
+    // port 0 registers are locked while it is enabled, port 1 is not
+    write_reg(12'h044, 32'h0, 1'b1);
+    write_reg(12'h04C, 32'h0, 1'b1);
+    expect_reg(12'h044, 32'hC3D4_E5F6, "locked port register");
+    write_reg(12'h05C, 32'h0000_4000);
+    write_reg(12'h008, 32'h0000_0002);
+    write_reg(12'h05C, 32'h0, 1'b1);
+    write_reg(12'h04C, 32'h0000_4001);
+    write_reg(12'h008, 32'h0);
+    expect_reg(12'h05C, 32'h0000_4000, "port 1 UDP");
+    expect_reg(12'h04C, 32'h0000_4001, "port 0 UDP");
+    $display("control and ports: done");
+  endtask
+
+  // configuration values seen by the units
+  function automatic logic [31:0] cfg_word(input vq_cfg_t cfg, input logic [7:0] offset);
+    unique case (offset)
+      8'h00:   return cfg.pane_ns;
+      8'h04:   return cfg.skew_ns;
+      8'h08:   return cfg.fleeting_ns;
+      8'h0C:   return cfg.away_ticks;
+      8'h10:   return cfg.cross_grace_ns;
+      8'h14:   return 32'(cfg.class_enable);
+      8'h18:   return 32'(cfg.key_mode);
+      8'h20:   return cfg.seed[0];
+      8'h24:   return cfg.seed[1];
+      8'h28:   return cfg.seed[2];
+      8'h2C:   return cfg.seed[3];
+      8'h30:   return cfg.rate_on;
+      8'h34:   return cfg.rate_off;
+      8'h38:   return {cfg.cancel_off_num, cfg.cancel_on_num};
+      8'h3C:   return 32'(cfg.cancel_den);
+      8'h40:   return cfg.cancel_min;
+      8'h44:   return {cfg.order_off_num, cfg.order_on_num};
+      8'h48:   return 32'(cfg.order_den);
+      8'h4C:   return cfg.order_min;
+      8'h50:   return cfg.fleeting_on;
+      8'h54:   return cfg.fleeting_off;
+      8'h58:   return cfg.pair_on;
+      8'h5C:   return cfg.pair_off;
+      8'h60:   return cfg.token_ns;
+      8'h64:   return 32'(cfg.token_depth);
+      default: return 32'hDEAD_BEEF;
+    endcase
+  endfunction
+
+  logic [31:0] shadow_model[logic [7:0]];
+
+  task automatic write_shadows();
+    foreach (cfg_regs[i]) begin
+      logic [31:0] value;
+      value = $urandom & cfg_regs[i].mask;
+      shadow_model[cfg_regs[i].offset] = value;
+      write_reg(12'h100 + 12'(cfg_regs[i].offset), value);
+    end
+  endtask
+
+  task automatic check_cfg(input vq_cfg_t cfg, input string what);
+    foreach (cfg_regs[i]) begin
+      if (cfg_word(cfg, cfg_regs[i].offset) !== shadow_model[cfg_regs[i].offset]) begin
+        fail($sformatf(
+             "%s: %s is %08h, want %08h",
+             what,
+             cfg_regs[i].name,
+             cfg_word(
+                 cfg, cfg_regs[i].offset
+             ),
+             shadow_model[cfg_regs[i].offset]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_active(input string what);
+    foreach (cfg_regs[i]) begin
+      expect_reg(12'h200 + 12'(cfg_regs[i].offset), shadow_model[cfg_regs[i].offset], what);
+    end
+  endtask
+
+  task automatic test_direct_commit();
+    int loads;
+    int waited;
+    vq_cfg_t previous_set;
+    accepted_any_i = 1'b0;
+    write_shadows();
+    previous_set = cfg_pending_o;
+    loads = load_pulses;
+    write_reg(12'h010, 32'h1);
+    expect_reg(12'h00C, 32'h3, "STATUS just after a commit");
+    check_cfg(cfg_pending_o, "pending set after commit");
+    waited = 0;
+    while (load_pulses == loads) begin
+      cycles(1);
+      waited++;
+      if (waited > 2 * SETTLE_CYCLES + 4) begin
+        fail("no load pulse after a commit before the first message");
+        break;
+      end
+    end
+    if (commit_pending_o) fail("epoch requested for a direct commit");
+    cycles(4);
+    if (load_pulses != loads + 1) fail("more than one load pulse");
+    expect_reg(12'h00C, 32'h1, "STATUS after the direct load");
+    check_active("ACTIVE after the direct load");
+    if (previous_set == cfg_pending_o) fail("pending set unchanged by the commit");
+    $display("direct commit: loaded %0d cycles after the commit write", waited);
+  endtask
+
+  task automatic test_epoch_commit();
+    int              loads;
+    int              waited;
+    logic     [31:0] committed[logic [7:0]];
+    logic     [31:0] prior    [logic [7:0]];
+    vq_slot_t        s;
+    accepted_any_i = 1'b1;
+    prior = shadow_model;
+    write_shadows();
+    committed = shadow_model;
+    loads = load_pulses;
+    write_reg(12'h010, 32'h1);
+    // pending stays put while the commit waits; later shadow writes wait for the next commit
+    write_reg(12'h010, 32'h1, 1'b1);
+    write_shadows();
+    waited = 0;
+    while (!commit_pending_o) begin
+      cycles(1);
+      waited++;
+      if (waited > 2 * SETTLE_CYCLES + 4) begin
+        fail("commit_pending_o not raised");
+        break;
+      end
+    end
+    begin
+      logic [31:0] later[logic [7:0]];
+      later = shadow_model;
+      shadow_model = committed;
+      check_cfg(cfg_pending_o, "pending set while the epoch waits");
+      shadow_model = prior;
+      check_active("ACTIVE before the epoch");
+      shadow_model = later;
+    end
+    cycles(20);
+    expect_reg(12'h00C, 32'h3, "STATUS while the epoch waits");
+    if (load_pulses != loads) fail("load pulse after the first message");
+    // slots without the epoch flag change nothing
+    s = '0;
+    s.kind = SLOT_EVENT;
+    send_end_slot(s);
+    expect_reg(12'h00C, 32'h3, "STATUS after an ordinary slot");
+    s.epoch = 1'b1;
+    send_end_slot(s);
+    cycles(1);
+    if (commit_pending_o) fail("commit_pending_o still high after the epoch");
+    expect_reg(12'h00C, 32'h1, "STATUS after the epoch");
+    begin
+      logic [31:0] later[logic [7:0]];
+      later = shadow_model;
+      shadow_model = committed;
+      check_active("ACTIVE after the epoch");
+      shadow_model = later;
+    end
+    // the second set goes through its own commit
+    write_reg(12'h010, 32'h1);
+    while (!commit_pending_o) cycles(1);
+    check_cfg(cfg_pending_o, "second pending set");
+    s = '0;
+    s.kind = SLOT_EVENT;
+    s.epoch = 1'b1;
+    send_end_slot(s);
+    cycles(1);
+    check_active("ACTIVE after the second epoch");
+    // writing zero to COMMIT does nothing
+    write_reg(12'h010, 32'h0);
+    expect_reg(12'h00C, 32'h1, "STATUS after writing zero to COMMIT");
+    $display("epoch commit: done");
+  endtask
+
+  task automatic finish_command(input vq_tbl_resp_t responses[$], input bit expect_done = 1'b1);
+    vq_slot_t s;
+    // responses arrive while the command travels
+    foreach (responses[i]) begin
+      @(negedge clk_i);
+      tbl_resp_i = responses[i];
+      @(negedge clk_i);
+      tbl_resp_i = '0;
+    end
+    s = '0;
+    s.kind = SLOT_COMMAND;
+    send_end_slot(s);
+  endtask
+
+  task automatic test_commands();
+    logic         [ 31:0] data;
+    vq_tbl_resp_t         responses[$];
+    vq_tbl_resp_t         r;
+    logic         [255:0] expected;
+    int                   waited;
+    write_reg(12'h018, 32'h40);
+    write_reg(12'h014, 32'h7F);
+    write_reg(12'h304, 32'h0000_0123);
+    write_reg(12'h310, 32'h1111_1111);
+    write_reg(12'h314, 32'h2222_2222);
+    write_reg(12'h318, 32'h3333_3333);
+    write_reg(12'h31C, 32'h4444_4444);
+    cmd_ready_i = 1'b0;
+    write_reg(12'h300, 32'h0000_0083);
+    expect_reg(12'h320, 32'h1, "TBL_STATUS while busy");
+    expect_reg(12'h00C, 32'h5, "STATUS command busy");
+    write_reg(12'h300, 32'h0000_0083, 1'b1);
+    cycles(1);
+    if (!cmd_valid_o) fail("cmd_valid_o low after TBL_CTRL");
+    if (cmd_o.op != CMD_TABLE_READ || cmd_o.table_id != TBL_ALERT || cmd_o.index != 32'h123 ||
+        cmd_o.data != 128'h4444_4444_3333_3333_2222_2222_1111_1111) begin
+      fail("command fields differ from the registers");
+    end
+    // index changes after the start do not reach the command in flight
+    write_reg(12'h304, 32'h0000_0456);
+    cycles(3);
+    if (!cmd_valid_o || cmd_o.index != 32'h123) fail("command not held while cmd_ready_i is low");
+    @(negedge clk_i);
+    cmd_ready_i = 1'b1;
+    @(negedge clk_i);
+    cmd_ready_i = 1'b0;
+    if (cmd_valid_o) fail("cmd_valid_o high after the handshake");
+    expected = '0;
+    for (int i = 0; i < 3; i++) begin
+      r.valid = 1'b1;
+      r.data = '0;
+      r.data[64*i+:64] = {$urandom, $urandom};
+      expected |= r.data;
+      responses.push_back(r);
+    end
+    finish_command(responses);
+    cycles(CMD_TAIL_CYCLES - 3);
+    expect_reg(12'h320, 32'h1, "TBL_STATUS during the tail");
+    waited = 0;
+    do begin
+      read_reg(12'h320, data);
+      waited++;
+    end while (data[0] && waited < 10);
+    if (data !== 32'h2) fail($sformatf("TBL_STATUS %08h after completion, want done", data));
+    if (!irq_o) fail("CMD_DONE interrupt not raised");
+    expect_reg(12'h014, 32'h40, "IRQ_STATUS after a command");
+    for (int i = 0; i < 8; i++) begin
+      expect_reg(12'h340 + 12'(4 * i), expected[32*i+:32], "TBL_RDATA");
+    end
+    write_reg(12'h014, 32'h40);
+    cycles(2);
+    if (irq_o) fail("irq_o high after W1C");
+
+    // a symbol resync waits for resync_ready_i
+    resync_ready_i = 1'b0;
+    cmd_ready_i = 1'b1;
+    write_reg(12'h304, 32'd17);
+    write_reg(12'h300, 32'h0000_0002);
+    cycles(10);
+    if (cmd_valid_o) fail("symbol resync offered before resync_ready_i");
+    expect_reg(12'h320, 32'h1, "TBL_STATUS while the resync waits");
+    @(negedge clk_i);
+    resync_ready_i = 1'b1;
+    @(negedge clk_i);
+    if (cmd_o.op != CMD_SYMBOL_RESYNC || cmd_o.index != 32'd17) fail("symbol resync fields");
+    cycles(2);
+    if (cmd_valid_o) fail("symbol resync not taken");
+    responses.delete();
+    finish_command(responses);
+    cycles(CMD_TAIL_CYCLES + 2);
+    expect_reg(12'h320, 32'h2, "TBL_STATUS after the resync");
+    for (int i = 0; i < 8; i++) begin
+      expect_reg(12'h340 + 12'(4 * i), 32'h0, "TBL_RDATA cleared by a new command");
+    end
+    // other commands do not wait for resync_ready_i
+    resync_ready_i = 1'b0;
+    write_reg(12'h300, 32'h0000_0001);
+    cycles(2);
+    finish_command(responses);
+    cycles(CMD_TAIL_CYCLES + 2);
+    expect_reg(12'h320, 32'h2, "TBL_STATUS after a session resync");
+    resync_ready_i = 1'b1;
+    write_reg(12'h014, 32'h7F);
+    $display("commands: done");
+  endtask
+
+  // counters by cause, events and ports
+  longint unsigned message_model  [17];
+  longint unsigned event_model    [11];
+  longint unsigned port_model     [ 2] [16];
+  bit              traffic_on;
+  bit              traffic_was_on;
+
+  task automatic clear_models();
+    foreach (message_model[i]) message_model[i] = 0;
+    foreach (event_model[i]) event_model[i] = 0;
+    foreach (port_model[p, i]) port_model[p][i] = 0;
+  endtask
+
+  always @(negedge clk_i) begin
+    traffic_was_on <= traffic_on;
+    if (traffic_on) begin
+      vq_slot_t s;
+      logic [10:0] ev;
+      s = '0;
+      if ($urandom_range(3) != 0) begin
+        s.kind  = SLOT_EVENT;
+        s.cause = ($urandom_range(1) == 0) ? CAUSE_NONE : vq_cause_e'($urandom_range(1, 16));
+        message_model[s.cause]++;
+      end else if ($urandom_range(1) == 0) begin
+        s.kind  = SLOT_EMPTY;
+        s.cause = vq_cause_e'($urandom_range(16));
+      end
+      end_slot_i = s;
+      ev = 11'($urandom) & 11'($urandom);
+      {relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i, stats_dropped_i,
+       alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i, gap_i} = ev;
+      for (int i = 0; i < 11; i++) event_model[i] += ev[i];
+      for (int i = 0; i < 16; i++) begin
+        port0_count_inc_i[i] = ($urandom_range(3) == 0) ? 16'($urandom) : 16'h0;
+        port1_count_inc_i[i] = ($urandom_range(3) == 0) ? 16'($urandom_range(3)) : 16'h0;
+        port_model[0][i] += port0_count_inc_i[i];
+        port_model[1][i] += port1_count_inc_i[i];
+      end
+    end else if (traffic_was_on) begin
+      end_slot_i = '0;
+      {relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i, stats_dropped_i,
+       alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i, gap_i} = '0;
+      port0_count_inc_i = '0;
+      port1_count_inc_i = '0;
+    end
+  end
+
+  task automatic check_counters(input string what);
+    for (int i = 0; i <= 16; i++) expect_reg(12'h400 + 12'(4 * i), 32'(message_model[i]), what);
+    for (int i = 0; i < 11; i++) expect_reg(12'h480 + 12'(4 * i), 32'(event_model[i]), what);
+    for (int i = 0; i < 16; i++) begin
+      expect_reg(12'h500 + 12'(4 * i), 32'(port_model[0][i]), what);
+      expect_reg(12'h540 + 12'(4 * i), 32'(port_model[1][i]), what);
+    end
+  endtask
+
+  task automatic test_counters();
+    write_reg(12'h01C, 32'h1);
+    cycles(3);
+    clear_models();
+    check_counters("counters after clear");
+    traffic_on = 1'b1;
+    // reads during traffic must complete without waits; values are checked once quiet
+    for (int i = 0; i < 40; i++) begin
+      logic [31:0] data;
+      read_reg(12'h400 + 12'(4 * $urandom_range(16)), data);
+    end
+    cycles(3000);
+    traffic_on = 1'b0;
+    cycles(3);
+    check_counters("counters after traffic");
+    // a wrap of a 32-bit counter
+    @(negedge clk_i);
+    port0_count_inc_i[PORT_FRAMES] = 16'hFFFF;
+    repeat (65538) begin
+      @(negedge clk_i);
+      port_model[0][PORT_FRAMES] += 16'hFFFF;
+    end
+    port0_count_inc_i = '0;
+    cycles(3);
+    expect_reg(12'h504, 32'(port_model[0][PORT_FRAMES]), "wrapped counter");
+    write_reg(12'h01C, 32'h0);
+    expect_reg(12'h504, 32'(port_model[0][PORT_FRAMES]), "counter after writing zero to clear");
+    write_reg(12'h01C, 32'h1);
+    cycles(3);
+    clear_models();
+    check_counters("counters cleared");
+    $display("counters: done");
+  endtask
+
+  task automatic pulse(ref logic signal);
+    @(negedge clk_i);
+    signal = 1'b1;
+    @(negedge clk_i);
+    signal = 1'b0;
+  endtask
+
+  task automatic expect_irq(input int bit_index, input string what);
+    logic [31:0] status;
+    cycles(2);
+    read_reg(12'h014, status);
+    if (status !== (32'h1 << bit_index)) begin
+      fail($sformatf("%s: IRQ_STATUS %08h, want bit %0d alone", what, status, bit_index));
+    end
+    if (!irq_o) fail($sformatf("%s: irq_o low with the bit enabled", what));
+    write_reg(12'h014, status);
+    cycles(2);
+    if (irq_o) fail($sformatf("%s: irq_o high after W1C", what));
+    expect_reg(12'h014, 32'h0, {what, " cleared"});
+  endtask
+
+  task automatic test_interrupts();
+    logic [31:0] status;
+    write_reg(12'h014, 32'h7F);
+    write_reg(12'h018, 32'h7F);
+    cycles(2);
+    expect_reg(12'h014, 32'h0, "IRQ_STATUS before the interrupt tests");
+    pulse(suspect_i);
+    expect_irq(0, "SUSPECT");
+    pulse(gap_i);
+    expect_irq(1, "GAP");
+    pulse(alert_dropped_i);
+    expect_irq(2, "RECORD_DROPPED from an alert");
+    pulse(stats_dropped_i);
+    expect_irq(2, "RECORD_DROPPED from statistics");
+    // the stash interrupt is set once per filling
+    @(negedge clk_i);
+    stash_full_i = 1'b1;
+    expect_irq(3, "STASH_FULL");
+    cycles(5);
+    expect_reg(12'h014, 32'h0, "STASH_FULL held level");
+    @(negedge clk_i);
+    stash_full_i = 1'b0;
+    @(negedge clk_i);
+    port1_count_inc_i[PORT_FIFO_FULL] = 16'd2;
+    @(negedge clk_i);
+    port1_count_inc_i = '0;
+    expect_irq(4, "FIFO_OVERFLOW");
+    @(negedge clk_i);
+    init_done_i = 1'b0;
+    cycles(3);
+    init_done_i = 1'b1;
+    expect_irq(5, "INIT_DONE");
+    // a disabled bit is recorded but does not interrupt
+    write_reg(12'h018, 32'h7E);
+    pulse(suspect_i);
+    cycles(2);
+    if (irq_o) fail("irq_o high for a disabled bit");
+    expect_reg(12'h014, 32'h1, "disabled bit recorded");
+    write_reg(12'h018, 32'h7F);
+    cycles(2);
+    if (!irq_o) fail("irq_o low once the bit is enabled");
+    // W1C leaves the other bits
+    pulse(gap_i);
+    cycles(2);
+    write_reg(12'h014, 32'h1);
+    expect_reg(12'h014, 32'h2, "W1C of one bit");
+    write_reg(12'h014, 32'h2);
+    write_reg(12'h018, 32'h0);
+    $display("interrupts: done");
+  endtask
+
+  // pready low in reset, a full access in the first cycle after it, and reset in mid-command
+  task automatic test_reset();
+    logic [31:0] data;
+    logic        err;
+    accepted_any_i = 1'b1;
+    write_reg(12'h100, 32'h1234);
+    write_reg(12'h010, 32'h1);
+    write_reg(12'h304, 32'h9);
+    cmd_ready_i = 1'b0;
+    write_reg(12'h300, 32'h3);
+    write_reg(12'h008, 32'h3);
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    accepted_any_i = 1'b0;
+    init_done_i = 1'b0;
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    paddr_i = 12'h000;
+    @(negedge clk_i);
+    penable_i = 1'b1;
+    repeat (5) begin
+      @(posedge clk_i);
+      if (pready_o !== 1'b0) fail("pready_o high in reset");
+      if (cmd_valid_o !== 1'b0 || commit_pending_o !== 1'b0 || irq_o !== 1'b0) begin
+        fail("control output high in reset");
+      end
+    end
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    rst_ni = 1'b1;
+    // setup phase in the first cycle after reset
+    psel_i = 1'b1;
+    pwrite_i = 1'b0;
+    paddr_i = 12'h000;
+    @(negedge clk_i);
+    penable_i = 1'b1;
+    @(posedge clk_i);
+    if (!pready_o) fail("no zero-wait access in the first cycles after reset");
+    if (prdata_o !== 32'h5651_5344 || pslverr_o) fail("ID read after reset");
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    foreach (regs[i]) begin
+      if (regs[i].kind != T_WO && regs[i].addr != 12'h00C) begin
+        expect_reg(regs[i].addr, regs[i].reset, {"after reset ", regs[i].name});
+      end
+    end
+    if (cmd_valid_o || port0_cfg_o.enable) fail("command or port enable survived reset");
+    expect_reg(12'h00C, 32'h0, "STATUS after reset");
+    $display("reset: done");
+  endtask
+
+  // an access held in its access phase across reset completes once reset ends
+  task automatic test_access_across_reset();
+    logic [31:0] data;
+    int waited;
+    @(negedge clk_i);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    paddr_i = 12'h004;
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    penable_i = 1'b1;
+    cycles(3);
+    rst_ni = 1'b1;
+    waited = 0;
+    forever begin
+      @(posedge clk_i);
+      if (pready_o) break;
+      waited++;
+    end
+    if (prdata_o !== 32'h0001_0000) fail("held access read wrong data after reset");
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    $display("access held across reset: completed %0d cycles after release", waited);
+  endtask
+
+  int loads_at_boot;
+
+  initial begin
+    // reset is asserted by an edge, so that every simulator applies it
+    rst_ni = 1'b1;
+    rst_ni <= 1'b0;
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    paddr_i = '0;
+    pwdata_i = '0;
+    pstrb_i = '0;
+    pprot_i = '0;
+    accepted_any_i = 1'b0;
+    cmd_ready_i = 1'b0;
+    resync_ready_i = 1'b1;
+    tbl_resp_i = '0;
+    end_slot_i = '0;
+    init_done_i = 1'b0;
+    {relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i, stats_dropped_i,
+     alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i, gap_i} = '0;
+    stash_full_i = 1'b0;
+    port0_count_inc_i = '0;
+    port1_count_inc_i = '0;
+    traffic_on = 1'b0;
+    traffic_was_on = 1'b0;
+    load_pulses = 0;
+    define_map();
+
+    cycles(3);
+    rst_ni = 1'b1;
+    cycles(SETTLE_CYCLES + 3);
+    if (load_pulses != 1) fail($sformatf("%0d load pulses after reset, want 1", load_pulses));
+    test_reset_values();
+    init_done_i = 1'b1;
+    expect_reg(12'h00C, 32'h1, "STATUS with initialization done");
+    test_access_types();
+    test_ctrl_and_ports();
+    test_direct_commit();
+    test_epoch_commit();
+    test_commands();
+    test_counters();
+    test_interrupts();
+    test_reset();
+    test_access_across_reset();
+    if (errors == 0) begin
+      $display("PASS tb_csr");
+    end else begin
+      $fatal(1, "FAIL tb_csr: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,104 @@
+package vq_alert_pkg;
+
+  import vq_cfg_pkg::*;
+  import vq_pkg::*;
+
+  // pipeline stages, counted from the cycle a slot arrives at slot_i
+  localparam int unsigned STAGE_DECIDE = 5;
+  localparam int unsigned STAGE_QUEUE = 6;
+  localparam int unsigned STAGE_STATE_WRITE = 8;
+  localparam int unsigned ALERT_LATENCY = 8;
+
+  // forwarding distances, write stage minus read stage of each ram
+  localparam int unsigned STATE_FWD = STAGE_STATE_WRITE;
+  localparam int unsigned PAIR_FWD = STAGE_QUEUE;
+
+  // rate-limit arithmetic: lag below 2^LAG_W, distances saturated at DELTA_W bits
+  localparam int unsigned LAG_W = 41;
+  localparam int unsigned DELTA_W = 42;
+  localparam int unsigned RATE_W = 45;
+  localparam int unsigned TAU_W = 40;
+
+  // participant state word
+  localparam int unsigned STATE_BITS = CLASSES - 1;
+  localparam int unsigned STATE_WORD_W = STATE_BITS + TIME_W;
+
+  // pair-class bits, one per sketch key, packed into rows
+  localparam int unsigned PAIR_ROW_BITS = (SYMBOLS >= 128) ? 128 : SYMBOLS;
+  localparam int unsigned PAIR_INDEX_W = PARTICIPANT_W + SYMBOL_W;
+  localparam int unsigned PAIR_BIT_W = $clog2(PAIR_ROW_BITS);
+  localparam int unsigned PAIR_ROW_W = PAIR_INDEX_W - PAIR_BIT_W;
+  localparam int unsigned PAIR_ROWS = 1 << PAIR_ROW_W;
+  localparam int unsigned PAIR_TAG_W = 12;
+  localparam int unsigned PAIR_WORD_W = PAIR_TAG_W + PAIR_ROW_BITS;
+
+  typedef struct packed {
+    logic [PAIR_ROW_W-1:0] row;
+    logic [PAIR_BIT_W-1:0] offset;
+  } vq_pair_index_t;
+
+  // output fifos
+  localparam int unsigned ALERT_DEPTH = 8;
+  localparam int unsigned STATS_DEPTH = 16;
+
+  // pane statistics
+  localparam int unsigned PANE_SUM_LEVELS = $clog2(PANES);
+
+  typedef struct packed {
+    logic [TAU_W-1:0] tau;
+    logic [31:0]      token_ns;
+    logic             depth_zero;
+  } vq_rate_cfg_t;
+
+  // one alert record as queued; beats are formed on the way out
+  typedef struct packed {
+    logic [CLASSES-1:0] mask;
+    logic [15:0]        participant;
+    logic [15:0]        symbol;
+    logic [7:0]         session;
+    vq_msg_type_e       msg_type;
+    logic [31:0]        seq;
+    logic [31:0]        order_id;
+    logic [PANE_W-1:0]  pane;
+    logic [TIME_W-1:0]  timestamp;
+    logic [TIME_W-1:0]  detect_time;
+    vq_pd_counts_t      counts;
+    logic [TOTAL_W-1:0] pair_estimate;
+  } vq_alert_rec_t;
+
+  typedef struct packed {
+    logic [PANE_W-1:0]  pane;
+    logic [TIME_W-1:0]  stream_time;
+    logic [TOTAL_W-1:0] window_total;
+    logic [31:0]        accepted;
+    logic [31:0]        rejected;
+  } vq_pane_rec_t;
+
+  localparam int unsigned PANE_REC_W = $bits(vq_pane_rec_t);
+  localparam int unsigned HH_REC_W = $bits(vq_hh_rec_t);
+
+  typedef struct packed {
+    logic [PANE_REC_W-HH_REC_W-1:0] pad;
+    vq_hh_rec_t                     rec;
+  } vq_heavy_entry_t;
+
+  typedef union packed {
+    vq_pane_rec_t    pane;
+    vq_heavy_entry_t heavy;
+  } vq_stats_payload_t;
+
+  typedef struct packed {
+    logic              heavy;
+    vq_stats_payload_t payload;
+  } vq_stats_entry_t;
+
+  // outcome of one evaluated event, at the queue stage
+  typedef struct packed {
+    logic               queued;
+    logic               suppressed_symbol;
+    logic               suppressed_rate;
+    logic               dropped;
+    logic [CLASSES-1:0] mask;
+  } vq_alert_decision_t;
+
+endpackage

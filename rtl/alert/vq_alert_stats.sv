@@ -1,0 +1,162 @@
+`include "vq_assert.svh"
+
+module vq_alert_stats
+  import vq_cfg_pkg::*;
+  import vq_pkg::*;
+  import vq_alert_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(STATS_DEPTH + 1)
+) (
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  vq_slot_kind_e                 kind_i,
+    input  vq_cause_e                     cause_i,
+    input  vq_msg_type_e                  msg_type_i,
+    input  logic            [ PANE_W-1:0] pane_i,
+    input  logic            [        4:0] pane_step_i,
+    input  logic            [ TIME_W-1:0] stream_time_i,
+    input  logic                          init_done_i,
+    input  logic                          pane_stats_en_i,
+    input  logic                          hh_stats_en_i,
+    input  logic                          hh_valid_i,
+    input  vq_hh_rec_t                    hh_rec_i,
+    output logic                          hh_ready_o,
+    output logic                          write_o,
+    output vq_stats_entry_t               entry_o,
+    input  logic            [COUNT_W-1:0] count_i,
+    output logic                          dropped_o
+);
+
+  localparam int unsigned SUM_W = TOTAL_W;
+
+  // slot classification
+  logic                  is_event;
+  logic                  accepted;
+  logic                  counted;
+  logic                  advance;
+  logic [PANE_IDX_W-1:0] pane_index;
+  logic [     PANES-1:0] expire;
+
+  assign is_event = kind_i == SLOT_EVENT;
+  assign accepted = is_event && cause_i == CAUSE_NONE;
+  assign counted = accepted && msg_type_i != MSG_HEARTBEAT;
+  assign advance = is_event && pane_step_i != '0;
+  assign pane_index = pane_i[PANE_IDX_W-1:0];
+
+  // panes that leave the window: the step's new panes, all of them for a step of 16
+  always_comb begin
+    for (int i = 0; i < PANES; i++) begin
+      logic [PANE_IDX_W-1:0] age;
+      age = pane_index - PANE_IDX_W'(i);
+      expire[i] = advance && ({1'b0, age} < pane_step_i);
+    end
+  end
+
+  // pane counters and counts since reset
+  logic [PANES-1:0][PANE_COUNT_W-1:0] pane_count_q;
+  logic [31:0] accepted_q;
+  logic [31:0] rejected_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pane_count_q <= '0;
+      accepted_q   <= '0;
+      rejected_q   <= '0;
+    end else begin
+      for (int i = 0; i < PANES; i++) begin
+        if (counted && pane_index == PANE_IDX_W'(i)) begin
+          pane_count_q[i] <= (expire[i] ? '0 : pane_count_q[i]) + 1'b1;
+        end else if (expire[i]) begin
+          pane_count_q[i] <= '0;
+        end
+      end
+      if (accepted) begin
+        accepted_q <= accepted_q + 1'b1;
+      end
+      if (is_event && !accepted) begin
+        rejected_q <= rejected_q + 1'b1;
+      end
+    end
+  end
+
+  // window total of the advancing slot, an adder tree over the surviving panes
+  logic         [PANE_SUM_LEVELS:0] tree_valid_q;
+  vq_pane_rec_t                     tree_rec_q   [PANE_SUM_LEVELS+1];
+  logic         [        SUM_W-1:0] tree_q       [PANE_SUM_LEVELS+1] [PANES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_valid_q <= '0;
+    end else begin
+      tree_valid_q <= {tree_valid_q[PANE_SUM_LEVELS-1:0], advance && pane_stats_en_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tree_rec_q[0].pane <= pane_i;
+    tree_rec_q[0].stream_time <= stream_time_i;
+    tree_rec_q[0].window_total <= '0;
+    tree_rec_q[0].accepted <= accepted_q;
+    tree_rec_q[0].rejected <= rejected_q;
+    for (int i = 0; i < PANES; i++) begin
+      tree_q[0][i] <= expire[i] ? '0 : SUM_W'(pane_count_q[i]);
+    end
+    for (int level = 1; level <= PANE_SUM_LEVELS; level++) begin
+      tree_rec_q[level] <= tree_rec_q[level-1];
+      for (int i = 0; i < (PANES >> level); i++) begin
+        tree_q[level][i] <= tree_q[level-1][2*i] + tree_q[level-1][2*i+1];
+      end
+    end
+  end
+
+  // statistics fifo write: a pane record first, heavy-hitter records when there is room
+  logic            pane_write;
+  logic            full;
+  logic            dropped_q;
+  vq_stats_entry_t pane_entry;
+  vq_stats_entry_t heavy_entry;
+
+  assign pane_write = tree_valid_q[PANE_SUM_LEVELS];
+  assign full = count_i == COUNT_W'(STATS_DEPTH);
+
+  always_comb begin
+    pane_entry = '0;
+    pane_entry.payload.pane = tree_rec_q[PANE_SUM_LEVELS];
+    pane_entry.payload.pane.window_total = tree_q[PANE_SUM_LEVELS][0];
+    heavy_entry = '0;
+    heavy_entry.heavy = 1'b1;
+    heavy_entry.payload.heavy.rec = hh_rec_i;
+  end
+
+  assign hh_ready_o = init_done_i &&
+      (!hh_stats_en_i || (!pane_write && count_i <= COUNT_W'(STATS_DEPTH - 2)));
+
+  always_comb begin
+    write_o = 1'b0;
+    entry_o = heavy_entry;
+    if (pane_write) begin
+      write_o = !full;
+      entry_o = pane_entry;
+    end else if (hh_valid_i && hh_ready_o && hh_stats_en_i) begin
+      write_o = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+    end else begin
+      dropped_q <= pane_write && full;
+    end
+  end
+
+  assign dropped_o = dropped_q;
+
+  `VQ_ASSERT(a_stats_hh_stable, clk_i, rst_ni, hh_valid_i && !hh_ready_o |=> hh_valid_i && $stable
+                                               (hh_rec_i))
+  `VQ_ASSERT_NEVER(a_stats_write_full, clk_i, rst_ni, write_o && full)
+  `VQ_ASSERT(a_stats_step_range, clk_i, rst_ni, is_event |-> pane_step_i <= 5'(PANES))
+  `VQ_ASSERT_KNOWN(a_stats_slot_known, clk_i, rst_ni, is_event ? {pane_i, pane_step_i} : '0)
+  `VQ_ASSERT_KNOWN(a_stats_hh_known, clk_i, rst_ni, hh_valid_i)
+
+endmodule

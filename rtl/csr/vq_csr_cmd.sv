@@ -1,0 +1,150 @@
+`include "vq_assert.svh"
+
+module vq_csr_cmd
+  import vq_pkg::*;
+  import vq_csr_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                write_i,
+    input  logic         [11:0] write_addr_i,
+    input  logic         [31:0] write_data_i,
+    input  logic         [11:0] read_addr_i,
+    output logic         [31:0] read_data_o,
+    output logic                busy_o,
+    output logic                done_o,
+    output logic                cmd_valid_o,
+    output vq_cmd_t             cmd_o,
+    input  logic                cmd_ready_i,
+    input  logic                resync_ready_i,
+    input  vq_tbl_resp_t        tbl_resp_i,
+    input  logic                slot_done_i
+);
+
+  localparam int unsigned WDATA_WORDS = CMD_DATA_W / 32;
+  localparam int unsigned RDATA_WORDS = TBL_DATA_W / 32;
+  localparam int unsigned TAIL_W = $clog2(CMD_TAIL + 1);
+
+  typedef enum logic [1:0] {
+    CMD_IDLE    = 2'd0,
+    CMD_OFFER   = 2'd1,
+    CMD_TRAVEL  = 2'd2,
+    CMD_TAILING = 2'd3
+  } state_e;
+
+  // software-visible registers
+  vq_cmd_op_e                         op_q;
+  vq_table_e                          table_q;
+  logic       [           31:0]       index_q;
+  logic       [WDATA_WORDS-1:0][31:0] wdata_q;
+  logic       [RDATA_WORDS-1:0][31:0] rdata_q;
+  logic                               done_q;
+  logic                               start;
+
+  assign start = write_i && write_addr_i == ADDR_TBL_CTRL;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_q <= CMD_NONE;
+      table_q <= TBL_LIMITS;
+      index_q <= '0;
+      wdata_q <= '0;
+    end else if (write_i) begin
+      if (start) begin
+        op_q <= vq_cmd_op_e'(write_data_i[2:0]);
+        table_q <= vq_table_e'(write_data_i[7:4]);
+      end
+      if (write_addr_i == ADDR_TBL_INDEX) begin
+        index_q <= write_data_i;
+      end
+      if (in_range(write_addr_i, ADDR_TBL_WDATA, WDATA_WORDS)) begin
+        wdata_q[write_addr_i[3:2]] <= write_data_i;
+      end
+    end
+  end
+
+  // command flow: offered to the merge, carried by its slot, then a short tail
+  state_e               state_q;
+  vq_cmd_t              cmd_q;
+  logic    [TAIL_W-1:0] tail_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= CMD_IDLE;
+      cmd_q   <= '0;
+      tail_q  <= '0;
+      done_q  <= 1'b0;
+      rdata_q <= '0;
+    end else begin
+      unique case (state_q)
+        CMD_IDLE: begin
+          if (start) begin
+            state_q <= CMD_OFFER;
+            cmd_q <= '{
+                op: vq_cmd_op_e'(write_data_i[2:0]),
+                table_id: vq_table_e'(write_data_i[7:4]),
+                index: index_q,
+                data: wdata_q
+            };
+            done_q <= 1'b0;
+            rdata_q <= '0;
+          end
+        end
+        CMD_OFFER: begin
+          if (cmd_valid_o && cmd_ready_i) begin
+            state_q <= CMD_TRAVEL;
+          end
+        end
+        CMD_TRAVEL: begin
+          if (slot_done_i) begin
+            state_q <= CMD_TAILING;
+            tail_q  <= TAIL_W'(CMD_TAIL - 1);
+          end
+        end
+        CMD_TAILING: begin
+          if (tail_q == '0) begin
+            state_q <= CMD_IDLE;
+            done_q  <= 1'b1;
+          end else begin
+            tail_q <= tail_q - 1'b1;
+          end
+        end
+        default: state_q <= CMD_IDLE;
+      endcase
+      if (state_q != CMD_IDLE && tbl_resp_i.valid) begin
+        rdata_q <= rdata_q | tbl_resp_i.data;
+      end
+    end
+  end
+
+  // a symbol resync waits here until the order table's scrubber allows it
+  assign cmd_valid_o = state_q == CMD_OFFER && (cmd_q.op != CMD_SYMBOL_RESYNC || resync_ready_i);
+  assign cmd_o = cmd_q;
+  assign busy_o = state_q != CMD_IDLE;
+  assign done_o = done_q;
+
+  always_comb begin
+    read_data_o = '0;
+    if (read_addr_i == ADDR_TBL_CTRL) begin
+      read_data_o[2:0] = op_q;
+      read_data_o[7:4] = table_q;
+    end else if (read_addr_i == ADDR_TBL_INDEX) begin
+      read_data_o = index_q;
+    end else if (in_range(read_addr_i, ADDR_TBL_WDATA, WDATA_WORDS)) begin
+      read_data_o = wdata_q[read_addr_i[3:2]];
+    end else if (read_addr_i == ADDR_TBL_STATUS) begin
+      read_data_o[0] = busy_o;
+      read_data_o[1] = done_q;
+    end else if (in_range(read_addr_i, ADDR_TBL_RDATA, RDATA_WORDS)) begin
+      read_data_o = rdata_q[read_addr_i[4:2]];
+    end
+  end
+
+  `VQ_ASSERT_NEVER(a_cmd_start_busy, clk_i, rst_ni, start && busy_o)
+  `VQ_ASSERT(a_cmd_valid_hold, clk_i, rst_ni,
+             cmd_valid_o && !cmd_ready_i |=> state_q == CMD_OFFER && $stable(cmd_o))
+  `VQ_ASSERT_NEVER(a_cmd_response_idle, clk_i, rst_ni, tbl_resp_i.valid && state_q == CMD_IDLE)
+  `VQ_ASSERT_KNOWN(a_cmd_valid_known, clk_i, rst_ni, cmd_valid_o)
+  `VQ_ASSERT_KNOWN(a_cmd_ready_known, clk_i, rst_ni, cmd_valid_o ? cmd_ready_i : 1'b0)
+
+endmodule

@@ -1,0 +1,228 @@
+#ifndef VQ_REGS_H
+#define VQ_REGS_H
+
+/* Voltaic-QSD register map, byte offsets from the block's APB base */
+
+#define VQ_ID_VALUE      0x56515344u
+#define VQ_VERSION_VALUE 0x00010000u
+
+/* block control */
+#define VQ_REG_ID            0x000u
+#define VQ_REG_VERSION       0x004u
+#define VQ_REG_CTRL          0x008u
+#define VQ_REG_STATUS        0x00Cu
+#define VQ_REG_COMMIT        0x010u
+#define VQ_REG_IRQ_STATUS    0x014u
+#define VQ_REG_IRQ_ENABLE    0x018u
+#define VQ_REG_COUNTER_CLEAR 0x01Cu
+
+#define VQ_CTRL_PORT0_ENABLE (1u << 0)
+#define VQ_CTRL_PORT1_ENABLE (1u << 1)
+#define VQ_CTRL_PANE_STATS   (1u << 2)
+#define VQ_CTRL_HEAVY_STATS  (1u << 3)
+#define VQ_CTRL_PAUSE        (1u << 4)
+
+#define VQ_STATUS_INIT_DONE      (1u << 0)
+#define VQ_STATUS_COMMIT_PENDING (1u << 1)
+#define VQ_STATUS_CMD_BUSY       (1u << 2)
+
+#define VQ_COMMIT_GO        (1u << 0)
+#define VQ_COUNTER_CLEAR_GO (1u << 0)
+
+/* interrupt status and enable bits */
+#define VQ_IRQ_SUSPECT        (1u << 0)
+#define VQ_IRQ_GAP            (1u << 1)
+#define VQ_IRQ_RECORD_DROPPED (1u << 2)
+#define VQ_IRQ_STASH_FULL     (1u << 3)
+#define VQ_IRQ_FIFO_OVERFLOW  (1u << 4)
+#define VQ_IRQ_INIT_DONE      (1u << 5)
+#define VQ_IRQ_CMD_DONE       (1u << 6)
+#define VQ_IRQ_ALL            0x7Fu
+
+/* port registers, writable only while the port is disabled */
+#define VQ_REG_PORT(port, offset) (0x040u + 0x10u * (port) + (offset))
+#define VQ_PORT_MAC_HI 0x0u
+#define VQ_PORT_MAC_LO 0x4u
+#define VQ_PORT_IP     0x8u
+#define VQ_PORT_UDP    0xCu
+
+#define VQ_REG_P0_MAC_HI VQ_REG_PORT(0, VQ_PORT_MAC_HI)
+#define VQ_REG_P0_MAC_LO VQ_REG_PORT(0, VQ_PORT_MAC_LO)
+#define VQ_REG_P0_IP     VQ_REG_PORT(0, VQ_PORT_IP)
+#define VQ_REG_P0_UDP    VQ_REG_PORT(0, VQ_PORT_UDP)
+#define VQ_REG_P1_MAC_HI VQ_REG_PORT(1, VQ_PORT_MAC_HI)
+#define VQ_REG_P1_MAC_LO VQ_REG_PORT(1, VQ_PORT_MAC_LO)
+#define VQ_REG_P1_IP     VQ_REG_PORT(1, VQ_PORT_IP)
+#define VQ_REG_P1_UDP    VQ_REG_PORT(1, VQ_PORT_UDP)
+
+#define VQ_MAC_HI_ADDR_MASK   0x0000FFFFu
+#define VQ_MAC_HI_ADDR_SHIFT  0u
+#define VQ_MAC_HI_FILTER_MASK 0x00010000u
+#define VQ_MAC_HI_FILTER_SHIFT 16u
+#define VQ_UDP_PORT_MASK      0x0000FFFFu
+
+/* shadow configuration; a commit moves it to the pending set */
+#define VQ_REG_PANE_NS        0x100u
+#define VQ_REG_SKEW_NS        0x104u
+#define VQ_REG_FLEETING_NS    0x108u
+#define VQ_REG_AWAY_TICKS     0x10Cu
+#define VQ_REG_CROSS_GRACE_NS 0x110u
+#define VQ_REG_CLASS_ENABLE   0x114u
+#define VQ_REG_KEY_MODE       0x118u
+#define VQ_REG_SEED(row)      (0x120u + 4u * (row))
+#define VQ_REG_RATE_ON        0x130u
+#define VQ_REG_RATE_OFF       0x134u
+#define VQ_REG_CANCEL_NUM     0x138u
+#define VQ_REG_CANCEL_DEN     0x13Cu
+#define VQ_REG_CANCEL_MIN     0x140u
+#define VQ_REG_ORDER_NUM      0x144u
+#define VQ_REG_ORDER_DEN      0x148u
+#define VQ_REG_ORDER_MIN      0x14Cu
+#define VQ_REG_FLEET_ON       0x150u
+#define VQ_REG_FLEET_OFF      0x154u
+#define VQ_REG_PAIR_ON        0x158u
+#define VQ_REG_PAIR_OFF       0x15Cu
+#define VQ_REG_TOKEN_NS       0x160u
+#define VQ_REG_TOKEN_DEPTH    0x164u
+
+/* active copy of a configuration register, read only */
+#define VQ_REG_ACTIVE(shadow) ((shadow) + 0x100u)
+
+#define VQ_SEED_ROWS 4u
+
+#define VQ_CLASS_RATE     (1u << 0)
+#define VQ_CLASS_CANCEL   (1u << 1)
+#define VQ_CLASS_ORDER    (1u << 2)
+#define VQ_CLASS_FLEETING (1u << 3)
+#define VQ_CLASS_PAIR     (1u << 4)
+#define VQ_CLASS_ALL      0x1Fu
+
+#define VQ_KEY_MODE_SYMBOL  0u
+#define VQ_KEY_MODE_SESSION 1u
+
+#define VQ_NUM_ON_MASK   0x0000FFFFu
+#define VQ_NUM_ON_SHIFT  0u
+#define VQ_NUM_OFF_MASK  0xFFFF0000u
+#define VQ_NUM_OFF_SHIFT 16u
+#define VQ_DEN_MASK      0x0000FFFFu
+#define VQ_TOKEN_DEPTH_MASK 0x000000FFu
+
+/* table commands */
+#define VQ_REG_TBL_CTRL     0x300u
+#define VQ_REG_TBL_INDEX    0x304u
+#define VQ_REG_TBL_WDATA(n) (0x310u + 4u * (n))
+#define VQ_REG_TBL_STATUS   0x320u
+#define VQ_REG_TBL_RDATA(n) (0x340u + 4u * (n))
+
+#define VQ_TBL_WDATA_WORDS 4u
+#define VQ_TBL_RDATA_WORDS 8u
+
+#define VQ_TBL_CTRL_OP_MASK     0x00000007u
+#define VQ_TBL_CTRL_OP_SHIFT    0u
+#define VQ_TBL_CTRL_TABLE_MASK  0x000000F0u
+#define VQ_TBL_CTRL_TABLE_SHIFT 4u
+#define VQ_TBL_CTRL(op, table) \
+  ((((op) << VQ_TBL_CTRL_OP_SHIFT) & VQ_TBL_CTRL_OP_MASK) | \
+   (((table) << VQ_TBL_CTRL_TABLE_SHIFT) & VQ_TBL_CTRL_TABLE_MASK))
+
+#define VQ_TBL_STATUS_BUSY (1u << 0)
+#define VQ_TBL_STATUS_DONE (1u << 1)
+
+#define VQ_OP_SESSION_RESYNC 1u
+#define VQ_OP_SYMBOL_RESYNC  2u
+#define VQ_OP_TABLE_READ     3u
+#define VQ_OP_TABLE_WRITE    4u
+
+#define VQ_TABLE_LIMITS      0u
+#define VQ_TABLE_SESSION     1u
+#define VQ_TABLE_SYMBOL      2u
+#define VQ_TABLE_ORDER       3u
+#define VQ_TABLE_LEVEL       4u
+#define VQ_TABLE_PARTICIPANT 5u
+#define VQ_TABLE_SKETCH      6u
+#define VQ_TABLE_HEAVY       7u
+#define VQ_TABLE_ALERT       8u
+
+/* alert state read: TBL_WDATA0 15:0 selects the pair-class key; class bits
+   in TBL_RDATA0, rate-limit time in TBL_RDATA2 (low) and TBL_RDATA3 (high) */
+#define VQ_ALERT_STATE_CLASS_MASK   0x0000001Fu
+#define VQ_ALERT_STATE_TIME_LO_WORD 2u
+#define VQ_ALERT_STATE_TIME_HI_WORD 3u
+
+/* counters, 32 bits, wrapping */
+#define VQ_CNT_MSG(code)   (0x400u + 4u * (code))
+#define VQ_CNT_EVENT(n)    (0x480u + 4u * (n))
+#define VQ_CNT_PORT(port, n) (0x500u + 0x40u * (port) + 4u * (n))
+
+#define VQ_CAUSE_NONE              0u
+#define VQ_CAUSE_CRC               1u
+#define VQ_CAUSE_UNKNOWN_TYPE      2u
+#define VQ_CAUSE_SESSION_RANGE     3u
+#define VQ_CAUSE_SYMBOL_RANGE      4u
+#define VQ_CAUSE_PARTICIPANT_RANGE 5u
+#define VQ_CAUSE_PRICE_RANGE       6u
+#define VQ_CAUSE_QTY_RANGE         7u
+#define VQ_CAUSE_TIME_SKEW         8u
+#define VQ_CAUSE_DUPLICATE         9u
+#define VQ_CAUSE_REPLAY            10u
+#define VQ_CAUSE_DUP_ORDER         11u
+#define VQ_CAUSE_UNKNOWN_ORDER     12u
+#define VQ_CAUSE_FIELD_MISMATCH    13u
+#define VQ_CAUSE_STALE_ORDER       14u
+#define VQ_CAUSE_TABLE_FULL        15u
+#define VQ_CAUSE_OVER_RESTING      16u
+#define VQ_CAUSES                  17u
+
+#define VQ_CNT_ACCEPTED VQ_CNT_MSG(VQ_CAUSE_NONE)
+
+#define VQ_EVENT_GAPS              0u
+#define VQ_EVENT_ALERTS            1u
+#define VQ_EVENT_SUPPRESSED_SYMBOL 2u
+#define VQ_EVENT_SUPPRESSED_RATE   3u
+#define VQ_EVENT_ALERT_DROPPED     4u
+#define VQ_EVENT_STATS_DROPPED     5u
+#define VQ_EVENT_OVERFLOW_FULL     6u
+#define VQ_EVENT_AGG_OVERFLOW      7u
+#define VQ_EVENT_CROSSED           8u
+#define VQ_EVENT_SUSPECT_SYMBOLS   9u
+#define VQ_EVENT_RELOCATIONS       10u
+#define VQ_EVENT_COUNTERS          11u
+
+#define VQ_PORT_CNT_MESSAGES     0u
+#define VQ_PORT_CNT_FRAMES       1u
+#define VQ_PORT_CNT_NOT_IP_UDP   2u
+#define VQ_PORT_CNT_FILTERED     3u
+#define VQ_PORT_CNT_FRAGMENT     4u
+#define VQ_PORT_CNT_OVERSIZE     5u
+#define VQ_PORT_CNT_IP_CHECKSUM  6u
+#define VQ_PORT_CNT_RUNT         7u
+#define VQ_PORT_CNT_NOT_READY    8u
+#define VQ_PORT_CNT_DISABLED     9u
+#define VQ_PORT_CNT_UDP_CHECKSUM 10u
+#define VQ_PORT_CNT_FRAME_ERROR  11u
+#define VQ_PORT_CNT_LENGTH       12u
+#define VQ_PORT_CNT_PARTIAL      13u
+#define VQ_PORT_CNT_FIFO_FULL    14u
+#define VQ_PORT_CNT_PORT_RESET   15u
+#define VQ_PORT_COUNTERS         16u
+
+/* records on the DMA stream, beat 0 header */
+#define VQ_REC_TYPE(beat0)   ((unsigned)((beat0) >> 56) & 0xFFu)
+#define VQ_REC_LENGTH(beat0) ((unsigned)((beat0) >> 48) & 0xFFu)
+
+#define VQ_REC_ALERT 0x01u
+#define VQ_REC_PANE  0x02u
+#define VQ_REC_HEAVY 0x03u
+
+#define VQ_REC_ALERT_BEATS 9u
+#define VQ_REC_PANE_BEATS  5u
+#define VQ_REC_HEAVY_BEATS 4u
+
+#define VQ_ALERT_MASK(beat0)        ((unsigned)((beat0) >> 40) & 0x1Fu)
+#define VQ_ALERT_PARTICIPANT(beat0) ((unsigned)((beat0) >> 16) & 0xFFFFu)
+#define VQ_ALERT_SYMBOL(beat0)      ((unsigned)(beat0) & 0xFFFFu)
+#define VQ_ALERT_SESSION(beat1)     ((unsigned)((beat1) >> 56) & 0xFFu)
+#define VQ_ALERT_MSG_TYPE(beat1)    ((unsigned)((beat1) >> 52) & 0xFu)
+#define VQ_HEAVY_SLOT(beat0)        ((unsigned)((beat0) >> 32) & 0xFFFFu)
+
+#endif
