@@ -677,7 +677,9 @@ Table  Name             Index, data                      Response
 6      sketch           data 1:0 row, 31:16 column       31:0 running total, 63:32 pane tag
 7      heavy hitter     slot                             0 occupied, 63:32 key, 95:64 exact count,
                                                          127:96 rank
-8      alert state      participant                      4:0 class state bits, 127:64 rate-limit time
+8      alert state      participant; data 15:0 symbol    3:0 state bits of rate, cancel, order and
+                        or session of the pair key       fleeting, 4 pair state bit of the key,
+                                                         127:64 rate-limit time
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number

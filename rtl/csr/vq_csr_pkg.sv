@@ -178,6 +178,10 @@ package vq_csr_pkg;
     cfg.pair_off = '1;
     cfg.token_ns = 32'd1000;
     cfg.token_depth = 8'd4;
+    cfg.seed[0] = 32'h2545_F491;
+    cfg.seed[1] = 32'h9E37_79B9;
+    cfg.seed[2] = 32'h7FEB_352D;
+    cfg.seed[3] = 32'h846C_A68B;
     return cfg;
   endfunction
 
