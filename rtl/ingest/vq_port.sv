@@ -1,0 +1,165 @@
+`include "vq_assert.svh"
+
+module vq_port
+  import vq_pkg::*;
+(
+    input  logic                                 mac_clk_i,
+    input  logic                                 mac_rst_ni,
+    input  logic         [           63:0]       mac_tdata_i,
+    input  logic         [            7:0]       mac_tkeep_i,
+    input  logic                                 mac_tlast_i,
+    input  logic                                 mac_tuser_i,
+    input  logic                                 mac_tvalid_i,
+    output logic                                 mac_tready_o,
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  vq_port_cfg_t                         cfg_i,
+    input  logic                                 core_ready_i,
+    output logic                                 msg_valid_o,
+    output logic         [           31:0]       msg_index_o,
+    output logic         [   MSG_BITS-1:0]       msg_data_o,
+    input  logic                                 msg_ready_i,
+    output logic         [PORT_COUNTS-1:0][15:0] count_inc_o
+);
+
+  // the core reset on the mac clock resets everything on the mac side that
+  // the core depends on: the write stage, the frame counts and the fifo's
+  // write pointer
+  logic mac_ptr_rst_n;
+
+  vq_reset_sync u_ptr_rst_sync (
+      .clk_i (mac_clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(mac_ptr_rst_n)
+  );
+
+  // core-domain levels seen on the mac side
+  logic enable_m;
+  logic core_ready_m;
+
+  vq_sync u_enable_sync (
+      .clk_i (mac_clk_i),
+      .rst_ni(mac_rst_ni),
+      .d_i   (cfg_i.enable),
+      .q_o   (enable_m)
+  );
+
+  vq_sync u_ready_sync (
+      .clk_i (mac_clk_i),
+      .rst_ni(mac_rst_ni),
+      .d_i   (core_ready_i),
+      .q_o   (core_ready_m)
+  );
+
+  // mac side
+
+  logic                             parse_valid;
+  logic           [   MSG_BITS-1:0] parse_data;
+  logic           [PORT_COUNTS-1:0] frame_count;
+  logic                             wr_valid;
+  vq_fifo_entry_t                   wr_entry;
+  logic                             wr_full;
+  logic                             wr_drop;
+  logic                             wr_run;
+
+  vq_ingest u_ingest (
+      .clk_i        (mac_clk_i),
+      .rst_ni       (mac_rst_ni),
+      .tdata_i      (mac_tdata_i),
+      .tkeep_i      (mac_tkeep_i),
+      .tlast_i      (mac_tlast_i),
+      .tuser_i      (mac_tuser_i),
+      .tvalid_i     (mac_tvalid_i),
+      .tready_i     (wr_run),
+      .enable_i     (enable_m),
+      .core_ready_i (core_ready_m),
+      .mac_addr_i   (cfg_i.mac_addr),
+      .mac_filter_i (cfg_i.mac_filter),
+      .ip_addr_i    (cfg_i.ip_addr),
+      .udp_port_i   (cfg_i.udp_port),
+      .msg_valid_o  (parse_valid),
+      .msg_data_o   (parse_data),
+      .frame_count_o(frame_count)
+  );
+
+  vq_ingest_write u_write (
+      .clk_i        (mac_clk_i),
+      .rst_ni       (mac_rst_ni),
+      .wr_rst_ni    (mac_ptr_rst_n),
+      .msg_valid_i  (parse_valid),
+      .msg_data_i   (parse_data),
+      .frame_count_i(frame_count),
+      .fifo_full_i  (wr_full),
+      .fifo_valid_o (wr_valid),
+      .fifo_entry_o (wr_entry),
+      .fifo_drop_o  (wr_drop)
+  );
+
+  assign mac_tready_o = wr_run;
+
+  // crossing
+
+  logic                            rd_valid;
+  logic                            rd_flush;
+  vq_fifo_entry_t                  rd_entry;
+  logic                            rd_ready;
+  logic           [FIFO_PTR_W-1:0] rd_drops;
+
+  vq_msg_fifo u_fifo (
+      .wclk_i     (mac_clk_i),
+      .wrst_ni    (mac_rst_ni),
+      .wptr_rst_ni(mac_ptr_rst_n),
+      .wr_valid_i (wr_valid),
+      .wr_entry_i (wr_entry),
+      .wr_full_o  (wr_full),
+      .wr_drop_i  (wr_drop),
+      .wr_run_o   (wr_run),
+      .rclk_i     (clk_i),
+      .rrst_ni    (rst_ni),
+      .rd_valid_o (rd_valid),
+      .rd_flush_o (rd_flush),
+      .rd_entry_o (rd_entry),
+      .rd_ready_i (rd_ready),
+      .rd_drops_o (rd_drops)
+  );
+
+  // core side: status entries and flushed entries are consumed here
+
+  logic status_head;
+  logic flushed_msg;
+
+  assign status_head = rd_valid && rd_entry.is_status;
+  assign flushed_msg = rd_valid && rd_flush && !rd_entry.is_status;
+  assign msg_valid_o = rd_valid && !rd_flush && !rd_entry.is_status;
+  assign msg_index_o = rd_entry.index;
+  assign msg_data_o  = rd_entry.data;
+  assign rd_ready    = rd_valid && (rd_flush || rd_entry.is_status || msg_ready_i);
+
+  logic [PORT_COUNTS-1:0][15:0] count_d;
+
+  always_comb begin
+    count_d = status_head ? rd_entry.data : '0;
+    count_d[PORT_MESSAGES] = 16'(msg_valid_o && msg_ready_i);
+    count_d[PORT_FIFO_FULL] = 16'(rd_drops);
+    count_d[PORT_RESET] = 16'(flushed_msg);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_inc_o <= '0;
+    end else begin
+      count_inc_o <= count_d;
+    end
+  end
+
+  `VQ_ASSERT(a_msg_stable, clk_i, rst_ni, msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable
+                                          (msg_index_o) && $stable(msg_data_o))
+  `VQ_ASSERT(
+      a_status_core_fields, clk_i, rst_ni,
+      status_head |-> (rd_entry.data[16*PORT_MESSAGES+:16] == '0) && (rd_entry.data[16*PORT_FIFO_FULL+:16] == '0) && (rd_entry.data[16*PORT_RESET+:16] == '0))
+  `VQ_ASSERT(a_no_transfer_in_reset, mac_clk_i, mac_rst_ni, !mac_ptr_rst_n |-> !wr_valid)
+  `VQ_ASSERT_KNOWN(a_msg_valid_known, clk_i, rst_ni, msg_valid_o)
+  `VQ_ASSERT_KNOWN(a_count_known, clk_i, rst_ni, count_inc_o)
+  `VQ_ASSERT_KNOWN(a_tready_known, mac_clk_i, mac_rst_ni, mac_tready_o)
+
+endmodule
