@@ -7,6 +7,7 @@ include tools/tools.mk
 FULL_F := rtl/vq_full.f
 REDUCED_F := rtl/vq_reduced.f
 BUILDS := full reduced
+LINT_WAIVERS := rtl/lint/verilator.vlt $(sort $(wildcard rtl/*/*.vlt))
 
 UNIT_TESTS :=
 TOP_TESTS :=
@@ -31,7 +32,7 @@ lint: lint-verilator lint-slang
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall --top-module vq_top rtl/lint/verilator.vlt -f rtl/vq_$$b.f; \
+	  verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) -f rtl/vq_$$b.f; \
 	done
 
 lint-slang:
