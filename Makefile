@@ -19,6 +19,7 @@ KNOWN_FAIL :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include syn/synth.mk
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include $(sort $(wildcard dv/protocol/*.mk dv/protocol/*/model.mk))
 

@@ -3,42 +3,200 @@
 // one read port, one write port, one clock. A read of the address being
 // written in the same cycle returns the old contents, so callers forward.
 module vq_ram_1r1w #(
-  parameter int unsigned WIDTH = 32,
-  parameter int unsigned DEPTH = 256,
-  parameter int unsigned READ_LATENCY = 1,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned WIDTH = 32,
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned READ_LATENCY = 1,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              we_i,
-  input  logic [ADDR_W-1:0] waddr_i,
-  input  logic [WIDTH-1:0]  wdata_i,
-  input  logic              re_i,
-  input  logic [ADDR_W-1:0] raddr_i,
-  output logic [WIDTH-1:0]  rdata_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              we_i,
+    input  logic [ADDR_W-1:0] waddr_i,
+    input  logic [ WIDTH-1:0] wdata_i,
+    input  logic              re_i,
+    input  logic [ADDR_W-1:0] raddr_i,
+    output logic [ WIDTH-1:0] rdata_o
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] read_q;
+`ifdef VQ_RAM_MACROS
+  // arrays above this size are built from register-file macros
+  localparam int unsigned FLOP_MAX_BITS = 4096;
+  localparam bit MACROS = (WIDTH * DEPTH) > FLOP_MAX_BITS;
 
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+  function automatic int unsigned pow2_floor(input int unsigned value);
+    int unsigned result = 1;
+    while (result * 2 <= value) begin
+      result = result * 2;
     end
-  end
+    return result;
+  endfunction
+`else
+  localparam bit MACROS = 1'b0;
+`endif
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      read_q <= mem_q[raddr_i];
+  logic [WIDTH-1:0] read_word;
+
+  if (!MACROS) begin : g_flops
+    logic [WIDTH-1:0] mem_q  [DEPTH];
+    logic [WIDTH-1:0] read_q;
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
     end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign read_word = read_q;
+
+  end else begin : g_macros
+`ifdef VQ_RAM_MACROS
+    // tile geometry
+    localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
+    localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
+
+    // Narrow words share a tile row and are written under the bit mask, which
+    // halves the tile count of a 32-bit array.
+    localparam int unsigned PACK = (TILE_DEPTH == 128 && 2 * WIDTH <= TILE_WIDTH) ? pow2_floor(
+        TILE_WIDTH / WIDTH
+    ) : 1;
+    localparam int unsigned PACK_W = $clog2(PACK);
+    localparam int unsigned PACK_SEL_W = (PACK > 1) ? PACK_W : 1;
+    localparam int unsigned ROWS = (DEPTH + PACK - 1) >> PACK_W;
+    localparam int unsigned BANKS = (ROWS + TILE_DEPTH - 1) >> TILE_AW;
+    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+    localparam int unsigned COLUMNS = (PACK * WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int unsigned ROW_W = COLUMNS * TILE_WIDTH;
+
+    logic [          31:0] write_row;
+    logic [          31:0] read_row;
+    logic [    BANK_W-1:0] write_bank;
+    logic [    BANK_W-1:0] read_bank;
+    logic [   TILE_AW-1:0] write_line;
+    logic [   TILE_AW-1:0] read_line;
+    logic [PACK_SEL_W-1:0] write_slot;
+    logic [PACK_SEL_W-1:0] read_slot;
+    logic [     ROW_W-1:0] write_data;
+    logic [     ROW_W-1:0] write_mask;
+    // pad bits of the last tile column, and the slot where a row holds one
+    // word, are never read
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PACK_SEL_W-1:0] read_slot_q;
+    logic [     ROW_W-1:0] bank_rdata  [BANKS];
+    logic [     ROW_W-1:0] read_data;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // address split: bank, line within the tile, slot within the line
+    assign write_row  = 32'(waddr_i) >> PACK_W;
+    assign read_row   = 32'(raddr_i) >> PACK_W;
+    assign write_bank = BANK_W'(write_row >> TILE_AW);
+    assign read_bank  = BANK_W'(read_row >> TILE_AW);
+    assign write_line = TILE_AW'(write_row);
+    assign read_line  = TILE_AW'(read_row);
+    assign write_slot = PACK_SEL_W'(32'(waddr_i) & (PACK - 1));
+    assign read_slot  = PACK_SEL_W'(32'(raddr_i) & (PACK - 1));
+
+    // write data in every slot, mask on the addressed one
+    always_comb begin
+      write_data = '0;
+      write_mask = '0;
+      for (int unsigned slot = 0; slot < PACK; slot++) begin
+        write_data[slot*WIDTH+:WIDTH] = wdata_i;
+        write_mask[slot*WIDTH+:WIDTH] = {WIDTH{write_slot == PACK_SEL_W'(slot)}};
+      end
+    end
+
+    // tiles
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      logic bank_we;
+      logic bank_re;
+
+      assign bank_we = we_i && (write_bank == BANK_W'(bank));
+      assign bank_re = re_i && (read_bank == BANK_W'(bank));
+
+      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
+        if (TILE_DEPTH == 32) begin : g_32x46
+          fakeregfile_32x46 u_tile (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (bank_re),
+              .raddr_in (read_line),
+              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (bank_we),
+              .waddr_in (write_line),
+              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else if (TILE_DEPTH == 64) begin : g_64x64
+          fakeregfile_64x64 u_tile (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (bank_re),
+              .raddr_in (read_line),
+              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (bank_we),
+              .waddr_in (write_line),
+              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_tile (
+              .rclk     (clk_i),
+              .wclk     (clk_i),
+              .ren_in   (bank_re),
+              .raddr_in (read_line),
+              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
+              .wen_in   (bank_we),
+              .waddr_in (write_line),
+              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
+              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
+          );
+        end
+      end
+    end
+
+    // Only the addressed bank is read and every tile holds its output, so the
+    // bank and slot of the last read select the word.
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_slot_q <= read_slot;
+      end
+    end
+
+    if (BANKS > 1) begin : g_select
+      logic [BANK_W-1:0] read_bank_q;
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_bank_q <= read_bank;
+        end
+      end
+
+      assign read_data = bank_rdata[read_bank_q];
+    end else begin : g_single
+      assign read_data = bank_rdata[0];
+    end
+
+    if (PACK > 1) begin : g_slot
+      assign read_word = read_data[read_slot_q*WIDTH+:WIDTH];
+    end else begin : g_row
+      assign read_word = read_data[WIDTH-1:0];
+    end
+`endif
   end
 
   if (READ_LATENCY == 1) begin : g_latency1
-    assign rdata_o = read_q;
+    assign rdata_o = read_word;
   end else begin : g_latency2
     logic [WIDTH-1:0] out_q;
     always_ff @(posedge clk_i) begin
-      out_q <= read_q;
+      out_q <= read_word;
     end
     assign rdata_o = out_q;
   end
