@@ -14,3 +14,50 @@ sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(
 
 # $(call elab_check,FILELIST,TOP) refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
+
+# $(call synth_run,TOP,FILELIST,OUTDIR,SDCS,DEFINES,DONT_USE,LIBS,THREADS,KEEP) writes
+# OUTDIR/TOP.v, the reports and OUTDIR/summary.txt; the log goes to OUTDIR.log.
+# LIBS ends with the macros, since the first Liberty file sets the units, and
+# the modules of KEEP keep their ports.
+# FLOW-040 carries the tool's own estimate of slack after layout.
+synth_run = mkdir -p $(3) && $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(8) '$(4)' '$(5)' '$(6)' '$(7)' '$(9)' \
+  > $(3).log 2>&1 || { tail -n 30 $(3).log; exit 1; }; \
+  sed -n 's/^Note: \[FLOW-040\] /estimate /p' $(3).log >> $(3)/summary.txt; \
+  grep -q '^estimate ' $(3)/summary.txt || { echo "no FLOW-040 in $(3).log"; exit 1; }
+
+# $(call pnr_run,FLOWDIR,CONFIG,NETLIST,VARIABLES,TARGETS) runs the layout flow
+# of OpenROAD-flow-scripts on laypnr in FLOWDIR, from a netlist of synthesis
+pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
+  OPENROAD_EXE=$(shell command -v $(PNR)) SYNTH_NETLIST_FILES=$(abspath $(3)) $(4) $(5)
+
+# $(call pnr_check,RESULTS,OUTDIR,LEFS,SLOW_LIBS,FAST_LIBS) times the routed
+# design at both corners and checks its wiring and design rules
+pnr_check = mkdir -p $(2) && VQ_RESULTS=$(1) VQ_OUT=$(2) VQ_LEFS='$(3)' VQ_WC_LIBS='$(4)' VQ_BC_LIBS='$(5)' \
+  $(PNR) -exit tools/pnr_check.tcl > $(2).log 2>&1 || { tail -n 12 $(2).log; exit 1; }; tail -n 9 $(2).log
+
+# $(call equiv_run,TOP,FILELIST,DEFINES,NETLIST,DIR,LIBS,CLOCKS,HINTS) proves
+# NETLIST equal to the RTL, macros compared at their pins. The clocks are
+# asynchronous, so the job leaves glitches and crossings unchecked.
+equiv_run = rm -rf $(5) && mkdir -p $(5)/in && \
+  $(SYNTH) ref --top $(1) $(addprefix --lib ,$(6)) $(addprefix -D ,$(3)) -f $(2) \
+    -o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
+  cp $(4) $(5)/in/net.v && cp -r $(8) $(5)/in/hints && \
+  { echo "input_paths:"; \
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+    echo "verilog_design1_top: '$(1)'"; \
+    echo "verilog_design2_top: '$(1)'"; \
+    echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(6),'$(lib)'))]"; \
+    echo "mode: replace"; \
+    echo "golden_x: dont_care"; \
+    echo "coarse_cells: true"; \
+    echo "clock: [$(subst $(space),$(comma)$(space),$(foreach clock,$(7),'$(clock)'))]"; \
+    echo "control_rule: off"; \
+    echo "hints: ['in/hints']"; \
+    echo "budget_wall_s: 3600"; \
+    echo "report_json: 'report.json'"; } > $(5)/job.yaml && \
+  ( cd $(5) && $(EQUIV) --config job.yaml > eqcheck.log 2>&1 ) || { tail -n 5 $(5)/eqcheck.log; exit 1; }; \
+  grep -o 'Verdict: [A-Z-]* (exit [0-9]*)' $(5)/eqcheck.log
+comma := ,
+empty :=
+space := $(empty) $(empty)

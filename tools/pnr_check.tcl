@@ -1,0 +1,92 @@
+# laypnr -exit tools/pnr_check.tcl, with the environment of pnr_check in
+# tools.mk: the routed design of the flow is checked at both corners, and
+# OUT/signoff.txt gets a figure a line. Any failing figure ends with exit 1.
+set results $::env(VQ_RESULTS)
+set out $::env(VQ_OUT)
+file mkdir $out
+
+foreach lef $::env(VQ_LEFS) {
+  read_lef $lef
+}
+define_corners WC BC
+foreach lib $::env(VQ_WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(VQ_BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+read_db $results/6_final.odb
+read_sdc $results/6_final.sdc
+read_spef $results/6_final.spef
+
+set figures {}
+set failures {}
+
+# timing at both corners
+foreach corner {WC BC} {
+  set setup [worst_slack -max -corner $corner]
+  set hold [worst_slack -min -corner $corner]
+  lappend figures [format "setup_%s %.1f" $corner $setup] [format "hold_%s %.1f" $corner $hold]
+  if {$setup < 0} {
+    lappend failures "setup at $corner"
+  }
+  if {$hold < 0} {
+    lappend failures "hold at $corner"
+  }
+  report_checks -path_delay max -corner $corner -group_path_count 5 -digits 1 > $out/setup_$corner.txt
+  report_checks -path_delay min -corner $corner -group_path_count 5 -digits 1 > $out/hold_$corner.txt
+}
+
+# every signal net with two pins or more has wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+lappend figures "unrouted_nets $unrouted"
+if {$unrouted > 0} {
+  lappend failures "unrouted nets"
+}
+
+set wiring_faults [check_wiring]
+lappend figures "wiring_faults $wiring_faults"
+if {$wiring_faults > 0} {
+  lappend failures "wiring faults"
+}
+
+# design rules of the router, rechecked on the final layout
+drt::check_drc -output_file $out/drc.rpt
+set drc 0
+if {[file exists $out/drc.rpt]} {
+  set channel [open $out/drc.rpt r]
+  set report [read $channel]
+  close $channel
+  set drc [regexp -all -line {^\s*violation type:} $report]
+  if {$drc == 0 && [string trim $report] ne ""} {
+    lappend failures "design rule report not understood"
+  }
+} else {
+  lappend failures "no design rule report"
+}
+lappend figures "drc_violations $drc"
+if {$drc > 0} {
+  lappend failures "design rule violations"
+}
+
+set channel [open $out/signoff.txt w]
+puts $channel [join $figures "\n"]
+close $channel
+puts [join $figures "\n"]
+
+if {[llength $failures] > 0} {
+  puts "sign-off failed: [join $failures {, }]"
+  exit 1
+}
+puts "sign-off passed"
