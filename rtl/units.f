@@ -1,3 +1,10 @@
+-f rtl/ingest/ingest.f
+-f rtl/front/front.f
+-f rtl/seq/seq.f
+-f rtl/otable/otable.f
+-f rtl/book/book.f
+-f rtl/window/window.f
+-f rtl/sketch/sketch.f
 -f rtl/alert/alert.f
 -f rtl/csr/csr.f
--f rtl/ingest/ingest.f
+rtl/top/vq_top.sv

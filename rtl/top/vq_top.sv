@@ -181,6 +181,8 @@ module vq_top
   logic stats_dropped;
   logic hh_dropped;
 
+  logic [TOTAL_W-1:0] pre_restart;
+
   logic       hh_valid;
   vq_hh_rec_t hh_rec;
   logic       hh_ready;
@@ -259,7 +261,8 @@ module vq_top
     .slot_i       (book_slot),
     .slot_o       (pdir_slot),
     .tbl_resp_o   (pdir_resp),
-    .init_done_o  (pdir_init_done)
+    .init_done_o  (pdir_init_done),
+    .pre_restart_o(pre_restart)
   );
 
   vq_sketch u_sketch (
@@ -270,7 +273,8 @@ module vq_top
     .slot_i       (pdir_slot),
     .slot_o       (sketch_slot),
     .tbl_resp_o   (sketch_resp),
-    .init_done_o  (sketch_init_done)
+    .init_done_o  (sketch_init_done),
+    .pre_restart_i(pre_restart)
   );
 
   vq_heavy u_heavy (
@@ -315,12 +319,19 @@ module vq_top
     .stats_dropped_o    (stats_dropped)
   );
 
-  // table responses; each unit drives only its own fields
+  // table responses, each gated by its own valid
+  vq_tbl_resp_t [7:0] unit_resp;
+
+  assign unit_resp = {
+    front_resp, seq_resp, order_resp, book_resp, pdir_resp, sketch_resp, heavy_resp, alert_resp
+  };
+
   always_comb begin
-    tbl_resp.valid = front_resp.valid | seq_resp.valid | order_resp.valid | book_resp.valid
-        | pdir_resp.valid | sketch_resp.valid | heavy_resp.valid | alert_resp.valid;
-    tbl_resp.data = front_resp.data | seq_resp.data | order_resp.data | book_resp.data
-        | pdir_resp.data | sketch_resp.data | heavy_resp.data | alert_resp.data;
+    tbl_resp = '0;
+    for (int unit = 0; unit < 8; unit++) begin
+      tbl_resp.valid = tbl_resp.valid | unit_resp[unit].valid;
+      tbl_resp.data  = tbl_resp.data | (unit_resp[unit].valid ? unit_resp[unit].data : '0);
+    end
   end
 
   // initialization sweeps
