@@ -26,7 +26,7 @@ Port                    Dir Type              Description
 ``cfg_pending_i``       in  ``vq_cfg_t``      pending configuration set
 ``cfg_load_i``          in  logic             load the pending set now
 ``slot_i``              in  ``vq_slot_t``     slot from the sketch engine
-``slot_o``              out ``vq_slot_t``     ``slot_i`` delayed by 8 cycles
+``slot_o``              out ``vq_slot_t``     ``slot_i`` delayed by 9 cycles
 ``tbl_resp_o``          out ``vq_tbl_resp_t`` alert state read response
 ``init_done_o``         out logic             RAM sweep after reset finished
 ``time_ns_i``           in  logic [63:0]      time input, for the detection time
@@ -51,57 +51,73 @@ Pipeline
 --------
 
 Stages are counted from the cycle in which a slot is on ``slot_i`` (stage 0).
+The slot, ``cfg_pending_i`` and ``cfg_load_i`` are registered before any logic
+sees them.
 
 =====  ==========================================================================
 Stage  Work
 =====  ==========================================================================
-0      state RAM and pair-bit RAM reads, search of the slots ahead for the same
-       participant and the same sketch key, configuration load at an epoch
-1      16 x 16 partial products, plain threshold compares, distance in stream
-       time to the source event (low half)
-2      products summed, RAM data, distance (high half) and saturation
-3      products compared in two halves, lag of the stored schedule time
-4      class tests, state of a source event two or more slots ahead
-5      decision, with the previous slot's result forwarded
-6      record queued in the alert FIFO, pair-bit row written, event pulses
-7      new schedule time
-8      state RAM written, ``slot_o``, table read response
+0      inputs registered
+1      state RAM and pair-bit RAM reads, search of the slots ahead for the same
+       participant and the same sketch key, configuration load at an epoch,
+       operands of the class tests registered
+2      8 x 8 digit products, threshold compares, stream time and ``TOKEN_NS`` of
+       the source event, ``t + TOKEN_NS``
+3      digit products summed per count digit, RAM data registered, distance in
+       stream time to the source event, ``tau - TOKEN_NS`` of the source event
+4      half products, distance saturated, stored schedule time less stream time
+5      whole products, offset and limits for both outcomes of the source event,
+       lag of the stored schedule time, state of a source event three or more
+       slots ahead
+6      ratio compares and class tests, state of a source event two or more
+       slots ahead
+7      decision, with the previous slot's result forwarded
+8      record queued in the alert FIFO, pair-bit row written, event pulses, new
+       schedule time
+9      state RAM written, ``slot_o``, table read response
 =====  ==========================================================================
 
 With empty FIFOs and ``dma_tready_i`` high, the first beat of an alert record
-is on the stream 8 cycles after its slot is on ``slot_i``.
+is on the stream 10 cycles after its slot is on ``slot_i``.
 
 Class tests
 -----------
 
-The ratio classes are compared by cross-multiplication. Each 32 x 16 product
-is formed from two 16 x 16 partial products in stage 1 and summed in stage 2,
-and the two 48-bit products are compared as 24-bit halves in stage 3. No
-divide is used. The minimum counts and the plain thresholds are compared in
-stage 1. Stage 4 gives one on result and one off result per class.
+The ratio classes are compared by cross-multiplication, and no divide is used.
+Each 32 x 16 product is built from 8 x 8 digit products. The digits are
+multiplied in stage 2, the products of each count digit with the whole factor
+are summed in stage 3, those of each half of the count in stage 4 and the
+whole product in stage 5. The two 48-bit products of a test are compared in
+stage 6. The cancel and order products of the count side serve both the on
+and the off test of their class, so six products are formed in all. Every
+operand is registered in stage 1 in a copy of its own for each product and
+each half of the count, so that no register drives more than two digit
+multipliers. The minimum counts and the plain thresholds are compared in
+stage 2. Stage 6 gives one on result and one off result per class.
 
 Configuration
 -------------
 
-The unit keeps one active copy of the configuration and loads it from
-``cfg_pending_i`` when a slot with ``epoch`` set is on ``slot_i``, or when
-``cfg_load_i`` is high. The copy is read by stage 1, so the epoch slot and
-every later slot see the new values and earlier slots the old. The values used
-after stage 1 (class enables, ``TOKEN_NS`` and the rate-limit tolerance)
-travel with the slot.
+The unit keeps one active copy of the configuration. It loads the pending set
+when a slot with ``epoch`` set reaches stage 1, and in the cycle after
+``cfg_load_i`` is high, when the slot that was on ``slot_i`` with the pulse is
+in stage 1. That slot and every later one see the new values, and earlier
+slots the old. Stage 1 takes what the later stages need (the class operands
+and thresholds, the class enables, ``TOKEN_NS`` and the rate-limit tolerance)
+into registers that travel with the slot.
 
 The tolerance ``(TOKEN_DEPTH - 1) * TOKEN_NS`` is computed from the pending set
-over two cycles and loaded with it. This relies on the control block holding
-the pending set stable for at least two cycles before any load or epoch, which
-it does (see the control and status chapter).
+over three cycles and loaded with it. This relies on the pending set being
+stable from at least three cycles before ``cfg_load_i`` or the epoch slot,
+which the control block guarantees (see the control and status chapter).
 
 Participant state and rate limit
 --------------------------------
 
 Each participant has four class bits (rate, cancel, order, fleeting) and the
 schedule time ``T`` of the rate limit, 68 bits in a RAM of one word per
-participant with a read latency of 2. The word is read in stage 0 and written
-in stage 8. The token bucket is the virtual schedule of the specification: an
+participant with a read latency of 2. The word is read in stage 1 and written
+in stage 9. The token bucket is the virtual schedule of the specification: an
 alert at stream time ``t`` is allowed when ``t + tau >= T`` with
 ``tau = (TOKEN_DEPTH - 1) * TOKEN_NS``, and then sets
 ``T = max(T, t) + TOKEN_NS``.
@@ -111,18 +127,22 @@ alert is allowed when ``r <= tau``, and after it the lag is ``r + TOKEN_NS``.
 The lag never exceeds ``TOKEN_DEPTH * TOKEN_NS``, which is below ``2^40``, so
 41 bits hold it and every sum stays within 45 signed bits. Distances in stream
 time are saturated at ``2^42 - 1``, which gives the exact result because any
-such distance empties the lag. ``T`` itself is rebuilt as ``t + r + TOKEN_NS``
-in stages 6 and 7 for the RAM and for table reads.
+such distance empties the lag. The pipeline carries each lag as the signed sum
+before its floor at zero, and a negative value stands for zero, so that the
+floor stays out of the decision loop. ``T`` itself is rebuilt as
+``t + TOKEN_NS + r`` for the RAM and for table reads, with ``t + TOKEN_NS``
+formed in stage 2 and the lag added in stage 8.
 
-Back-to-back events of one participant are forwarded. Stage 0 finds the
+Back-to-back events of one participant are forwarded. Stage 1 finds the
 nearest older evaluated event of the same participant among the 8 slots ahead
 (the distance from the RAM read to the RAM write). For an event two or more
-slots ahead, stage 4 takes its result from the pipeline registers. For the
-event directly ahead, whose result is decided in the same cycle that the next
-event reaches stage 4, stage 3 precomputes the offset and the limit for both
-outcomes of that event, and stage 5 selects with its registered result. The
-decision loop is then a compare, a multiplexer and the mask logic, and closes
-in one cycle.
+slots ahead, stage 6 takes its result from the pipeline registers, and stage 5
+has already chosen among those three or more slots ahead. For the event
+directly ahead, whose result is decided in the same cycle that the next event
+reaches stage 6, stage 5 precomputes the offset and the limits for both
+outcomes of that event, and stage 7 selects with its registered result. The
+decision loop is then a sum and a compare on registered values, a multiplexer
+and the mask logic, and closes in one cycle.
 
 Pair-rate state per sketch key
 ------------------------------
@@ -136,9 +156,9 @@ alert, and a quiet symbol would clear the bit of an abused one.
 The pair bits are held in a RAM of ``PARTICIPANTS x SYMBOLS`` bits, of which
 ``PARTICIPANTS x SESSIONS`` are used in session keying. A row holds 128 keys
 (64 in the reduced build) and a 12-bit tag, so the full build has 32,768 rows
-and the reduced build 256. Each evaluated event reads its row in stage 0 and
-writes it back in stage 6 with its bit updated. The row is forwarded from the
-nearest older writer of the same row among the 6 slots ahead, and the bit from
+and the reduced build 256. Each evaluated event reads its row in stage 1 and
+writes it back in stage 8 with its bit updated. The row is forwarded from the
+nearest older writer of the same row among the 7 slots ahead, and the bit from
 the nearest older event of the same key.
 
 The bits are cleared whenever the sketch restarts (``restart_sketch`` or
@@ -152,7 +172,7 @@ the RAM, clearing stale rows, so a tag cannot wrap onto a live row unless
 Decision
 --------
 
-The steps of the specification are applied in stage 5. For each enabled class
+The steps of the specification are applied in stage 7. For each enabled class
 whose bit is set, a passing off test clears the bit. The enabled classes whose
 bit was clear and whose on test passes form the mask. A non-zero mask is then
 counted under the first of these that applies: suspect or quarantined symbol,
@@ -165,7 +185,7 @@ zero allows no alert.
 Records
 -------
 
-Alert records are queued in stage 6 with the detection time, which is
+Alert records are queued in stage 8 with the detection time, which is
 ``time_ns_i`` in that cycle. The alert FIFO holds 8 records, counting the one
 on the stream, and an entry is reserved at the decision so that a record never
 finds the FIFO full after it was counted as queued.
@@ -178,7 +198,8 @@ advancing slot first clears the panes that leave the window (all of them for a
 step of 16), and the window total in its record is the sum of the remaining
 counters, taken before its own event is counted and added by a four-stage
 adder tree. The accepted and rejected counts in the record are those before
-the slot.
+the slot. Every write to the statistics FIFO is registered once on its way,
+and the entries in use count a write in flight.
 
 Heavy-hitter records are taken from the tracker's valid and ready port. While
 ``hh_stats_en_i`` is high, ``hh_ready_o`` is high when the statistics FIFO has
@@ -198,10 +219,10 @@ Alert burst
 An alert waits for the alert records ahead of it (9 beats each) and for the
 rest of at most one statistics record that started before it was queued (at
 most 4 further beats). With ``n`` alert records ahead, its first beat is at
-most ``8 + 4 + 9n`` cycles after its slot is on ``slot_i``. The upstream units
+most ``10 + 4 + 9n`` cycles after its slot is on ``slot_i``. The upstream units
 take 58 cycles of the 120-cycle target, so the alert FIFO absorbs a burst with
-up to five records ahead of an alert (57 cycles here, 115 in all). The
-specification's bound of four records ahead gives 48 cycles here and 106 in
+up to five records ahead of an alert (59 cycles here, 117 in all). The
+specification's bound of four records ahead gives 50 cycles here and 108 in
 all.
 
 Table reads
@@ -244,11 +265,11 @@ saturated distances in stream time                     4 alerts
 pair class on two symbols, restart, session keying     per-key bits, table reads match the model
 back-to-back events of one participant                 model match, table reads match
 pane and heavy-hitter record formats                   every beat matches the model
-latency with empty FIFOs                               8 cycles
-five alerts in consecutive slots behind a pane record  43 cycles for the last
+latency with empty FIFOs                               10 cycles
+five alerts in consecutive slots behind a pane record  44 cycles for the last
 full alert FIFO, DMA stalled                           8 queued, 4 dropped, the dropped ones raised later
 full statistics FIFO                                   16 queued, 4 dropped
 alert behind queued statistics                         taken at the first record boundary
-random traffic, 2 x 20,000 slots, with epochs          model match, 4,401 alerts, 4,355 rate-suppressed
+random traffic, 2 x 20,000 slots, with epochs          model match, 4,995 alerts, 1,150 rate-suppressed
 reset with records in flight                           ``dma_tvalid_o`` low, state cleared
 =====================================================  ==================================================

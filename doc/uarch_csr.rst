@@ -121,7 +121,9 @@ Counters and interrupts
 Every counter input is registered once before it is added, so a counter shows
 an event two cycles after its input. A write of 1 to bit 0 of
 ``COUNTER_CLEAR`` clears every counter. An increment that reaches a counter in
-the cycle it is cleared is kept.
+the cycle it is cleared is kept. The clear is registered in a copy of its own
+for each counter, so that no single register drives all 1,920 counter bits,
+and it chooses between the increment and the sum at the end of the path.
 
 =========================================  ===============================  ==================
 Input                                      Counter                          Interrupt

@@ -41,100 +41,116 @@ module vq_alert
   assign init_done   = state_init_done && pair_init_done;
   assign init_done_o = init_done;
 
-  // rate-limit tolerance (TOKEN_DEPTH - 1) * TOKEN_NS of the pending set. The
-  // pending set is stable for several cycles before any unit can load it.
-  logic [      7:0] depth_less;
-  logic [     23:0] tau_low_q;
-  logic [     23:0] tau_high_q;
-  logic [TAU_W-1:0] tau_pending_q;
-
-  assign depth_less = cfg_pending_i.token_depth - 1'b1;
-
-  always_ff @(posedge clk_i) begin
-    tau_low_q <= depth_less * cfg_pending_i.token_ns[15:0];
-    tau_high_q <= depth_less * cfg_pending_i.token_ns[31:16];
-    tau_pending_q <= {tau_high_q, 16'h0} + TAU_W'(tau_low_q);
-  end
-
-  // active configuration, loaded as the epoch slot enters stage 1
-  logic                     load;
-  vq_cfg_t                  cfg_active_q;
-  logic         [TAU_W-1:0] tau_active_q;
-  vq_key_mode_e             key_mode;
-
-  assign load = cfg_load_i || (slot_i.kind != SLOT_EMPTY && slot_i.epoch);
-  assign key_mode = load ? cfg_pending_i.key_mode : cfg_active_q.key_mode;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_active_q <= '0;
-      tau_active_q <= '0;
-    end else if (load) begin
-      cfg_active_q <= cfg_pending_i;
-      tau_active_q <= tau_pending_q;
-    end
-  end
-
-  // slot delay line
-  vq_slot_t slot_q[1:ALERT_LATENCY];
+  // inputs registered before any logic
+  vq_slot_t slot_q      [1:ALERT_LATENCY];
+  vq_cfg_t  pending_q;
+  logic     load_q;
+  logic     init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 1; k <= ALERT_LATENCY; k++) begin
         slot_q[k] <= '0;
       end
+      load_q <= 1'b0;
+      init_done_q <= 1'b0;
     end else begin
       slot_q[1] <= slot_i;
       for (int k = 2; k <= ALERT_LATENCY; k++) begin
         slot_q[k] <= slot_q[k-1];
       end
+      load_q <= cfg_load_i;
+      init_done_q <= init_done;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pending_q <= cfg_pending_i;
   end
 
   assign slot_o = slot_q[ALERT_LATENCY];
 
-  // stage 0: what the slot asks of the alert state
+  // Rate-limit tolerance (TOKEN_DEPTH - 1) * TOKEN_NS of the pending set, from
+  // 8 x 8 digit products over three cycles. The pending set is stable for
+  // several cycles before any unit can load it.
+  localparam int unsigned TOKEN_DIGITS = 4;
+
+  // one copy of TOKEN_DEPTH - 1 for each digit product
+  (* keep *)
+  logic [TOKEN_DIGITS-1:0][7:0] depth_less_q;
+  logic [TOKEN_DIGITS-1:0][15:0] tau_digit_q;
+  logic [1:0][23:0] tau_row_q;
+  logic [23:0] tau_sum;
+  logic [TAU_W-1:0] tau_pending_q;
+
+  assign tau_sum = tau_row_q[1] + 24'(tau_row_q[0][23:16]);
+
+  always_ff @(posedge clk_i) begin
+    depth_less_q <= {TOKEN_DIGITS{cfg_pending_i.token_depth - 8'd1}};
+    for (int k = 0; k < TOKEN_DIGITS; k++) begin
+      tau_digit_q[k] <= depth_less_q[k] * pending_q.token_ns[8*k+:8];
+    end
+    for (int k = 0; k < 2; k++) begin
+      tau_row_q[k] <= {tau_digit_q[2*k+1] + 16'(tau_digit_q[2*k][15:8]), tau_digit_q[2*k][7:0]};
+    end
+    tau_pending_q <= {tau_sum, tau_row_q[0][15:0]};
+  end
+
+  // active configuration, already seen by the slot that loads it
+  logic                load;
+  vq_cfg_t             cfg_active_q;
+  logic    [TAU_W-1:0] tau_active_q;
+  vq_cfg_t             cfg;
+  logic    [TAU_W-1:0] tau;
+
+  assign load = load_q || (slot_q[1].kind != SLOT_EMPTY && slot_q[1].epoch);
+  assign cfg  = load ? pending_q : cfg_active_q;
+  assign tau  = load ? tau_pending_q : tau_active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_active_q <= '0;
+      tau_active_q <= '0;
+    end else if (load) begin
+      cfg_active_q <= pending_q;
+      tau_active_q <= tau_pending_q;
+    end
+  end
+
+  // stage 1: what the slot asks of the alert state
   logic                     evaluate;
   logic                     table_read;
   logic                     restart;
   logic [PARTICIPANT_W-1:0] participant;
   logic [     SYMBOL_W-1:0] key;
 
-  assign evaluate = init_done && slot_i.kind == SLOT_EVENT && slot_i.cause == CAUSE_NONE &&
-      slot_i.msg.msg_type != MSG_HEARTBEAT;
-  assign table_read = slot_i.kind == SLOT_COMMAND && slot_i.cmd.op == CMD_TABLE_READ &&
-      slot_i.cmd.table_id == TBL_ALERT;
-  assign restart = slot_i.kind == SLOT_EVENT && (slot_i.restart_sketch || slot_i.restart_all);
+  assign evaluate = init_done_q && slot_q[1].kind == SLOT_EVENT && slot_q[1].cause == CAUSE_NONE &&
+      slot_q[1].msg.msg_type != MSG_HEARTBEAT;
+  assign table_read = slot_q[1].kind == SLOT_COMMAND && slot_q[1].cmd.op == CMD_TABLE_READ &&
+      slot_q[1].cmd.table_id == TBL_ALERT;
+  assign restart = slot_q[1].kind == SLOT_EVENT &&
+      (slot_q[1].restart_sketch || slot_q[1].restart_all);
 
   always_comb begin
     if (table_read) begin
-      participant = slot_i.cmd.index[PARTICIPANT_W-1:0];
-      key = slot_i.cmd.data[SYMBOL_W-1:0];
+      participant = slot_q[1].cmd.index[PARTICIPANT_W-1:0];
+      key = slot_q[1].cmd.data[SYMBOL_W-1:0];
     end else begin
-      participant = slot_i.msg.participant[PARTICIPANT_W-1:0];
-      key = (key_mode == KEY_SESSION) ? SYMBOL_W'(slot_i.msg.session) :
-          slot_i.msg.symbol[SYMBOL_W-1:0];
+      participant = slot_q[1].msg.participant[PARTICIPANT_W-1:0];
+      key = (cfg.key_mode == KEY_SESSION) ? SYMBOL_W'(slot_q[1].msg.session) :
+          slot_q[1].msg.symbol[SYMBOL_W-1:0];
     end
   end
 
   // class tests
-  logic               evaluate_q;
   logic [CLASSES-1:0] on;
   logic [CLASSES-1:0] off;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      evaluate_q <= 1'b0;
-    end else begin
-      evaluate_q <= evaluate;
-    end
-  end
 
   vq_alert_eval u_eval (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .cfg_i          (cfg_active_q),
-      .valid_i        (evaluate_q),
+      .cfg_i          (cfg),
+      .valid_i        (evaluate),
       .counts_i       (slot_q[1].counts),
       .pair_estimate_i(slot_q[1].pair_estimate),
       .on_o           (on),
@@ -167,11 +183,7 @@ module vq_alert
   logic               [      CLASSES-1:0] read_state;
   logic               [       TIME_W-1:0] read_time;
 
-  assign rate_cfg = '{
-          tau: tau_active_q,
-          token_ns: cfg_active_q.token_ns,
-          depth_zero: cfg_active_q.token_depth == '0
-      };
+  assign rate_cfg = '{tau: tau, token_ns: cfg.token_ns, depth_zero: cfg.token_depth == '0};
 
   vq_alert_state u_state (
       .clk_i         (clk_i),
@@ -181,7 +193,7 @@ module vq_alert
       .participant_i (participant),
       .stream_time_i (slot_q[1].stream_time),
       .rate_cfg_i    (rate_cfg),
-      .class_enable_i(cfg_active_q.class_enable),
+      .class_enable_i(cfg.class_enable),
       .pair_source_i (pair_source),
       .pair_bit_i    (pair_bit),
       .on_i          (on),

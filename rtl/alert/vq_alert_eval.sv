@@ -15,149 +15,191 @@ module vq_alert_eval
     output logic          [CLASSES-1:0] off_o
 );
 
+  localparam int unsigned DIGIT_W = 8;
+  localparam int unsigned COUNT_DIGITS = TOTAL_W / DIGIT_W;
+  localparam int unsigned FACTOR_DIGITS = 16 / DIGIT_W;
+  localparam int unsigned ROW_W = 16 + DIGIT_W;
+  localparam int unsigned HALF_W = 32;
   localparam int unsigned PRODUCT_W = TOTAL_W + 16;
-  localparam int unsigned HALF_W = PRODUCT_W / 2;
-  localparam int unsigned PARTIAL_W = 32;
 
-  // ratio tests, each a pair of products compared as lhs > rhs
-  typedef enum logic [1:0] {
-    RATIO_CANCEL_ON  = 2'd0,
-    RATIO_CANCEL_OFF = 2'd1,
-    RATIO_ORDER_ON   = 2'd2,
-    RATIO_ORDER_OFF  = 2'd3
-  } ratio_e;
+  // cross products; a ratio test is lhs > rhs, and the on and off tests of a
+  // class share their lhs
+  typedef enum logic [2:0] {
+    PRODUCT_CANCEL     = 3'd0,
+    PRODUCT_ORDER      = 3'd1,
+    PRODUCT_CANCEL_ON  = 3'd2,
+    PRODUCT_CANCEL_OFF = 3'd3,
+    PRODUCT_ORDER_ON   = 3'd4,
+    PRODUCT_ORDER_OFF  = 3'd5
+  } product_e;
 
-  localparam int unsigned RATIOS = 4;
+  localparam int unsigned PRODUCTS = 6;
+
+  // threshold tests, each value > limit
+  typedef enum logic [2:0] {
+    PLAIN_RATE_ON      = 3'd0,
+    PLAIN_RATE_OFF     = 3'd1,
+    PLAIN_FLEETING_ON  = 3'd2,
+    PLAIN_FLEETING_OFF = 3'd3,
+    PLAIN_PAIR_ON      = 3'd4,
+    PLAIN_PAIR_OFF     = 3'd5,
+    PLAIN_CANCEL_BELOW = 3'd6,
+    PLAIN_ORDER_BELOW  = 3'd7
+  } plain_e;
+
+  localparam int unsigned PLAINS = 8;
 
   typedef struct packed {
-    logic [PARTIAL_W-1:0] low;
-    logic [PARTIAL_W-1:0] high;
-  } partial_t;
+    logic [TOTAL_W-1:0]              count;
+    logic [COUNT_DIGITS/2-1:0][15:0] factor;
+  } operand_t;
 
-  logic [TOTAL_W-1:0] messages;
-  logic [TOTAL_W-1:0] adds;
+  typedef struct packed {
+    logic [TOTAL_W-1:0] value;
+    logic [TOTAL_W-1:0] limit;
+  } plain_t;
+
+  // An 8 x 8 product as a sum of shifted rows. Written this way it builds as a
+  // small adder tree without digit recoding, well inside a cycle.
+  function automatic logic [2*DIGIT_W-1:0] digit_product(input logic [DIGIT_W-1:0] a,
+                                                         input logic [DIGIT_W-1:0] b);
+    logic [2*DIGIT_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < DIGIT_W; k++) begin
+      sum = sum + ((b[k] ? (2 * DIGIT_W)'(a) : '0) << k);
+    end
+    return sum;
+  endfunction
+
   logic [TOTAL_W-1:0] cancels;
+  logic [TOTAL_W-1:0] adds;
   logic [TOTAL_W-1:0] executions;
-  logic [TOTAL_W-1:0] fleeting;
 
-  assign messages = counts_i[LANE_MESSAGES];
-  assign adds = counts_i[LANE_ADDS];
   assign cancels = counts_i[LANE_CANCELS];
+  assign adds = counts_i[LANE_ADDS];
   assign executions = counts_i[LANE_EXECUTIONS];
-  assign fleeting = counts_i[LANE_FLEETING];
 
-  // operands of the cross products
-  logic [RATIOS-1:0][TOTAL_W-1:0] lhs_count;
-  logic [RATIOS-1:0][15:0] lhs_factor;
-  logic [RATIOS-1:0][15:0] rhs_factor;
+  // stage 1: operands, one copy per product and half of the count, so that
+  // every register bit drives two multipliers at most
+  operand_t [PRODUCTS-1:0] operand;
+  plain_t   [  PLAINS-1:0] plain;
 
   always_comb begin
-    lhs_count[RATIO_CANCEL_ON] = cancels;
-    lhs_count[RATIO_CANCEL_OFF] = cancels;
-    lhs_count[RATIO_ORDER_ON] = adds;
-    lhs_count[RATIO_ORDER_OFF] = adds;
-    lhs_factor[RATIO_CANCEL_ON] = cfg_i.cancel_den;
-    lhs_factor[RATIO_CANCEL_OFF] = cfg_i.cancel_den;
-    lhs_factor[RATIO_ORDER_ON] = cfg_i.order_den;
-    lhs_factor[RATIO_ORDER_OFF] = cfg_i.order_den;
-    rhs_factor[RATIO_CANCEL_ON] = cfg_i.cancel_on_num;
-    rhs_factor[RATIO_CANCEL_OFF] = cfg_i.cancel_off_num;
-    rhs_factor[RATIO_ORDER_ON] = cfg_i.order_on_num;
-    rhs_factor[RATIO_ORDER_OFF] = cfg_i.order_off_num;
+    operand[PRODUCT_CANCEL] = '{count: cancels, factor: {2{cfg_i.cancel_den}}};
+    operand[PRODUCT_ORDER] = '{count: adds, factor: {2{cfg_i.order_den}}};
+    operand[PRODUCT_CANCEL_ON] = '{count: executions, factor: {2{cfg_i.cancel_on_num}}};
+    operand[PRODUCT_CANCEL_OFF] = '{count: executions, factor: {2{cfg_i.cancel_off_num}}};
+    operand[PRODUCT_ORDER_ON] = '{count: executions, factor: {2{cfg_i.order_on_num}}};
+    operand[PRODUCT_ORDER_OFF] = '{count: executions, factor: {2{cfg_i.order_off_num}}};
+    plain[PLAIN_RATE_ON] = '{value: counts_i[LANE_MESSAGES], limit: cfg_i.rate_on};
+    plain[PLAIN_RATE_OFF] = '{value: counts_i[LANE_MESSAGES], limit: cfg_i.rate_off};
+    plain[PLAIN_FLEETING_ON] = '{value: counts_i[LANE_FLEETING], limit: cfg_i.fleeting_on};
+    plain[PLAIN_FLEETING_OFF] = '{value: counts_i[LANE_FLEETING], limit: cfg_i.fleeting_off};
+    plain[PLAIN_PAIR_ON] = '{value: pair_estimate_i, limit: cfg_i.pair_on};
+    plain[PLAIN_PAIR_OFF] = '{value: pair_estimate_i, limit: cfg_i.pair_off};
+    plain[PLAIN_CANCEL_BELOW] = '{value: cfg_i.cancel_min, limit: cancels};
+    plain[PLAIN_ORDER_BELOW] = '{value: cfg_i.order_min, limit: adds};
   end
 
-  // stage 1: 16 x 16 partial products and the plain compares
-  partial_t [RATIOS-1:0] lhs_partial_q;
-  partial_t [RATIOS-1:0] rhs_partial_q;
-  logic rate_on_q;
-  logic rate_off_q;
-  logic fleeting_on_q;
-  logic fleeting_off_q;
-  logic pair_on_q;
-  logic pair_off_q;
-  logic cancel_min_q;
-  logic order_min_q;
+  // The copies are kept apart, because synthesis merges equal registers.
+  (* keep *)
+  operand_t [PRODUCTS-1:0] operand_q;
+  plain_t   [  PLAINS-1:0] plain_q;
 
   always_ff @(posedge clk_i) begin
-    for (int r = 0; r < RATIOS; r++) begin
-      lhs_partial_q[r].low  <= lhs_count[r][15:0] * lhs_factor[r];
-      lhs_partial_q[r].high <= lhs_count[r][31:16] * lhs_factor[r];
-      rhs_partial_q[r].low  <= executions[15:0] * rhs_factor[r];
-      rhs_partial_q[r].high <= executions[31:16] * rhs_factor[r];
-    end
-    rate_on_q <= messages > cfg_i.rate_on;
-    rate_off_q <= messages <= cfg_i.rate_off;
-    fleeting_on_q <= fleeting > cfg_i.fleeting_on;
-    fleeting_off_q <= fleeting <= cfg_i.fleeting_off;
-    pair_on_q <= pair_estimate_i > cfg_i.pair_on;
-    pair_off_q <= pair_estimate_i <= cfg_i.pair_off;
-    cancel_min_q <= cancels >= cfg_i.cancel_min;
-    order_min_q <= adds >= cfg_i.order_min;
+    operand_q <= operand;
+    plain_q   <= plain;
   end
 
-  // stage 2: products, upper bits summed
-  logic [RATIOS-1:0][PRODUCT_W-1:0] lhs_product_q;
-  logic [RATIOS-1:0][PRODUCT_W-1:0] rhs_product_q;
-  logic [2:0] plain_on_q;
-  logic [2:0] plain_off_q;
-  logic [1:0] min_q;
+  // stage 2: 8 x 8 digit products and the threshold tests
+  logic [PRODUCTS-1:0][COUNT_DIGITS-1:0][FACTOR_DIGITS-1:0][2*DIGIT_W-1:0] digit_q;
+  logic [PLAINS-1:0] plain_greater_q[3:STAGE_DECIDE-1];
 
   always_ff @(posedge clk_i) begin
-    for (int r = 0; r < RATIOS; r++) begin
-      lhs_product_q[r] <= {
-        lhs_partial_q[r].high + 32'(lhs_partial_q[r].low[31:16]), lhs_partial_q[r].low[15:0]
-      };
-      rhs_product_q[r] <= {
-        rhs_partial_q[r].high + 32'(rhs_partial_q[r].low[31:16]), rhs_partial_q[r].low[15:0]
-      };
+    for (int p = 0; p < PRODUCTS; p++) begin
+      for (int i = 0; i < COUNT_DIGITS; i++) begin
+        for (int j = 0; j < FACTOR_DIGITS; j++) begin
+          digit_q[p][i][j] <= digit_product(operand_q[p].count[i*DIGIT_W+:DIGIT_W],
+                                            operand_q[p].factor[i/2][j*DIGIT_W+:DIGIT_W]);
+        end
+      end
     end
-    plain_on_q <= {pair_on_q, fleeting_on_q, rate_on_q};
-    plain_off_q <= {pair_off_q, fleeting_off_q, rate_off_q};
-    min_q <= {order_min_q, cancel_min_q};
+    for (int t = 0; t < PLAINS; t++) begin
+      plain_greater_q[3][t] <= plain_q[t].value > plain_q[t].limit;
+    end
+    for (int k = 4; k <= STAGE_DECIDE - 1; k++) begin
+      plain_greater_q[k] <= plain_greater_q[k-1];
+    end
   end
 
-  // stage 3: halves compared
-  logic [RATIOS-1:0] high_greater_q;
-  logic [RATIOS-1:0] high_equal_q;
-  logic [RATIOS-1:0] low_greater_q;
-  logic [2:0] plain_on_3_q;
-  logic [2:0] plain_off_3_q;
-  logic [1:0] min_3_q;
+  // stage 3: each count digit times the whole factor
+  logic [PRODUCTS-1:0][COUNT_DIGITS-1:0][ROW_W-1:0] row_q;
 
   always_ff @(posedge clk_i) begin
-    for (int r = 0; r < RATIOS; r++) begin
-      high_greater_q[r] <= lhs_product_q[r][PRODUCT_W-1:HALF_W] >
-          rhs_product_q[r][PRODUCT_W-1:HALF_W];
-      high_equal_q[r] <= lhs_product_q[r][PRODUCT_W-1:HALF_W] ==
-          rhs_product_q[r][PRODUCT_W-1:HALF_W];
-      low_greater_q[r] <= lhs_product_q[r][HALF_W-1:0] > rhs_product_q[r][HALF_W-1:0];
+    for (int p = 0; p < PRODUCTS; p++) begin
+      for (int i = 0; i < COUNT_DIGITS; i++) begin
+        row_q[p][i] <= {
+          digit_q[p][i][1] + 16'(digit_q[p][i][0][2*DIGIT_W-1:DIGIT_W]),
+          digit_q[p][i][0][DIGIT_W-1:0]
+        };
+      end
     end
-    plain_on_3_q <= plain_on_q;
-    plain_off_3_q <= plain_off_q;
-    min_3_q <= min_q;
   end
 
-  // stage 4: class tests
-  logic [ RATIOS-1:0] ratio_greater;
+  // stage 4: each half of the count times the factor
+  logic [PRODUCTS-1:0][1:0][HALF_W-1:0] half_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < PRODUCTS; p++) begin
+      for (int k = 0; k < 2; k++) begin
+        half_q[p][k] <= {
+          row_q[p][2*k+1] + ROW_W'(row_q[p][2*k][ROW_W-1:DIGIT_W]), row_q[p][2*k][DIGIT_W-1:0]
+        };
+      end
+    end
+  end
+
+  // stage 5: whole products
+  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < PRODUCTS; p++) begin
+      product_q[p] <= {half_q[p][1] + HALF_W'(half_q[p][0][HALF_W-1:16]), half_q[p][0][15:0]};
+    end
+  end
+
+  // stage 6: ratio compares and class tests
+  logic               cancel_on;
+  logic               cancel_off;
+  logic               order_on;
+  logic               order_off;
+  logic               cancel_enough;
+  logic               order_enough;
+  logic [ PLAINS-1:0] plain_greater;
   logic [CLASSES-1:0] on_d;
   logic [CLASSES-1:0] off_d;
 
+  assign plain_greater = plain_greater_q[STAGE_DECIDE-1];
+
   always_comb begin
-    for (int r = 0; r < RATIOS; r++) begin
-      ratio_greater[r] = high_greater_q[r] | (high_equal_q[r] & low_greater_q[r]);
-    end
+    cancel_on = product_q[PRODUCT_CANCEL] > product_q[PRODUCT_CANCEL_ON];
+    cancel_off = product_q[PRODUCT_CANCEL] > product_q[PRODUCT_CANCEL_OFF];
+    order_on = product_q[PRODUCT_ORDER] > product_q[PRODUCT_ORDER_ON];
+    order_off = product_q[PRODUCT_ORDER] > product_q[PRODUCT_ORDER_OFF];
+    cancel_enough = !plain_greater[PLAIN_CANCEL_BELOW];
+    order_enough = !plain_greater[PLAIN_ORDER_BELOW];
     on_d = '0;
     off_d = '0;
-    on_d[CLASS_RATE] = plain_on_3_q[0];
-    off_d[CLASS_RATE] = plain_off_3_q[0];
-    on_d[CLASS_CANCEL] = ratio_greater[RATIO_CANCEL_ON] & min_3_q[0];
-    off_d[CLASS_CANCEL] = !(ratio_greater[RATIO_CANCEL_OFF] & min_3_q[0]);
-    on_d[CLASS_ORDER] = ratio_greater[RATIO_ORDER_ON] & min_3_q[1];
-    off_d[CLASS_ORDER] = !(ratio_greater[RATIO_ORDER_OFF] & min_3_q[1]);
-    on_d[CLASS_FLEETING] = plain_on_3_q[1];
-    off_d[CLASS_FLEETING] = plain_off_3_q[1];
-    on_d[CLASS_PAIR] = plain_on_3_q[2];
-    off_d[CLASS_PAIR] = plain_off_3_q[2];
+    on_d[CLASS_RATE] = plain_greater[PLAIN_RATE_ON];
+    off_d[CLASS_RATE] = !plain_greater[PLAIN_RATE_OFF];
+    on_d[CLASS_CANCEL] = cancel_on && cancel_enough;
+    off_d[CLASS_CANCEL] = !(cancel_off && cancel_enough);
+    on_d[CLASS_ORDER] = order_on && order_enough;
+    off_d[CLASS_ORDER] = !(order_off && order_enough);
+    on_d[CLASS_FLEETING] = plain_greater[PLAIN_FLEETING_ON];
+    off_d[CLASS_FLEETING] = !plain_greater[PLAIN_FLEETING_OFF];
+    on_d[CLASS_PAIR] = plain_greater[PLAIN_PAIR_ON];
+    off_d[CLASS_PAIR] = !plain_greater[PLAIN_PAIR_OFF];
   end
 
   always_ff @(posedge clk_i) begin

@@ -7,15 +7,15 @@ module vq_alert_pair
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
-    // stage 0
+    // stage 1
     input  logic                        event_i,
     input  logic                        read_i,
     input  vq_pair_index_t              index_i,
     input  logic                        restart_i,
-    // stage 4
+    // stage 6
     output logic           [PAIR_FWD:1] source_o,
     output logic                        bit_o,
-    // stage 6
+    // stage 8
     input  logic                        bit_i,
     output logic                        init_done_o
 );
@@ -79,8 +79,8 @@ module vq_alert_pair
     end
   end
 
-  // stage 0: nearest older slot on the same key and on the same row
-  lane_t                       lane_q  [1:PAIR_FWD];
+  // stage 1: nearest older slot on the same key and on the same row
+  lane_t                       lane_q  [STAGE_READ+1:STAGE_QUEUE];
   vq_pair_index_t              index;
   logic           [PAIR_FWD:1] key_hit;
   logic           [PAIR_FWD:1] row_hit;
@@ -90,8 +90,10 @@ module vq_alert_pair
 
   always_comb begin
     for (int d = 1; d <= PAIR_FWD; d++) begin
-      key_hit[d] = lane_q[d].event_op && lane_q[d].index == index && lane_q[d].tag == tag;
-      row_hit[d] = lane_q[d].write && lane_q[d].index.row == index.row && lane_q[d].tag == tag;
+      key_hit[d] = lane_q[STAGE_READ+d].event_op && lane_q[STAGE_READ+d].index == index &&
+          lane_q[STAGE_READ+d].tag == tag;
+      row_hit[d] = lane_q[STAGE_READ+d].write && lane_q[STAGE_READ+d].index.row == index.row &&
+          lane_q[STAGE_READ+d].tag == tag;
     end
     lane.live = !sweep_q;
     lane.write = event_i || scrub;
@@ -104,12 +106,12 @@ module vq_alert_pair
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int k = 1; k <= PAIR_FWD; k++) begin
+      for (int k = STAGE_READ + 1; k <= STAGE_QUEUE; k++) begin
         lane_q[k] <= '0;
       end
     end else begin
-      lane_q[1] <= lane;
-      for (int k = 2; k <= PAIR_FWD; k++) begin
+      lane_q[STAGE_READ+1] <= lane;
+      for (int k = STAGE_READ + 2; k <= STAGE_QUEUE; k++) begin
         lane_q[k] <= lane_q[k-1];
       end
     end
@@ -136,46 +138,51 @@ module vq_alert_pair
       .rdata_o(read_word)
   );
 
-  // stage 2: tag check and bit select
-  logic [PAIR_ROW_BITS-1:0] ram_row;
-  logic [PAIR_ROW_BITS-1:0] ram_row_q[3:PAIR_FWD];
-  logic                     ram_bit_q[       3:4];
+  // stage 3: tag check and bit select
+  localparam int unsigned STAGE_DATA = STAGE_READ + 2;
 
-  assign ram_row = (lane_q[2].live && read_word.tag == lane_q[2].tag) ? read_word.bits : '0;
+  logic [PAIR_ROW_BITS-1:0] ram_row;
+  logic [PAIR_ROW_BITS-1:0] ram_row_q[ STAGE_DATA+1:STAGE_QUEUE];
+  logic                     ram_bit_q[STAGE_DATA+1:STAGE_GATHER];
+
+  assign ram_row = (lane_q[STAGE_DATA].live && read_word.tag == lane_q[STAGE_DATA].tag) ?
+      read_word.bits : '0;
 
   always_ff @(posedge clk_i) begin
-    ram_row_q[3] <= ram_row;
-    ram_bit_q[3] <= ram_row[lane_q[2].index.offset];
-    ram_bit_q[4] <= ram_bit_q[3];
-    for (int k = 4; k <= PAIR_FWD; k++) begin
+    ram_row_q[STAGE_DATA+1] <= ram_row;
+    ram_bit_q[STAGE_DATA+1] <= ram_row[lane_q[STAGE_DATA].index.offset];
+    for (int k = STAGE_DATA + 2; k <= STAGE_GATHER; k++) begin
+      ram_bit_q[k] <= ram_bit_q[k-1];
+    end
+    for (int k = STAGE_DATA + 2; k <= STAGE_QUEUE; k++) begin
       ram_row_q[k] <= ram_row_q[k-1];
     end
   end
 
-  assign source_o = lane_q[4].key_source;
-  assign bit_o = ram_bit_q[4];
+  assign source_o = lane_q[STAGE_GATHER].key_source;
+  assign bit_o = ram_bit_q[STAGE_GATHER];
 
-  // stage 6: row forwarded from the nearest older writer, then written back
-  logic [PAIR_ROW_BITS-1:0] row_out_q[PAIR_FWD+1:2*PAIR_FWD];
+  // stage 8: row forwarded from the nearest older writer, then written back
+  logic [PAIR_ROW_BITS-1:0] row_out_q[STAGE_QUEUE+1:STAGE_QUEUE+PAIR_FWD];
   logic [PAIR_ROW_BITS-1:0] row_in;
   logic [PAIR_ROW_BITS-1:0] row_out;
 
   always_comb begin
-    row_in = (|lane_q[PAIR_FWD].row_source) ? '0 : ram_row_q[PAIR_FWD];
+    row_in = (|lane_q[STAGE_QUEUE].row_source) ? '0 : ram_row_q[STAGE_QUEUE];
     for (int d = 1; d <= PAIR_FWD; d++) begin
-      if (lane_q[PAIR_FWD].row_source[d]) begin
-        row_in = row_in | row_out_q[PAIR_FWD+d];
+      if (lane_q[STAGE_QUEUE].row_source[d]) begin
+        row_in = row_in | row_out_q[STAGE_QUEUE+d];
       end
     end
     row_out = row_in;
-    if (lane_q[PAIR_FWD].event_op) begin
-      row_out[lane_q[PAIR_FWD].index.offset] = bit_i;
+    if (lane_q[STAGE_QUEUE].event_op) begin
+      row_out[lane_q[STAGE_QUEUE].index.offset] = bit_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    row_out_q[PAIR_FWD+1] <= row_out;
-    for (int k = PAIR_FWD + 2; k <= 2 * PAIR_FWD; k++) begin
+    row_out_q[STAGE_QUEUE+1] <= row_out;
+    for (int k = STAGE_QUEUE + 2; k <= STAGE_QUEUE + PAIR_FWD; k++) begin
       row_out_q[k] <= row_out_q[k-1];
     end
   end
@@ -186,17 +193,17 @@ module vq_alert_pair
       write_row = sweep_row_q;
       write_word = '0;
     end else begin
-      write = lane_q[PAIR_FWD].write;
-      write_row = lane_q[PAIR_FWD].index.row;
-      write_word = '{tag: lane_q[PAIR_FWD].tag, bits: row_out};
+      write = lane_q[STAGE_QUEUE].write;
+      write_row = lane_q[STAGE_QUEUE].index.row;
+      write_word = '{tag: lane_q[STAGE_QUEUE].tag, bits: row_out};
     end
   end
 
-  `VQ_ASSERT_NEVER(a_pair_write_in_sweep, clk_i, rst_ni, sweep_q && lane_q[PAIR_FWD].write)
+  `VQ_ASSERT_NEVER(a_pair_write_in_sweep, clk_i, rst_ni, sweep_q && lane_q[STAGE_QUEUE].write)
   `VQ_ASSERT_NEVER(a_pair_event_in_sweep, clk_i, rst_ni, sweep_q && event_i)
   `VQ_ASSERT(a_pair_key_source_onehot, clk_i, rst_ni, $onehot0(lane.key_source))
   `VQ_ASSERT(a_pair_row_source_onehot, clk_i, rst_ni, $onehot0(lane.row_source))
-  `VQ_ASSERT_KNOWN(a_pair_bit_known, clk_i, rst_ni, lane_q[4].event_op ? bit_o : 1'b0)
+  `VQ_ASSERT_KNOWN(a_pair_bit_known, clk_i, rst_ni, lane_q[STAGE_GATHER].event_op ? bit_o : 1'b0)
   `VQ_ASSERT_KNOWN(a_pair_write_known, clk_i, rst_ni, write ? write_word : '0)
 
 endmodule

@@ -3,21 +3,26 @@ package vq_alert_pkg;
   import vq_cfg_pkg::*;
   import vq_pkg::*;
 
-  // pipeline stages, counted from the cycle a slot arrives at slot_i
-  localparam int unsigned STAGE_DECIDE = 5;
-  localparam int unsigned STAGE_QUEUE = 6;
-  localparam int unsigned STAGE_STATE_WRITE = 8;
-  localparam int unsigned ALERT_LATENCY = 8;
+  // pipeline stages, counted from the cycle a slot is on slot_i; slot_i is
+  // registered first, so the rams are read in stage 1
+  localparam int unsigned STAGE_READ = 1;
+  localparam int unsigned STAGE_GATHER = 6;
+  localparam int unsigned STAGE_DECIDE = 7;
+  localparam int unsigned STAGE_QUEUE = 8;
+  localparam int unsigned STAGE_STATE_WRITE = 9;
+  localparam int unsigned ALERT_LATENCY = 9;
 
   // forwarding distances, write stage minus read stage of each ram
-  localparam int unsigned STATE_FWD = STAGE_STATE_WRITE;
-  localparam int unsigned PAIR_FWD = STAGE_QUEUE;
+  localparam int unsigned STATE_FWD = STAGE_STATE_WRITE - STAGE_READ;
+  localparam int unsigned PAIR_FWD = STAGE_QUEUE - STAGE_READ;
 
   // rate-limit arithmetic: lag below 2^LAG_W, distances saturated at DELTA_W bits
   localparam int unsigned LAG_W = 41;
   localparam int unsigned DELTA_W = 42;
   localparam int unsigned RATE_W = 45;
   localparam int unsigned TAU_W = 40;
+
+  typedef logic signed [RATE_W-1:0] vq_rate_t;
 
   // participant state word
   localparam int unsigned STATE_BITS = CLASSES - 1;

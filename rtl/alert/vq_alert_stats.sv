@@ -109,15 +109,23 @@ module vq_alert_stats
     end
   end
 
-  // statistics fifo write: a pane record first, heavy-hitter records when there is room
-  logic            pane_write;
-  logic            full;
-  logic            dropped_q;
-  vq_stats_entry_t pane_entry;
-  vq_stats_entry_t heavy_entry;
+  // Statistics fifo write: a pane record first, heavy-hitter records when
+  // there is room. The write is registered once on its way to the fifo, so the
+  // entries in use count it too.
+  logic                          pane_write;
+  logic                          full;
+  logic                          dropped_q;
+  logic                          write;
+  logic                          write_q;
+  logic            [COUNT_W-1:0] used;
+  vq_stats_entry_t               entry;
+  vq_stats_entry_t               entry_q;
+  vq_stats_entry_t               pane_entry;
+  vq_stats_entry_t               heavy_entry;
 
   assign pane_write = tree_valid_q[PANE_SUM_LEVELS];
-  assign full = count_i == COUNT_W'(STATS_DEPTH);
+  assign used = count_i + COUNT_W'(write_q);
+  assign full = used == COUNT_W'(STATS_DEPTH);
 
   always_comb begin
     pane_entry = '0;
@@ -129,32 +137,42 @@ module vq_alert_stats
   end
 
   assign hh_ready_o = init_done_i &&
-      (!hh_stats_en_i || (!pane_write && count_i <= COUNT_W'(STATS_DEPTH - 2)));
+      (!hh_stats_en_i || (!pane_write && used <= COUNT_W'(STATS_DEPTH - 2)));
 
   always_comb begin
-    write_o = 1'b0;
-    entry_o = heavy_entry;
+    write = 1'b0;
+    entry = heavy_entry;
     if (pane_write) begin
-      write_o = !full;
-      entry_o = pane_entry;
+      write = !full;
+      entry = pane_entry;
     end else if (hh_valid_i && hh_ready_o && hh_stats_en_i) begin
-      write_o = 1'b1;
+      write = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dropped_q <= 1'b0;
+      write_q   <= 1'b0;
     end else begin
       dropped_q <= pane_write && full;
+      write_q   <= write;
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      entry_q <= entry;
+    end
+  end
+
+  assign write_o   = write_q;
+  assign entry_o   = entry_q;
   assign dropped_o = dropped_q;
 
   `VQ_ASSERT(a_stats_hh_stable, clk_i, rst_ni, hh_valid_i && !hh_ready_o |=> hh_valid_i && $stable
                                                (hh_rec_i))
-  `VQ_ASSERT_NEVER(a_stats_write_full, clk_i, rst_ni, write_o && full)
+  `VQ_ASSERT_NEVER(a_stats_write_full, clk_i, rst_ni, write && full)
   `VQ_ASSERT(a_stats_step_range, clk_i, rst_ni, is_event |-> pane_step_i <= 5'(PANES))
   `VQ_ASSERT_KNOWN(a_stats_slot_known, clk_i, rst_ni, is_event ? {pane_i, pane_step_i} : '0)
   `VQ_ASSERT_KNOWN(a_stats_hh_known, clk_i, rst_ni, hh_valid_i)

@@ -293,7 +293,7 @@ module vq_csr
       .event_i    (events),
       .port0_inc_i(port0_count_inc_i),
       .port1_inc_i(port1_count_inc_i),
-      .read_addr_i(paddr_i),
+      .read_word_i(paddr_i[11:2]),
       .read_data_o(counter_read_data)
   );
 

@@ -12,18 +12,21 @@ module vq_csr_counters
     input  logic          [EVENT_COUNTS-1:0]       event_i,
     input  logic          [ PORT_COUNTS-1:0][15:0] port0_inc_i,
     input  logic          [ PORT_COUNTS-1:0][15:0] port1_inc_i,
-    input  logic          [            11:0]       read_addr_i,
+    input  logic          [            11:2]       read_word_i,
     output logic          [            31:0]       read_data_o
 );
 
   localparam int unsigned MSG_COUNTS = CAUSES;
+  localparam int unsigned COUNTERS = MSG_COUNTS + EVENT_COUNTS + 2 * PORT_COUNTS;
+  localparam int unsigned EVENT_BASE = MSG_COUNTS;
+  localparam int unsigned PORT0_BASE = EVENT_BASE + EVENT_COUNTS;
+  localparam int unsigned PORT1_BASE = PORT0_BASE + PORT_COUNTS;
 
   // increments registered once, off the other units' outputs
   logic [  MSG_COUNTS-1:0]       message_q;
   logic [EVENT_COUNTS-1:0]       event_q;
   logic [ PORT_COUNTS-1:0][15:0] port0_q;
   logic [ PORT_COUNTS-1:0][15:0] port1_q;
-  logic                          clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -31,7 +34,6 @@ module vq_csr_counters
       event_q   <= '0;
       port0_q   <= '0;
       port1_q   <= '0;
-      clear_q   <= 1'b0;
     end else begin
       message_q <= '0;
       if (slot_kind_i == SLOT_EVENT) begin
@@ -40,7 +42,22 @@ module vq_csr_counters
       event_q <= event_i;
       port0_q <= port0_inc_i;
       port1_q <= port1_inc_i;
-      clear_q <= clear_i;
+    end
+  end
+
+  // The clear is registered once for every counter and the copies are kept
+  // apart, because a single flop would drive all 1,920 counter bits.
+  (* keep *) logic clear_q[COUNTERS];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        clear_q[i] <= 1'b0;
+      end
+    end else begin
+      for (int i = 0; i < COUNTERS; i++) begin
+        clear_q[i] <= clear_i;
+      end
     end
   end
 
@@ -58,41 +75,51 @@ module vq_csr_counters
       port1_count_q   <= '0;
     end else begin
       for (int i = 0; i < MSG_COUNTS; i++) begin
-        message_count_q[i] <= (clear_q ? '0 : message_count_q[i]) + 32'(message_q[i]);
+        message_count_q[i] <= clear_q[i] ? 32'(message_q[i]) :
+            message_count_q[i] + 32'(message_q[i]);
       end
       for (int i = 0; i < EVENT_COUNTS; i++) begin
-        event_count_q[i] <= (clear_q ? '0 : event_count_q[i]) + 32'(event_q[i]);
+        event_count_q[i] <= clear_q[EVENT_BASE+i] ? 32'(event_q[i]) :
+            event_count_q[i] + 32'(event_q[i]);
       end
       for (int i = 0; i < PORT_COUNTS; i++) begin
-        port0_count_q[i] <= (clear_q ? '0 : port0_count_q[i]) + 32'(port0_q[i]);
-        port1_count_q[i] <= (clear_q ? '0 : port1_count_q[i]) + 32'(port1_q[i]);
+        port0_count_q[i] <= clear_q[PORT0_BASE+i] ? 32'(port0_q[i]) :
+            port0_count_q[i] + 32'(port0_q[i]);
+        port1_count_q[i] <= clear_q[PORT1_BASE+i] ? 32'(port1_q[i]) :
+            port1_count_q[i] + 32'(port1_q[i]);
       end
     end
   end
 
-  // read by address
-  logic [4:0] word;
+  // read by address, from one table over the counter block with zero in the gaps
+  localparam int unsigned READ_INDEX_W = 7;
+  localparam int unsigned READ_WORDS = 1 << READ_INDEX_W;
 
-  assign word = read_addr_i[6:2];
+  function automatic int unsigned word_of(input logic [11:2] addr);
+    logic [11:2] word;
+    word = addr - ADDR_MSG_COUNTERS[11:2];
+    return int'(word);
+  endfunction
+
+  logic [READ_WORDS-1:0][31:0] read_table;
+  logic                        read_block;
 
   always_comb begin
-    read_data_o = '0;
+    read_table = '0;
     for (int i = 0; i < MSG_COUNTS; i++) begin
-      if (in_range(read_addr_i, ADDR_MSG_COUNTERS, MSG_COUNTS) && word == 5'(i)) begin
-        read_data_o = message_count_q[i];
-      end
+      read_table[word_of(ADDR_MSG_COUNTERS[11:2])+i] = message_count_q[i];
     end
     for (int i = 0; i < EVENT_COUNTS; i++) begin
-      if (in_range(read_addr_i, ADDR_EVENT_COUNTERS, EVENT_COUNTS) && word == 5'(i)) begin
-        read_data_o = event_count_q[i];
-      end
+      read_table[word_of(ADDR_EVENT_COUNTERS[11:2])+i] = event_count_q[i];
     end
-    if (in_range(read_addr_i, ADDR_PORT0_COUNTERS, PORT_COUNTS)) begin
-      read_data_o = port0_count_q[word[3:0]];
-    end else if (in_range(read_addr_i, ADDR_PORT1_COUNTERS, PORT_COUNTS)) begin
-      read_data_o = port1_count_q[word[3:0]];
+    for (int i = 0; i < PORT_COUNTS; i++) begin
+      read_table[word_of(ADDR_PORT0_COUNTERS[11:2])+i] = port0_count_q[i];
+      read_table[word_of(ADDR_PORT1_COUNTERS[11:2])+i] = port1_count_q[i];
     end
   end
+
+  assign read_block  = read_word_i[11:2+READ_INDEX_W] == ADDR_MSG_COUNTERS[11:2+READ_INDEX_W];
+  assign read_data_o = read_block ? read_table[read_word_i[2+:READ_INDEX_W]] : '0;
 
   `VQ_ASSERT(a_counters_cause_range, clk_i, rst_ni,
              slot_kind_i == SLOT_EVENT |-> int'(cause_i) < MSG_COUNTS)

@@ -3,13 +3,13 @@ module tb_alert;
   import vq_pkg::*;
 
   // numbers from the alert engine chapter
-  localparam int unsigned DETECT_DELAY = 6;
-  localparam int unsigned SLOT_LATENCY = 8;
-  localparam int unsigned TABLE_LATENCY = 8;
+  localparam int unsigned DETECT_DELAY = 8;
+  localparam int unsigned SLOT_LATENCY = 9;
+  localparam int unsigned TABLE_LATENCY = 9;
   localparam int unsigned ALERT_RECORDS = 8;
   localparam int unsigned STATS_RECORDS = 16;
   localparam int unsigned LATENCY_TARGET = 22;
-  localparam int unsigned BURST_LATENCY_LIMIT = 48;
+  localparam int unsigned BURST_LATENCY_LIMIT = 50;
   localparam int unsigned INIT_CYCLES_MAX = 40_000;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam logic [63:0] TIME_BASE = 64'h0000_0007_0000_0000;
