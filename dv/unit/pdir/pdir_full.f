@@ -1,0 +1,6 @@
+rtl/pkg/full/vq_cfg_pkg.sv
+rtl/pkg/vq_pkg.sv
+-Irtl/lib
+rtl/lib/vq_ram_1r1w.sv
+-f rtl/window/window.f
+dv/unit/pdir/tb_pdir.sv

@@ -1,0 +1,7 @@
+rtl/pkg/reduced/vq_cfg_pkg.sv
+rtl/pkg/vq_pkg.sv
+-Irtl/lib
+rtl/lib/vq_ram_1r1w.sv
+-f rtl/window/window.f
+-f rtl/sketch/sketch.f
+dv/unit/sketch/tb_sketch.sv

@@ -1,0 +1,419 @@
+`include "vq_assert.svh"
+
+module vq_window_bank
+  import vq_pkg::*, vq_cfg_pkg::*, vq_window_pkg::*;
+#(
+    parameter int unsigned KEYS = 4096,
+    parameter int unsigned LANES = 1,
+    parameter int unsigned TAG_W = PANE_TAG_W,
+    parameter int unsigned COUNT_W = PANE_COUNT_W,
+    parameter int unsigned SUM_W = TOTAL_W,
+    localparam int unsigned KEY_W = $clog2(KEYS)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic             req_valid_i,
+    input logic [KEY_W-1:0] req_key_i,
+    input logic [TAG_W-1:0] pane_i,
+
+    output logic [LANES-1:0][COUNT_W-1:0] base_o,
+    output logic                          link_o,
+
+    input logic [LANES-1:0] inc_i,
+    input logic [SUM_W-1:0] bias_i,
+
+    output logic                                     upd_valid_o,
+    output logic [LANES-1:0][PANES-1:0][COUNT_W-1:0] upd_pane_o,
+
+    output logic                        res_valid_o,
+    output logic [TAG_W-1:0]            res_tag_o,
+    output logic [LANES-1:0][SUM_W-1:0] res_total_o,
+
+    output logic init_done_o
+);
+
+  typedef logic [LANES-1:0][PANES-1:0][COUNT_W-1:0] panes_t;
+  // a window holds at most 16 full pane counters, so a total with a bias of
+  // the same bound carries only COUNT_W + 5 bits
+  localparam int unsigned BIASED_W = (COUNT_W + PANE_IDX_W + 1 < SUM_W) ?
+      COUNT_W + PANE_IDX_W + 1 : SUM_W;
+
+  typedef logic [LANES-1:0][SUM_W-1:0] totals_t;
+  typedef logic [LANES-1:0][COUNT_W-1:0] counts_t;
+
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    panes_t           pane;
+  } word_t;
+
+  localparam int unsigned WORD_W = $bits(word_t);
+
+  // slots of the panes that leave the window when a word tagged tag is
+  // brought up to pane; a step of PANES or more empties the word
+  function automatic logic [PANES-1:0] expire_mask(input logic [TAG_W-1:0] tag,
+                                                   input logic [TAG_W-1:0] pane);
+    logic [TAG_W-1:0] step;
+    logic [PANE_IDX_W-1:0] offset;
+    step = pane - tag;
+    for (int j = 0; j < PANES; j++) begin
+      offset = PANE_IDX_W'(j) - tag[PANE_IDX_W-1:0] - PANE_IDX_W'(1);
+      expire_mask[j] = (step >= TAG_W'(PANES)) || (TAG_W'(offset) < step);
+    end
+  endfunction
+
+  // initialization sweep
+  logic             init_done_q;
+  logic [KEY_W-1:0] init_key_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      init_key_q  <= '0;
+    end else if (!init_done_q) begin
+      init_key_q <= init_key_q + KEY_W'(1);
+      if (init_key_q == KEY_W'(KEYS - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // stage registers, named by the cycle after the request that uses them
+  logic                    s1_valid_q;
+  logic                    s1_req_q;
+  logic       [ KEY_W-1:0] s1_key_q;
+  logic       [ TAG_W-1:0] s1_pane_q;
+  logic       [ KEY_W-1:0] scrub_key_q;
+
+  logic                    s2_valid_q;
+  logic                    s2_req_q;
+  logic       [ KEY_W-1:0] s2_key_q;
+  logic       [ TAG_W-1:0] s2_pane_q;
+  logic                    s2_snoop_q;
+  word_t                   s2_word_q;
+
+  logic                    s3_valid_q;
+  logic                    s3_req_q;
+  logic       [ KEY_W-1:0] s3_key_q;
+  logic       [ TAG_W-1:0] s3_pane_q;
+  logic                    s3_snoop_q;
+  word_t                   s3_word_q;
+  logic                    s3_same_key_q;
+  logic                    s3_same_pane_q;
+  logic                    s3_hit5_q;
+  logic                    s3_hit6_q;
+  logic       [ PANES-1:0] s3_mask_ahead_q;
+
+  logic                    s4_valid_q;
+  logic                    s4_req_q;
+  logic       [ KEY_W-1:0] s4_key_q;
+  logic       [ TAG_W-1:0] s4_pane_q;
+  panes_t                  s4_pane_count_q;
+  logic                    s4_same_key_q;
+  logic                    s4_link_q;
+  counts_t                 s4_base_q;
+  counts_t                 s4_base_plus1_q;
+  counts_t                 s4_base_plus2_q;
+  logic       [ PANES-1:0] s4_mask_ahead_q;
+  logic       [ PANES-1:0] s4_mask_word_q;
+  logic       [ LANES-1:0] inc_q;
+
+  logic                    s5_valid_q;
+  logic                    s5_req_q;
+  logic       [ KEY_W-1:0] s5_key_q;
+  logic       [ TAG_W-1:0] s5_pane_q;
+  panes_t                  s5_pane_count_q;
+  redundant_t [ LANES-1:0] s5_part_q;
+
+  logic                    s6_valid_q;
+  logic                    s6_req_q;
+  logic       [ KEY_W-1:0] s6_key_q;
+  word_t                   s6_word_q;
+  totals_t                 s6_total_q;
+
+  logic       [WORD_W-1:0] ram_rdata;
+  word_t                   ram_word;
+
+  assign ram_word = word_t'(ram_rdata);
+
+  // cycle 0: an access, or else the scrubber's next key
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q  <= 1'b0;
+      s1_req_q    <= 1'b0;
+      scrub_key_q <= '0;
+    end else begin
+      s1_valid_q <= init_done_q;
+      s1_req_q   <= init_done_q && req_valid_i;
+      if (init_done_q && !req_valid_i) begin
+        scrub_key_q <= (scrub_key_q == KEY_W'(KEYS - 1)) ? '0 : scrub_key_q + KEY_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s1_key_q  <= req_valid_i ? req_key_i : scrub_key_q;
+    s1_pane_q <= pane_i;
+  end
+
+  // cycle 1: address, and a copy of the write stage when it holds the key
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_req_q   <= 1'b0;
+      s2_snoop_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_valid_q;
+      s2_req_q   <= s1_req_q;
+      s2_snoop_q <= s6_valid_q && (s6_key_q == s1_key_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s2_key_q  <= s1_key_q;
+    s2_pane_q <= s1_pane_q;
+    s2_word_q <= s6_word_q;
+  end
+
+  // cycle 2: the same, and the key matches of cycle 3 against the accesses
+  // that will then be one, two and three stages ahead
+  logic hit6_s2;
+
+  assign hit6_s2 = s6_valid_q && (s6_key_q == s2_key_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q     <= 1'b0;
+      s3_req_q       <= 1'b0;
+      s3_snoop_q     <= 1'b0;
+      s3_same_key_q  <= 1'b0;
+      s3_same_pane_q <= 1'b0;
+      s3_hit5_q      <= 1'b0;
+      s3_hit6_q      <= 1'b0;
+    end else begin
+      s3_valid_q     <= s2_valid_q;
+      s3_req_q       <= s2_req_q;
+      s3_snoop_q     <= hit6_s2 || s2_snoop_q;
+      s3_same_key_q  <= s3_valid_q && (s3_key_q == s2_key_q);
+      s3_same_pane_q <= (s3_pane_q == s2_pane_q);
+      s3_hit5_q      <= s4_valid_q && (s4_key_q == s2_key_q);
+      s3_hit6_q      <= s5_valid_q && (s5_key_q == s2_key_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s3_key_q        <= s2_key_q;
+    s3_pane_q       <= s2_pane_q;
+    s3_word_q       <= hit6_s2 ? s6_word_q : s2_word_q;
+    s3_mask_ahead_q <= expire_mask(s3_pane_q, s2_pane_q);
+  end
+
+  // cycle 3: the newest copy of the word and its current-pane base
+  logic                link_s3;
+  word_t               word_s3;
+  logic                fresh_s3;
+  counts_t             prev_cur_s3;
+  counts_t             base_s3;
+  logic    [TAG_W-1:0] step_s3;
+
+  assign link_s3 = s3_same_key_q && s3_same_pane_q;
+
+  always_comb begin
+    word_s3 = ram_word;
+    if (s3_snoop_q) begin
+      word_s3 = s3_word_q;
+    end
+    if (s3_hit6_q) begin
+      word_s3 = s6_word_q;
+    end
+    if (s3_hit5_q) begin
+      word_s3.tag  = s5_pane_q;
+      word_s3.pane = s5_pane_count_q;
+    end
+  end
+
+  assign fresh_s3 = (word_s3.tag == s3_pane_q);
+  assign step_s3  = s3_pane_q - word_s3.tag;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      prev_cur_s3[l] = (s4_link_q && inc_q[l]) ? s4_base_plus1_q[l] : s4_base_q[l];
+      if (s3_same_key_q) begin
+        base_s3[l] = s3_same_pane_q ? prev_cur_s3[l] : '0;
+      end else begin
+        base_s3[l] = fresh_s3 ? word_s3.pane[l][s3_pane_q[PANE_IDX_W-1:0]] : '0;
+      end
+    end
+  end
+
+  assign base_o = base_s3;
+  assign link_o = link_s3;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q    <= 1'b0;
+      s4_req_q      <= 1'b0;
+      s4_same_key_q <= 1'b0;
+      s4_link_q     <= 1'b0;
+    end else begin
+      s4_valid_q    <= s3_valid_q;
+      s4_req_q      <= s3_req_q;
+      s4_same_key_q <= s3_same_key_q;
+      s4_link_q     <= link_s3;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s4_key_q        <= s3_key_q;
+    s4_pane_q       <= s3_pane_q;
+    s4_pane_count_q <= word_s3.pane;
+    s4_mask_ahead_q <= s3_mask_ahead_q;
+    s4_mask_word_q  <= expire_mask(word_s3.tag, s3_pane_q);
+    for (int l = 0; l < LANES; l++) begin
+      s4_base_q[l]       <= base_s3[l];
+      s4_base_plus1_q[l] <= base_s3[l] + COUNT_W'(1);
+      s4_base_plus2_q[l] <= base_s3[l] + COUNT_W'(2);
+    end
+  end
+
+  // cycle 4: expire, then count; the increment of the access ahead is
+  // selected late so the loop through inc_i stays short
+  logic       [     LANES-1:0]              inc_s4;
+  logic       [     PANES-1:0]              mask_s4;
+  panes_t                                   source_s4;
+  panes_t                                   aged_s4;
+  counts_t                                  new_cur_s4;
+  redundant_t [     LANES-1:0]              part_s4;
+  logic       [     PANES-1:0][TOTAL_W-1:0] others_s4;
+  logic       [PANE_IDX_W-1:0]              cur_s4;
+
+  assign inc_s4 = (s4_valid_q && s4_req_q) ? inc_i : '0;
+  assign mask_s4 = s4_same_key_q ? s4_mask_ahead_q : s4_mask_word_q;
+  assign source_s4 = s4_same_key_q ? s5_pane_count_q : s4_pane_count_q;
+  assign cur_s4 = s4_pane_q[PANE_IDX_W-1:0];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      unique case ({
+        s4_link_q && inc_q[l], inc_s4[l]
+      })
+        2'b00:   new_cur_s4[l] = s4_base_q[l];
+        2'b11:   new_cur_s4[l] = s4_base_plus2_q[l];
+        default: new_cur_s4[l] = s4_base_plus1_q[l];
+      endcase
+      for (int j = 0; j < PANES; j++) begin
+        aged_s4[l][j] = mask_s4[j] ? '0 : source_s4[l][j];
+        others_s4[j]  = (PANE_IDX_W'(j) == cur_s4) ? '0 : TOTAL_W'(aged_s4[l][j]);
+      end
+      // the bias, then the late current counter, go in at the last counters
+      part_s4[l] = carry_save_add(carry_save_add(carry_save(others_s4), TOTAL_W'(bias_i)),
+                                  TOTAL_W'(new_cur_s4[l]));
+      aged_s4[l][cur_s4] = new_cur_s4[l];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s5_valid_q <= 1'b0;
+      s5_req_q   <= 1'b0;
+      inc_q      <= '0;
+    end else begin
+      s5_valid_q <= s4_valid_q;
+      s5_req_q   <= s4_req_q;
+      inc_q      <= inc_s4;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s5_key_q        <= s4_key_q;
+    s5_pane_q       <= s4_pane_q;
+    s5_pane_count_q <= aged_s4;
+    s5_part_q       <= part_s4;
+  end
+
+  assign upd_valid_o = s5_valid_q && s5_req_q;
+  assign upd_pane_o  = s5_pane_count_q;
+
+  // cycle 5: the running total is the sum of the updated pane counters
+  totals_t                total_s5;
+  logic    [BIASED_W-1:0] biased_s5;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      biased_s5   = BIASED_W'(s5_part_q[l][0]) + BIASED_W'(s5_part_q[l][1]);
+      total_s5[l] = SUM_W'(biased_s5);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s6_valid_q <= 1'b0;
+      s6_req_q   <= 1'b0;
+    end else begin
+      s6_valid_q <= s5_valid_q;
+      s6_req_q   <= s5_req_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s6_key_q       <= s5_key_q;
+    s6_word_q.tag  <= s5_pane_q;
+    s6_word_q.pane <= s5_pane_count_q;
+    s6_total_q     <= total_s5;
+  end
+
+  // cycle 6: results and the RAM write
+  assign res_valid_o = s6_valid_q && s6_req_q;
+  assign res_tag_o   = s6_word_q.tag;
+  assign res_total_o = s6_total_q;
+
+  logic              ram_we;
+  logic [ KEY_W-1:0] ram_waddr;
+  logic [WORD_W-1:0] ram_wdata;
+
+  assign ram_we    = s6_valid_q || !init_done_q;
+  assign ram_waddr = init_done_q ? s6_key_q : init_key_q;
+  assign ram_wdata = init_done_q ? WORD_W'(s6_word_q) : '0;
+
+  vq_ram_1r1w #(
+      .WIDTH       (WORD_W),
+      .DEPTH       (KEYS),
+      .READ_LATENCY(2)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we),
+      .waddr_i(ram_waddr),
+      .wdata_i(ram_wdata),
+      .re_i   (s1_valid_q),
+      .raddr_i(s1_key_q),
+      .rdata_o(ram_rdata)
+  );
+
+`ifndef SYNTHESIS
+  logic wrap_s4;
+
+  always_comb begin
+    wrap_s4 = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      if (new_cur_s4[l] < s4_base_q[l]) begin
+        wrap_s4 = 1'b1;
+      end
+    end
+  end
+`endif
+
+  `VQ_ASSERT_KNOWN(a_bank_req_known, clk_i, rst_ni, req_valid_i)
+  `VQ_ASSERT_KNOWN(a_bank_inc_known, clk_i, rst_ni, inc_s4)
+  `VQ_ASSERT_NEVER(a_bank_req_in_init, clk_i, rst_ni, req_valid_i && !init_done_q)
+  `VQ_ASSERT_NEVER(a_bank_scrub_counts, clk_i, rst_ni, s4_valid_q && !s4_req_q && (inc_i != '0))
+  // a word never falls half the tag range behind, so its tag cannot alias
+  `VQ_ASSERT(a_bank_tag_fresh, clk_i, rst_ni, s3_valid_q |-> (step_s3 < TAG_W'(1 << (TAG_W - 1))))
+  `VQ_ASSERT_NEVER(a_bank_pane_wrap, clk_i, rst_ni, s4_valid_q && wrap_s4)
+  `VQ_ASSERT(a_bank_bias_range, clk_i, rst_ni, (bias_i >> (COUNT_W + PANE_IDX_W)) == '0)
+  `VQ_ASSERT(a_bank_link_same_word, clk_i, rst_ni,
+             (s4_valid_q && s4_link_q) |-> ((s5_key_q == s4_key_q) && (s5_pane_q == s4_pane_q)))
+
+endmodule

@@ -1,0 +1,13 @@
+`verilator_config
+// the assertion macros disable on the reset, which Verilator takes for a
+// synchronous use of an asynchronous reset
+lint_off -rule SYNCASYNCNET -file "*rtl/window/*"
+// each unit reads only its own fields of the shared configuration
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*cfg_pending_i*"
+// the participant directory adds fixed increments, so it takes neither the
+// conservative-update base nor the tag from its bank, and only the message
+// lane of the updated panes
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_base*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_link*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_res_tag*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_upd_pane*"
