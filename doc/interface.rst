@@ -708,7 +708,10 @@ which takes at most 40,000 core cycles at full size. During the reset and the
 sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` is low.
 APB holds ``pready`` low during the reset. During the sweep, registers can be
 accessed and ``STATUS`` bit 0 reads zero. Port counters kept in the core are
-cleared, and the ports keep their message index.
+cleared, and the ports keep their message index. A frame in progress when the
+core reset is asserted is counted once under ``NOT_READY``. Its messages not
+yet cut are dropped and take no message index, while those already cut keep
+theirs.
 
 Requests that meet
 ------------------

@@ -136,8 +136,11 @@ module vq_alert_stats
     heavy_entry.payload.heavy.rec = hh_rec_i;
   end
 
+  // heavy-hitter records wait while a pane record is on its way, so that they
+  // follow the pane record of their own advance
   assign hh_ready_o = init_done_i &&
-      (!hh_stats_en_i || (!pane_write && used <= COUNT_W'(STATS_DEPTH - 2)));
+      (!hh_stats_en_i || (!(advance && pane_stats_en_i) && tree_valid_q == '0
+          && used <= COUNT_W'(STATS_DEPTH - 2)));
 
   always_comb begin
     write = 1'b0;
