@@ -38,6 +38,7 @@ module vq_csr
     input  logic                                 suppressed_rate_i,
     input  logic                                 alert_dropped_i,
     input  logic                                 stats_dropped_i,
+    input  logic                                 hh_dropped_i,
     input  logic                                 overflow_full_i,
     input  logic                                 agg_overflow_i,
     input  logic                                 crossed_i,
@@ -267,21 +268,22 @@ module vq_csr
       .slot_done_i   (end_slot_i.kind == SLOT_COMMAND)
   );
 
-  logic [EVENT_COUNTS-1:0] events;
+  // two sources of statistics drops may pulse in one cycle
+  logic [EVENT_COUNTS-1:0][1:0] events;
 
   always_comb begin
     events = '0;
-    events[EVENT_GAPS] = gap_i;
-    events[EVENT_ALERTS] = alert_i;
-    events[EVENT_SUPPRESSED_SYMBOL] = suppressed_symbol_i;
-    events[EVENT_SUPPRESSED_RATE] = suppressed_rate_i;
-    events[EVENT_ALERT_DROPPED] = alert_dropped_i;
-    events[EVENT_STATS_DROPPED] = stats_dropped_i;
-    events[EVENT_OVERFLOW_FULL] = overflow_full_i;
-    events[EVENT_AGG_OVERFLOW] = agg_overflow_i;
-    events[EVENT_CROSSED] = crossed_i;
-    events[EVENT_SUSPECT_SYMBOLS] = suspect_i;
-    events[EVENT_RELOCATIONS] = relocation_i;
+    events[EVENT_GAPS] = 2'(gap_i);
+    events[EVENT_ALERTS] = 2'(alert_i);
+    events[EVENT_SUPPRESSED_SYMBOL] = 2'(suppressed_symbol_i);
+    events[EVENT_SUPPRESSED_RATE] = 2'(suppressed_rate_i);
+    events[EVENT_ALERT_DROPPED] = 2'(alert_dropped_i);
+    events[EVENT_STATS_DROPPED] = 2'(stats_dropped_i) + 2'(hh_dropped_i);
+    events[EVENT_OVERFLOW_FULL] = 2'(overflow_full_i);
+    events[EVENT_AGG_OVERFLOW] = 2'(agg_overflow_i);
+    events[EVENT_CROSSED] = 2'(crossed_i);
+    events[EVENT_SUSPECT_SYMBOLS] = 2'(suspect_i);
+    events[EVENT_RELOCATIONS] = 2'(relocation_i);
   end
 
   vq_csr_counters u_counters (
@@ -309,7 +311,7 @@ module vq_csr
     irq_set = '0;
     irq_set[IRQ_SUSPECT] = suspect_i;
     irq_set[IRQ_GAP] = gap_i;
-    irq_set[IRQ_RECORD_DROPPED] = alert_dropped_i || stats_dropped_i;
+    irq_set[IRQ_RECORD_DROPPED] = alert_dropped_i || stats_dropped_i || hh_dropped_i;
     irq_set[IRQ_STASH_FULL] = stash_full_i && !stash_full_q;
     irq_set[IRQ_FIFO_OVERFLOW] = port0_count_inc_i[PORT_FIFO_FULL] != '0 ||
         port1_count_inc_i[PORT_FIFO_FULL] != '0;

@@ -9,7 +9,7 @@ module vq_csr_counters
     input  logic                                   clear_i,
     input  vq_slot_kind_e                          slot_kind_i,
     input  vq_cause_e                              cause_i,
-    input  logic          [EVENT_COUNTS-1:0]       event_i,
+    input  logic          [EVENT_COUNTS-1:0][ 1:0] event_i,
     input  logic          [ PORT_COUNTS-1:0][15:0] port0_inc_i,
     input  logic          [ PORT_COUNTS-1:0][15:0] port1_inc_i,
     input  logic          [            11:2]       read_word_i,
@@ -24,7 +24,7 @@ module vq_csr_counters
 
   // increments registered once, off the other units' outputs
   logic [  MSG_COUNTS-1:0]       message_q;
-  logic [EVENT_COUNTS-1:0]       event_q;
+  logic [EVENT_COUNTS-1:0][ 1:0] event_q;
   logic [ PORT_COUNTS-1:0][15:0] port0_q;
   logic [ PORT_COUNTS-1:0][15:0] port1_q;
 

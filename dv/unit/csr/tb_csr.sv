@@ -114,6 +114,7 @@ module tb_csr;
       .suppressed_rate_i  (suppressed_rate_i),
       .alert_dropped_i    (alert_dropped_i),
       .stats_dropped_i    (stats_dropped_i),
+      .hh_dropped_i       (1'b0),
       .overflow_full_i    (overflow_full_i),
       .agg_overflow_i     (agg_overflow_i),
       .crossed_i          (crossed_i),
