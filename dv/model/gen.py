@@ -266,7 +266,7 @@ class Port:
         if fault in PASSING_FAULTS or (fault or "").startswith("truncate:"):
             named = tuple((payload_at + wire.MSG_BYTES * index, msg.session & 0xFF,
                            msg.seq & MASK32) for index, msg in enumerate(msgs))
-        frame = wire.Frame(data=data, tuser=frame_tuser, messages=named, note=fault or "")
+        frame = wire.Frame(data=data, tuser=frame_tuser, messages=named)
         self.frames.append(frame)
         self.lines.extend(wire.frame_lines(frame))
         self.messages += len(msgs)
@@ -335,7 +335,7 @@ class Feed:
         offset = self.rng.randrange(1, self.band + 1)
         return self.mid(symbol) - offset if side == BID else self.mid(symbol) + offset
 
-    def _stamp(self, session, msg):
+    def sequence(self, session, msg):
         msg.seq = session.seq
         session.seq = (session.seq + 1) & MASK32
         session.history.append(msg)
@@ -361,7 +361,7 @@ class Feed:
             order_id = session.next_id
             session.next_id = (session.next_id + 1) & MASK32
         session.orders[order_id] = Order(participant, symbol, side, price, qty)
-        return self._stamp(session, Msg(ADD, session.number, 0, participant, symbol, side,
+        return self.sequence(session, Msg(ADD, session.number, 0, participant, symbol, side,
                                         order_id, price, qty))
 
     def pick(self, session, order_id=None):
@@ -372,7 +372,7 @@ class Feed:
     def cancel(self, session, order_id=None):
         order_id, order = self.pick(session, order_id)
         del session.orders[order_id]
-        return self._stamp(session, Msg(CANCEL, session.number, 0, order.participant,
+        return self.sequence(session, Msg(CANCEL, session.number, 0, order.participant,
                                         order.symbol, order.side, order_id))
 
     def partial(self, session, order_id=None, qty=None):
@@ -382,7 +382,7 @@ class Feed:
         order.qty -= qty
         if order.qty <= 0:
             del session.orders[order_id]
-        return self._stamp(session, Msg(PARTIAL, session.number, 0, order.participant,
+        return self.sequence(session, Msg(PARTIAL, session.number, 0, order.participant,
                                         order.symbol, order.side, order_id, qty=qty))
 
     def execute(self, session, order_id=None, qty=None):
@@ -392,14 +392,14 @@ class Feed:
         order.qty -= qty
         if order.qty <= 0:
             del session.orders[order_id]
-        return self._stamp(session, Msg(EXECUTE, session.number, 0, order.participant,
+        return self.sequence(session, Msg(EXECUTE, session.number, 0, order.participant,
                                         order.symbol, order.side, order_id, qty=qty))
 
     def replace(self, session, order_id=None, price=None, qty=None):
         order_id, order = self.pick(session, order_id)
         order.price = self.price(order.symbol, order.side) if price is None else price
         order.qty = self.rng.randrange(1, 200) if qty is None else qty
-        return self._stamp(session, Msg(REPLACE, session.number, 0, order.participant,
+        return self.sequence(session, Msg(REPLACE, session.number, 0, order.participant,
                                         order.symbol, order.side, order_id, order.price,
                                         order.qty))
 
@@ -457,6 +457,7 @@ class Gen:
         self.ctrl = 0
         self.time_offset = 0
         self.speed = 1
+        self.tagged = 0.0
         self.notes = []
 
     # time
@@ -500,6 +501,9 @@ class Gen:
         script.write(IRQ_ENABLE, 0x7F)
         self.set_ctrl(ctrl)
 
+    def seeds(self):
+        return {f"SEED{row}": self.rng.getrandbits(32) or 2 for row in range(4)}
+
     def set_ctrl(self, value):
         self.ctrl = value
         self.script.write(CTRL, value)
@@ -517,6 +521,17 @@ class Gen:
         for port in self.ports:
             port.catch_up()
 
+    def headers(self, count):
+        """A VLAN tag or IPv4 options on a share of the frames, so that payloads
+        start at both byte offsets that the headers allow. Options are left out
+        where they would take the datagram past the IPv4 limit."""
+        if self.rng.random() >= self.tagged:
+            return {}
+        options = bytes((1, 1, 1, 0)) * self.rng.randint(1, 2)
+        if self.rng.random() < 0.5 or 28 + len(options) + wire.MSG_BYTES * count > 1500:
+            return {"vlan": self.rng.randrange(1, 4095)}
+        return {"ip_options": options}
+
     def wait(self, cycles):
         self.script.wait(cycles)
         for port in self.ports:
@@ -532,7 +547,8 @@ class Gen:
             msgs = [self.feed.event(self.rng.choice(sessions), mix, limit)
                     for _ in range(size)]
             extra = self.rng.randint(*gap)
-            port.frame(msgs, gap=wire.minimum_gap(wire.MSG_BYTES * size + 42) + extra)
+            port.frame(msgs, gap=wire.minimum_gap(wire.MSG_BYTES * size + 42) + extra,
+                       **self.headers(size))
             left -= size
 
     # reads
@@ -550,8 +566,11 @@ class Gen:
             script.table_read(TABLE_SYMBOL, symbol)
         for participant in participants:
             script.table_read(TABLE_PARTICIPANT, participant)
-        for participant in alerts:
-            script.table_read(TABLE_ALERT, participant)
+        # an alert read names a participant, or a participant and the symbol or
+        # session that completes its pair key
+        for entry in alerts:
+            participant, key = entry if isinstance(entry, tuple) else (entry, 0)
+            script.table_read(TABLE_ALERT, participant, (key,))
 
         # live orders, a few removed ones, and the levels they stand at
         prices = set()
@@ -612,7 +631,7 @@ TESTS = {}
 
 
 def test(function):
-    TESTS[function.__name__.replace("test_", "").replace("_", "-")] = function
+    TESTS[function.__name__[len("test_"):]] = function
     return function
 
 
@@ -656,7 +675,7 @@ def clean_setup(g, **extra):
                   CANCEL_NUM=(2 << 16) | 4, CANCEL_DEN=1, CANCEL_MIN=12,
                   ORDER_NUM=(4 << 16) | 8, ORDER_DEN=1, ORDER_MIN=20,
                   FLEET_ON=8, FLEET_OFF=3, PAIR_ON=40, PAIR_OFF=20,
-                  TOKEN_NS=2000, TOKEN_DEPTH=8)
+                  TOKEN_NS=2000, TOKEN_DEPTH=8, **g.seeds())
     config.update(extra)
     g.setup(**config)
 
@@ -664,6 +683,7 @@ def clean_setup(g, **extra):
 @test
 def test_clean(g):
     g.speed = 4
+    g.tagged = 0.3
     clean_setup(g, ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS)
     symbols = range(16)
     participants = range(24)
@@ -705,7 +725,7 @@ def faulty_message(g, session, fault):
     live = [order_id for order_id, order in session.orders.items()]
 
     def rejected(msg):
-        return feed._stamp(session, msg)
+        return feed.sequence(session, msg)
 
     if fault == "crc":
         msg = feed.add(session)
@@ -796,6 +816,7 @@ def message_frame(g, port, msgs):
 @test
 def test_errors(g):
     g.speed = 2
+    g.tagged = 0.2
     clean_setup(g, mac_filter=(True, True), PANE_NS=25_000, RATE_ON=80, RATE_OFF=40)
     for symbol in LIMITED:
         g.script.set_limits(symbol, g.feed.mid(symbol) - 100, g.feed.mid(symbol) + 100, 1000)
@@ -804,7 +825,7 @@ def test_errors(g):
     dirty = [g.feed.session(number, range(16, 32), range(32, 64)) for number in range(8, 12)]
     lanes = ((clean[:2], dirty[:2]), (clean[2:], dirty[2:]))
     frame_faults = list(FRAME_FAULTS)
-    message_faults = list(MESSAGE_FAULTS) * 3
+    message_faults = list(MESSAGE_FAULTS) * 8
     g.rng.shuffle(message_faults)
     bad = 0
     total = 0
@@ -817,7 +838,7 @@ def test_errors(g):
                 size = g.rng.randint(4, 30)
                 if number % 3 != 2:
                     msgs = [g.feed.event(g.rng.choice(good), limit=120) for _ in range(size)]
-                    port.frame(msgs, gap=g.rng.randrange(3, 30))
+                    port.frame(msgs, gap=g.rng.randrange(3, 30), **g.headers(size))
                     total += size
                     continue
                 msgs = []
@@ -827,7 +848,7 @@ def test_errors(g):
                 for _ in range(size):
                     session = g.rng.choice(poor)
                     msg = None
-                    if not framed and message_faults and g.rng.random() < 0.08:
+                    if not framed and message_faults and g.rng.random() < 0.15:
                         msg = faulty_message(g, session, message_faults[-1])
                         if msg is not None:
                             message_faults.pop()
@@ -841,6 +862,11 @@ def test_errors(g):
                         bad += size
                 else:
                     message_frame(g, port, msgs)
+                    # the head of a frame sent twice
+                    if number % 24 == 8:
+                        message_frame(g, port, msgs[:4])
+                        bad += len(msgs[:4])
+                        total += len(msgs[:4])
 
     traffic(80)
     g.drain()
@@ -852,7 +878,7 @@ def test_errors(g):
     g.feed.forget_symbol(17)
     for session, order_id in stale:
         msg = Msg(CANCEL, session.number, 0, 0, 17, BID, order_id)
-        g.feed._stamp(session, msg)
+        g.feed.sequence(session, msg)
         g.ports[0 if session.number in (8, 9) else 1].frame([msg], gap=20)
     g.drain()
     g.script.session_resync(9)
@@ -899,7 +925,7 @@ def copies(g, sessions, frames, size):
 
 
 @test
-def test_dual(g):
+def test_dual_loss(g):
     clean_setup(g)
     cases = ((20, 0, 3, "lead"), (21, 1, 5, "lead"), (22, 0, 4, "lag"))
     for number, lead, lost, where in cases:
@@ -948,7 +974,7 @@ def test_silence(g):
     g.ports[0].frame([msg], gap=50)
     burst(100)
 
-    # the same, accepted under a wide allowance: every window empties
+    # the same accepted under a wide allowance, which empties every window
     g.configure(SKEW_NS=4_000_000_000)
     g.script.write(COMMIT, 1)
     g.jump(10_000)
@@ -991,27 +1017,56 @@ def test_port_reset(g):
     g.read_state(sessions=range(8), symbols=range(16), participants=range(24), orders=8)
 
 
-@test
-def test_core_reset(g):
+def core_reset(g, in_frame):
     clean_setup(g)
     for number in range(8):
         g.feed.session(number, range(16), range(24))
-    long_stream(g, 30)
+    sessions = [g.feed.sessions[number] for number in range(8)]
+
+    # packed frames on both ports, and the reset inside the last frame of each or
+    # just after it, while its messages are still on their way through the core
+    start = [port.position for port in g.ports]
+    for port in (0, 1):
+        for _ in range(12):
+            msgs = [g.feed.event(g.rng.choice(sessions[4 * port:4 * port + 4]), limit=100)
+                    for _ in range(wire.MAX_MESSAGES)]
+            frame = g.ports[port].frame(msgs)
+    beats = len(frame.data) // wire.BEAT_BYTES
+    span = min(port.position - first for port, first in zip(g.ports, start))
+    end = span - wire.minimum_gap(len(frame.data))
     g.send()
-    g.wait(4000)
+    g.wait((end - beats // 2 if in_frame else end + 2) * MAC_PS // CORE_PS)
     g.script.reset("core", 20)
     g.script.read(ID)
+    g.script.write(IRQ_ENABLE, 0)
+
+    # frames that meet the port while its enable is still clear
+    for port in (0, 1):
+        g.ports[port].frame([g.feed.event(sessions[4 * port], limit=100)], fault="disabled")
+    g.send()
     g.script.read(VERSION)
 
-    # every register is lost, so the block is set up again while the ports run
+    # every register is lost, so the block is set up again
     clean_setup_again(g)
-    g.drain()
-    g.script.write(COUNTER_CLEAR, 1)
-    for number in range(8):
-        g.feed.sessions[number].orders.clear()
-    long_stream(g, 8)
+    for session in sessions:
+        session.orders.clear()
+    long_stream(g, 4)
     g.drain()
     g.read_state(sessions=range(8), symbols=range(16), participants=range(24))
+    g.script.write(COUNTER_CLEAR, 1)
+    long_stream(g, 4)
+    g.drain()
+    g.read_state(sessions=range(8), symbols=range(16), participants=range(24))
+
+
+@test
+def test_core_reset(g):
+    core_reset(g, in_frame=False)
+
+
+@test
+def test_core_reset_frame(g):
+    core_reset(g, in_frame=True)
 
 
 def clean_setup_again(g):
@@ -1058,14 +1113,15 @@ def hot_frames(g, port, frames, sessions, hot_sessions, hot_pool, burst, every=1
             else:
                 session, participant = entry
                 msgs.append(g.feed.add(session, participant=participant))
-        g.ports[port].frame(msgs)
+        g.ports[port].frame(msgs, **g.headers(len(msgs)))
 
 
 @test
-def test_latency(g, frames=60):
+def test_line_rate(g, frames=60):
     g.speed = 32
+    g.tagged = 0.5
     g.setup(PANE_NS=6250, SKEW_NS=0x04000000, CLASS_ENABLE=CLASS_RATE, RATE_ON=12, RATE_OFF=6,
-            TOKEN_NS=1, TOKEN_DEPTH=255)
+            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
     participants = g.size["participants"]
     background = range(participants * 3 // 4)
     hot = list(range(participants * 3 // 4, participants))
@@ -1092,7 +1148,7 @@ def test_backpressure(g):
     g.speed = 8
     g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
             SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
-            TOKEN_NS=1, TOKEN_DEPTH=255)
+            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
     participants = g.size["participants"]
     background = range(participants * 3 // 4)
     hot = list(range(participants * 3 // 4, participants))
@@ -1116,13 +1172,13 @@ def test_backpressure(g):
     phase(24, 2, 0)
     g.drain()
 
-    # several panes a frame: statistics outrun the sink and are dropped
+    # several panes a frame, so statistics outrun the sink and are dropped
     g.set_speed(64)
     g.script.backpressure(40)
     phase(16, 2, 5)
     g.drain()
 
-    # a stalled sink: alerts back up and are dropped
+    # a stalled sink, where alerts back up and are dropped
     g.set_speed(8)
     g.script.backpressure(100)
     phase(8, 1, 11)
@@ -1149,7 +1205,7 @@ def test_reconfig(g):
     traffic(400)
     g.read_active()
 
-    # thresholds, lifetime, distance and classes; a second commit while the first waits
+    # thresholds, lifetime, distance and classes, and a second commit while the first waits
     g.configure(RATE_ON=20, RATE_OFF=5, FLEETING_NS=5000, AWAY_TICKS=20, CLASS_ENABLE=CLASS_ALL,
                 FLEET_ON=4, FLEET_OFF=1)
     g.script.write(COMMIT, 1)
@@ -1163,8 +1219,7 @@ def test_reconfig(g):
     g.read_state(participants=participants, alerts=participants, levels=False)
 
     # window length, key mode and seeds
-    seeds = {f"SEED{row}": g.rng.getrandbits(32) for row in range(4)}
-    g.configure(PANE_NS=25_000, KEY_MODE=1, **seeds)
+    g.configure(PANE_NS=25_000, KEY_MODE=1, **g.seeds())
     g.script.write(COMMIT, 1)
     traffic(400)
     g.script.applied()
@@ -1177,8 +1232,7 @@ def test_reconfig(g):
 @test
 def test_seed_switch(g):
     g.speed = 8
-    seeds = {f"SEED{row}": g.rng.getrandbits(32) for row in range(4)}
-    clean_setup(g, CLASS_ENABLE=CLASS_PAIR, PAIR_ON=30, PAIR_OFF=12, **seeds)
+    clean_setup(g, CLASS_ENABLE=CLASS_PAIR, PAIR_ON=30, PAIR_OFF=12)
     sessions = [g.feed.session(number, range(4), range(6)) for number in range(4)]
     keys = [(participant << 16) | symbol for participant in range(6) for symbol in range(4)]
 
@@ -1189,7 +1243,7 @@ def test_seed_switch(g):
 
     traffic(500)
     g.read_state(participants=range(6), sketch_keys=keys[:8], orders=0, levels=False)
-    g.configure(**{f"SEED{row}": g.rng.getrandbits(32) for row in range(4)})
+    g.configure(**g.seeds())
     g.script.write(COMMIT, 1)
     traffic(300)
     g.script.applied()
@@ -1197,7 +1251,8 @@ def test_seed_switch(g):
                  levels=False)
     g.jump(16 * 6250)
     traffic(300)
-    g.read_state(sessions=range(4), symbols=range(4), participants=range(6), alerts=range(6),
+    g.read_state(sessions=range(4), symbols=range(4), participants=range(6),
+                 alerts=[(participant, symbol) for participant in range(6) for symbol in range(4)],
                  sketch_keys=keys)
 
 
@@ -1437,7 +1492,7 @@ class TableEstimate:
 
 @test
 def test_throughput(g, preload_fraction=0.9, frames=100):
-    g.setup(CLASS_ENABLE=0)
+    g.setup(CLASS_ENABLE=0, **g.seeds())
     g.feed.random_ids = True
     entries = WAYS * ENTRIES_PER_BUCKET * g.size["buckets"]
     target = int(entries * preload_fraction)
@@ -1474,7 +1529,7 @@ def test_throughput(g, preload_fraction=0.9, frames=100):
         for port in (0, 1):
             msgs = []
             for index in range(size):
-                msgs.append(add(port) if index % 2 == 0 else cancel(port))
+                msgs.append(cancel(port) if index % 2 == 0 else add(port))
             g.ports[port].frame(msgs)
     g.drain()
     steady_adds = estimate.adds - target
@@ -1485,14 +1540,41 @@ def test_throughput(g, preload_fraction=0.9, frames=100):
                  orders=6, levels=False)
 
 
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+
+
+def cases():
+    if not os.path.isdir(CASES):
+        return []
+    return sorted(name for name in os.listdir(CASES) if os.path.isdir(os.path.join(CASES, name)))
+
+
+def copy_case(name, out, build):
+    """A directed case written by hand: its script and frame files as they are."""
+    folder = os.path.join(CASES, name)
+    if not os.path.exists(os.path.join(folder, "stim.txt")):
+        raise SystemExit(f"case {name} has no stim.txt")
+    for entry in sorted(os.listdir(folder)):
+        with open(os.path.join(folder, entry), "rb") as source:
+            data = source.read()
+        with open(os.path.join(out, entry), "wb") as target:
+            target.write(data)
+    with open(os.path.join(out, "gen.log"), "w") as handle:
+        handle.write(f"test {name} build {build}\n")
+        handle.write(f"directed case copied from the case folder {name}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("test", choices=sorted(TESTS))
+    parser.add_argument("test", choices=sorted(TESTS) + cases())
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", required=True)
     parser.add_argument("--build", choices=sorted(SIZES), default="reduced")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
+    if args.test not in TESTS:
+        copy_case(args.test, args.out, args.build)
+        return 0
     gen = Gen(args.test, args.seed, args.out, args.build)
     TESTS[args.test](gen)
     gen.finish()

@@ -88,16 +88,6 @@ class Msg:
         return replace(self, **changes)
 
 
-def unpack(data):
-    """Returns the message in 32 bytes and whether its CRC verifies."""
-    head, session, participant, symbol, seq, order_id, price, qty, timestamp = \
-        struct.unpack(">BBHHIIIIQ", data[:30])
-    msg = Msg(kind=head >> 4, session=session, seq=seq, participant=participant,
-              symbol=symbol, side=head & 1, order_id=order_id, price=price, qty=qty,
-              timestamp=timestamp, retrans=bool(head & 2), spare=(head >> 2) & 3)
-    return msg, crc16(data[:30]) == struct.unpack(">H", data[30:32])[0]
-
-
 @dataclass
 class PortAddress:
     mac: str
@@ -119,8 +109,8 @@ def ip_value(text):
     return value
 
 
-def _ones_complement_fix(frame, offset):
-    """Flips the 16-bit checksum at offset so that it no longer verifies."""
+def _spoil_checksum(frame, offset):
+    """Flips one bit of the 16-bit checksum at offset so that it no longer verifies."""
     value = struct.unpack_from(">H", frame, offset)[0]
     struct.pack_into(">H", frame, offset, value ^ 0x0100)
 
@@ -132,7 +122,6 @@ class Frame:
     tuser: int = 0
     # (offset of the message's first byte in the frame, session, seq)
     messages: tuple = ()
-    note: str = ""
 
 
 def build_frame(payload, address, *, vlan=None, ip_options=b"", ip_id=0, fault=None,
@@ -180,9 +169,9 @@ def build_frame(payload, address, *, vlan=None, ip_options=b"", ip_id=0, fault=N
     payload_at = udp_at + 8
 
     if fault == "ip_checksum":
-        _ones_complement_fix(data, eth_len + 10)
+        _spoil_checksum(data, eth_len + 10)
     elif fault == "udp_checksum":
-        _ones_complement_fix(data, udp_at + 6)
+        _spoil_checksum(data, udp_at + 6)
         if struct.unpack_from(">H", data, udp_at + 6)[0] == 0:
             struct.pack_into(">H", data, udp_at + 6, 0x0100)
     elif fault == "ethertype":
@@ -190,10 +179,7 @@ def build_frame(payload, address, *, vlan=None, ip_options=b"", ip_id=0, fault=N
     elif fault == "ip_version":
         data[eth_len] = 0x60 | ihl
     elif fault == "ihl":
-        # the checksum is made good again so that only the header length is wrong
         data[eth_len] = 0x44
-        struct.pack_into(">H", data, eth_len + 10, 0)
-        struct.pack_into(">H", data, eth_len + 10, ip_checksum(bytes(data[eth_len:eth_len + 20])))
     elif fault == "runt":
         data = data[:udp_at + 5]
     elif fault is not None and fault.startswith("truncate:"):
@@ -202,15 +188,6 @@ def build_frame(payload, address, *, vlan=None, ip_options=b"", ip_id=0, fault=N
     data = bytes(data) + bytes(padding)
     tuser = 1 if fault == "frame_error" else 0
     return data, tuser, payload_at
-
-
-def ip_checksum(header):
-    total = 0
-    for index in range(0, len(header), 2):
-        total += (header[index] << 8) | header[index + 1]
-    while total >> 16:
-        total = (total & 0xFFFF) + (total >> 16)
-    return (~total) & 0xFFFF
 
 
 def beats(data):
@@ -256,34 +233,3 @@ def gap_line(cycles):
 
 def write_pcap(path, frames):
     wrpcap(path, [Ether(frame.data) for frame in frames])
-
-
-def read_frame_file(path):
-    """Reads a frame file back into a list of ('frame', bytes, tuser, [(session, seq)])
-    and ('gap', cycles) items."""
-    items = []
-    data = bytearray()
-    names = []
-    with open(path) as handle:
-        for number, line in enumerate(handle, 1):
-            fields = line.split()
-            if not fields:
-                continue
-            if fields[0] == "B" and len(fields) == 5:
-                tdata = int(fields[1], 16)
-                tkeep = int(fields[2], 16)
-                width = bin(tkeep).count("1")
-                data += tdata.to_bytes(BEAT_BYTES, "little")[:width]
-                if fields[3] == "1":
-                    items.append(("frame", bytes(data), int(fields[4]), names))
-                    data = bytearray()
-                    names = []
-            elif fields[0] == "M" and len(fields) == 3:
-                names.append((int(fields[1]), int(fields[2])))
-            elif fields[0] == "G" and len(fields) == 2:
-                items.append(("gap", int(fields[1], 16)))
-            else:
-                raise ValueError(f"{path}:{number}: not parsed: {line.strip()}")
-    if data:
-        raise ValueError(f"{path}: ends inside a frame")
-    return items

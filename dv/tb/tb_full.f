@@ -1,0 +1,5 @@
+-f rtl/vq_full.f
+dv/tb/vq_tb_mac.sv
+dv/tb/vq_tb_dma.sv
+dv/tb/vq_tb_apb.sv
+dv/tb/tb.sv

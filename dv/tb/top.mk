@@ -1,0 +1,37 @@
+TOP_BUILD := $(BUILD)/top
+TB_REDUCED_F := dv/tb/tb.f
+TB_FULL_F := dv/tb/tb_full.f
+
+# $(call top_test,NAME,STIMULUS,SIZE,SEED,PLUSARGS) defines test-top-NAME
+define top_test
+TOP_TESTS += test-top-$(1)
+.PHONY: test-top-$(1)
+test-top-$(1):
+	rm -rf $(TOP_BUILD)/$(1)
+	mkdir -p $(TOP_BUILD)/$(1)
+	python3 dv/model/gen.py $(2) --seed $(4) --out $(TOP_BUILD)/$(1) --build $(3)
+	$$(call sim_run,$(if $(filter full,$(3)),$(TB_FULL_F),$(TB_REDUCED_F)),tb,$(4),+dir=$(TOP_BUILD)/$(1) $(5)) \
+	  > $(TOP_BUILD)/$(1)/sim.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/sim.log; exit 1; }
+	python3 dv/model/check.py $(TOP_BUILD)/$(1)
+endef
+
+$(eval $(call top_test,smoke,smoke,reduced,11,))
+$(eval $(call top_test,registers,registers,reduced,10,))
+$(eval $(call top_test,clean,clean,reduced,12,))
+$(eval $(call top_test,errors,errors,reduced,13,))
+$(eval $(call top_test,dual_loss,dual_loss,reduced,14,))
+$(eval $(call top_test,silence,silence,reduced,15,))
+$(eval $(call top_test,port_reset,port_reset,reduced,16,))
+$(eval $(call top_test,core_reset,core_reset,reduced,17,))
+$(eval $(call top_test,core_reset_frame,core_reset_frame,reduced,29,))
+$(eval $(call top_test,line_rate,line_rate,reduced,18,+lossless))
+$(eval $(call top_test,backpressure,backpressure,reduced,19,))
+$(eval $(call top_test,reconfig,reconfig,reduced,20,))
+$(eval $(call top_test,seed_switch,seed_switch,reduced,21,))
+$(eval $(call top_test,crossed,crossed,reduced,22,))
+$(eval $(call top_test,replace_window,replace_window,reduced,23,))
+$(eval $(call top_test,stash,stash,reduced,24,))
+$(eval $(call top_test,pane_expiry,pane_expiry,reduced,25,))
+$(eval $(call top_test,throughput,throughput,reduced,26,+lossless))
+$(eval $(call top_test,smoke_full,smoke,full,27,))
+$(eval $(call top_test,line_rate_full,line_rate,full,28,+lossless))

@@ -1,0 +1,309 @@
+`timescale 1ps / 1ps
+
+module vq_tb_mac #(
+  parameter int unsigned PORT = 0,
+  parameter int unsigned HALF_PERIOD_PS = 1280,
+  parameter int unsigned PHASE_PS = 0,
+  parameter int unsigned CORE_FIRST_EDGE_PS = 870,
+  parameter int unsigned CORE_PERIOD_PS = 1739,
+  parameter int unsigned DRIVE_PS = 100
+) (
+  output logic        clk_o,
+  output logic        rst_no,
+  output logic [63:0] tdata_o,
+  output logic [7:0]  tkeep_o,
+  output logic        tlast_o,
+  output logic        tuser_o,
+  output logic        tvalid_o,
+  input  logic        tready_i
+);
+
+  localparam int unsigned DATA_W = 64;
+  localparam int unsigned KEEP_W = 8;
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned SESSION_W = 8;
+
+  typedef struct {
+    logic [SESSION_W-1:0] session;
+    logic [SEQ_W-1:0]     seq;
+    longint               start_cycle;
+  } vq_msg_end_t;
+
+  string       dir;
+  string       files[$];
+  bit          edge_reset;
+  bit          edge_ready;
+  longint      edge_ps;
+  vq_msg_end_t ends[$];
+  bit          busy;
+  int unsigned messages_sent;
+  int          log_fd;
+
+  // message ends are timed from the first core edge at or after the mac edge
+  function automatic longint core_cycle_at(input longint time_ps);
+    longint span;
+    span = time_ps - longint'(CORE_FIRST_EDGE_PS);
+    if (span <= 0) begin
+      return 0;
+    end
+    return (span + longint'(CORE_PERIOD_PS) - 1) / longint'(CORE_PERIOD_PS);
+  endfunction
+
+  function automatic void open_log(input string path);
+    dir = path;
+    log_fd = $fopen($sformatf("%s/mac%0d.log", dir, PORT), "w");
+    if (log_fd == 0) begin
+      $fatal(1, "mac%0d: cannot write %s/mac%0d.log", PORT, dir, PORT);
+    end
+  endfunction
+
+  function automatic void close_log();
+    if (log_fd != 0) begin
+      $fclose(log_fd);
+    end
+    log_fd = 0;
+  endfunction
+
+  function automatic void queue_file(input string name);
+    files.push_back(name);
+  endfunction
+
+  function automatic bit idle();
+    return (files.size() == 0) && !busy;
+  endfunction
+
+  // the first recorded end of a message, dropping the records before it, whose
+  // messages never reached the merge
+  function automatic bit take_start(input logic [SESSION_W-1:0] session,
+                                    input logic [SEQ_W-1:0] seq,
+                                    output longint start_cycle);
+    for (int i = 0; i < ends.size(); i++) begin
+      if (ends[i].session == session && ends[i].seq == seq) begin
+        start_cycle = ends[i].start_cycle;
+        for (int j = 0; j <= i; j++) begin
+          void'(ends.pop_front());
+        end
+        return 1'b1;
+      end
+    end
+    start_cycle = 0;
+    return 1'b0;
+  endfunction
+
+  // clock
+  initial begin
+    clk_o = 1'b0;
+    #(PHASE_PS);
+    forever begin
+      #(HALF_PERIOD_PS);
+      clk_o = ~clk_o;
+    end
+  end
+
+  // assert between mac edges, so that no flop sees the reset and an edge at
+  // the same time, and release on an edge
+  task automatic reset(input int unsigned cycles);
+    @(posedge clk_o);
+    #(HALF_PERIOD_PS / 2);
+    rst_no = 1'b0;
+    repeat (cycles) begin
+      @(posedge clk_o);
+    end
+    rst_no <= 1'b1;
+  endtask
+
+  // inputs are sampled at the edge and outputs change a fixed delay after it
+  task automatic next_edge();
+    @(posedge clk_o);
+    edge_ps = $time;
+    edge_reset = !rst_no;
+    edge_ready = tready_i;
+    #(DRIVE_PS);
+  endtask
+
+  // driver
+  initial begin
+    rst_no = 1'b0;
+    busy = 1'b0;
+    messages_sent = 0;
+    tvalid_o = 1'b0;
+    tdata_o = '0;
+    tkeep_o = '0;
+    tlast_o = 1'b0;
+    tuser_o = 1'b0;
+    forever begin
+      if (files.size() != 0) begin
+        busy = 1'b1;
+        send_file(files.pop_front());
+        busy = 1'b0;
+      end else begin
+        tvalid_o = 1'b0;
+        next_edge();
+      end
+    end
+  end
+
+  task automatic send_file(input string name);
+    string       lines[$];
+    string       line;
+    string       kind;
+    int          fd;
+    int          fields;
+    int          index;
+    int          frame_start;
+    int          beats;
+    bit          in_frame;
+    bit          skipping;
+    bit          skip_gaps;
+    bit          last_sent;
+    longint      last_edge_ps;
+    logic [DATA_W-1:0] data;
+    logic [KEEP_W-1:0] keep;
+    logic        last;
+    logic        user;
+    int unsigned gap;
+    logic [SESSION_W-1:0] session;
+    logic [SEQ_W-1:0] seq;
+    vq_msg_end_t msg_end;
+
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) begin
+      $fatal(1, "mac%0d: cannot read %s/%s", PORT, dir, name);
+    end
+    while ($fgets(line, fd) != 0) begin
+      lines.push_back(line);
+    end
+    $fclose(fd);
+
+    index = 0;
+    frame_start = 0;
+    beats = 0;
+    in_frame = 1'b0;
+    skipping = 1'b0;
+    skip_gaps = 1'b0;
+    last_sent = 1'b0;
+    last_edge_ps = 0;
+    while (index < lines.size()) begin
+      line = lines[index];
+      kind = "";
+      fields = $sscanf(line, "%s", kind);
+      if (fields < 1) begin
+        index++;
+        continue;
+      end
+
+      case (kind)
+        "B": begin
+          fields = $sscanf(line, "B %h %h %h %h", data, keep, last, user);
+          if (fields != 4) begin
+            $fatal(1, "mac%0d: %s line %0d not parsed: %s", PORT, name, index + 1, line);
+          end
+
+          // rest of a frame cut by a reset
+          if (skipping) begin
+            if (last) begin
+              skipping = 1'b0;
+              in_frame = 1'b0;
+            end
+            last_sent = 1'b0;
+            index++;
+            continue;
+          end
+
+          if (!in_frame) begin
+            while (!rst_no) begin
+              tvalid_o = 1'b0;
+              next_edge();
+            end
+            in_frame = 1'b1;
+            frame_start = index;
+            beats = 0;
+            skip_gaps = 1'b0;
+          end
+
+          tvalid_o = 1'b1;
+          tdata_o = data;
+          tkeep_o = keep;
+          tlast_o = last;
+          tuser_o = user;
+          forever begin
+            next_edge();
+            if (edge_reset || edge_ready) begin
+              break;
+            end
+          end
+
+          if (edge_reset) begin
+            tvalid_o = 1'b0;
+            last_sent = 1'b0;
+            // a frame that had not started is sent again after the reset
+            if (beats == 0) begin
+              in_frame = 1'b0;
+              index = frame_start;
+              continue;
+            end
+            $fdisplay(log_fd, "X %h %0s %0d %h", core_cycle_at(edge_ps), name, frame_start + 1,
+                      beats);
+            skipping = !last;
+            in_frame = 1'b0;
+            index++;
+            continue;
+          end
+
+          if (beats == 0) begin
+            $fdisplay(log_fd, "S %h %0s %0d", core_cycle_at(edge_ps), name, frame_start + 1);
+          end
+          beats++;
+          last_sent = 1'b1;
+          last_edge_ps = edge_ps;
+          if (last) begin
+            in_frame = 1'b0;
+          end
+        end
+
+        "M": begin
+          fields = $sscanf(line, "M %d %d", session, seq);
+          if (fields != 2) begin
+            $fatal(1, "mac%0d: %s line %0d not parsed: %s", PORT, name, index + 1, line);
+          end
+          if (last_sent) begin
+            msg_end.session = session;
+            msg_end.seq = seq;
+            msg_end.start_cycle = core_cycle_at(last_edge_ps);
+            ends.push_back(msg_end);
+            messages_sent++;
+          end
+        end
+
+        "G": begin
+          fields = $sscanf(line, "G %h", gap);
+          if (fields != 1) begin
+            $fatal(1, "mac%0d: %s line %0d not parsed: %s", PORT, name, index + 1, line);
+          end
+          last_sent = 1'b0;
+          if (!skip_gaps && !skipping) begin
+            tvalid_o = 1'b0;
+            for (int unsigned cycle = 0; cycle < gap; cycle++) begin
+              next_edge();
+              if (edge_reset) begin
+                skip_gaps = 1'b1;
+                break;
+              end
+            end
+          end
+        end
+
+        default: begin
+          $fatal(1, "mac%0d: %s line %0d not parsed: %s", PORT, name, index + 1, line);
+        end
+      endcase
+      index++;
+    end
+
+    if (in_frame || skipping) begin
+      $fatal(1, "mac%0d: %s ends inside a frame", PORT, name);
+    end
+    tvalid_o = 1'b0;
+  endtask
+
+endmodule
