@@ -1,0 +1,301 @@
+Book builder
+============
+
+The book builder (``vq_book``) keeps the aggregate quantity of every price
+level of every symbol and side, and after each book operation it reports the
+best bid and offer before and after the operation. Each side of a symbol holds
+its levels in two places. A window of 256 consecutive ticks starting at the
+side's anchor holds one aggregate per tick in the level RAM, with a 256-bit
+occupancy row that marks the ticks with a non-zero aggregate. An overflow row
+holds up to 32 levels outside the window, kept sorted best first (highest
+price first for bids, lowest first for asks). A symbol header holds the best
+bid and ask and the crossing state. The window follows the best price through
+re-centering steps that run in slots the book does not otherwise use.
+
+The unit follows the core-unit convention. It passes one slot a cycle with a
+fixed latency of 6 cycles and never stalls.
+
+Storage
+-------
+
+=================  ==================================  ===============  ===============
+Array              Organization                        Full             Reduced
+=================  ==================================  ===============  ===============
+level RAM          symbol, side, tick x 32             524,288 x 32     32,768 x 32
+occupancy RAM      one bank a side, symbol x 256       2 x 1,024 x 256  2 x 64 x 256
+overflow RAM       one bank a side, symbol x 2,112     2 x 1,024 x      2 x 64 x 2,112
+                                                       2,112
+header RAM         symbol x 131                        1,024 x 131      64 x 131
+suspect flags      registers                           1,024            64
+=================  ==================================  ===============  ===============
+
+Every RAM sits behind ``vq_ram_1r1w`` with a read latency of 2. The level RAM
+is addressed by symbol, side and the low 8 bits of the price, so a price and
+the price 256 ticks away share a word. An overflow word holds the side's
+32-bit anchor and 32 levels of valid bit, price and aggregate. A level in the
+overflow row always has a non-zero aggregate and lies outside the window, and
+the valid levels are packed at the start of the row. Sides are in separate
+banks so that a resynchronization clears both sides of a symbol in one cycle.
+A header word holds the valid flag and price of the best bid and of the best
+ask, the crossing flag and the stream time at which the symbol crossed.
+
+A level RAM word counts only while its occupancy bit is set. The level RAM is
+never cleared, and a word left by an earlier level is ignored until an
+operation writes the tick again.
+
+Pipeline
+--------
+
+=====  ============================================================================
+Cycle  Work
+=====  ============================================================================
+0      decode the slot, or take a re-centering step or sweep step into an idle
+       slot; read the level word, both banks of the occupancy and overflow rows,
+       and the header
+1      decode the tick, derive the compare prices, select the forwarding sources
+2      execute: take the side state from the RAM or an earlier result, apply the
+       operation to the window level or the overflow row
+3      write the level, occupancy and overflow RAMs; scan the window in groups of
+       16 ticks, classify the far levels against the anchor
+4      lowest and highest occupied ticks, best price of the touched side
+5      best bid and offer before and after, crossing test, suspect flags
+6      ``slot_o``, table response and pulses; header RAM write
+=====  ============================================================================
+
+The side state is a read-modify-write loop that closes in one cycle in the
+execute stage. The next operation on the same side takes the result register
+of the previous one directly, and the two results before that come from
+registers that hold them until the RAM write has landed. Level words forward
+by symbol, side and tick. Header fields are merged from the write stage and
+two further registers, and the header of the operation one slot ahead is
+taken at cycle 5, where it is final. The second operation of every pair in
+the table below therefore sees the first one's result.
+
+=================================================  ==========================================
+Requests                                           Outcome
+=================================================  ==========================================
+two operations on one level in consecutive slots   the second applies to the first's result
+two operations on one side in consecutive slots    the second sees the first's window,
+                                                   occupancy, overflow row and anchor
+two operations on one symbol in consecutive slots  the second's best prices before are the
+                                                   first's after
+an event and a re-centering step on one side       the event applies to the state the step
+                                                   left, as if the step had run in an
+                                                   earlier slot
+a resynchronization and an operation on the        the operation sees the empty book
+symbol in the next slot
+=================================================  ==========================================
+
+A synthesis estimate of the execute stage with its one-cycle loop meets the
+1.739 ns period at the slow corner, with 35 ps to spare, and the search stages
+meet it with 26 ps. Both runs use regular-threshold cells and trade spare time
+for area, so the margin is larger in a build for speed.
+
+Operations
+----------
+
+An add whose price lies in the window adds its quantity to the tick's
+aggregate and sets the occupancy bit. A subtract takes its quantity off and
+clears the bit when the aggregate reaches zero. A subtract larger than the
+aggregate leaves zero, which can happen only on a suspect symbol. An add
+whose result would exceed 2^32 - 1 is not applied, marks the symbol suspect
+and pulses ``agg_overflow_o``.
+
+An operation outside the window looks its price up in the overflow row. A
+match is updated, and removed when a subtract empties it. An add with no match
+inserts a new level in sorted order. When the row already holds 32 levels the
+new level is not placed, the symbol becomes suspect and ``overflow_full_o``
+pulses. This happens exactly when an add creates a level whose price is
+outside the window while the side already holds 32 levels outside the window.
+It cannot happen to an add at a price that already holds a level, to a price
+inside the window, or on a side that holds no more than 31 levels before the
+add. A side that never holds more than 32 levels at once therefore never loses
+a level, wherever its window is.
+
+After every operation the best price of the touched side is found from the
+new state. The window's highest and lowest occupied ticks come from a two-stage
+priority search over the occupancy row, split at the anchor tick so that ticks
+below it count as the page above. The first overflow level is the best far
+level. It is the best price when it lies on the aggressive side of the window
+(above it for bids, below it for asks) or when the window is empty.
+
+Window placement
+----------------
+
+The window of a side covers the prices from the anchor to the anchor plus
+255. The anchor lies between 0 and 2^32 - 256, so the window never wraps. The
+target anchor of a side with a best price is
+
+* for bids, the best price minus 191,
+* for asks, the best price minus 64,
+
+limited to that range. A settled window therefore holds the touch with 64
+ticks of guard band on its aggressive side and 191 ticks behind it. A side
+without a best price keeps its anchor.
+
+An operation whose result leaves the anchor more than 32 ticks from the
+target starts re-centering. Once started, the side is stepped until the anchor
+equals the target. Each step moves the anchor toward the target by as many
+ticks as it can while moving at most one level out of the window and one far
+level into it. Both sit in the same level word, because the tick that leaves
+and the tick that enters are 256 apart. A step therefore stops at the first
+occupied tick behind it and at the nearest far level ahead of it, and it can
+cross any run of empty ticks, including jumps of more than 256 ticks when the
+window is empty. A step that would move a level into a full overflow row
+without bringing one in does not run. The side then waits until a later
+operation on it changes the row or the target.
+
+Steps are planned from the state after an operation, at cycle 7, and run in
+the next slot that carries no book operation, resynchronization or level or
+overflow read. An event or rejected message without a book operation leaves
+the side path free, so a step can share its slot. When an operation on the
+same side enters the pipeline between the plan and the step, the step moves
+one tick only and checks the anchor and the room in the overflow row in the
+execute stage. The engine works on one side at a time. A side that asks for
+re-centering while the engine is busy is remembered in a flag, and the flags
+are scanned 32 at a time, one group a cycle, when the engine is free. After
+16 steps in a row on one side the engine leaves it for any waiting side and
+flags it again. A step takes at least 8 cycles from plan to plan.
+
+Suspect symbols and crossing
+----------------------------
+
+A symbol becomes suspect on a slot that carries a message rejected with
+``DUP_ORDER``, ``FIELD_MISMATCH``, ``OVER_RESTING`` or ``TABLE_FULL`` for it, on a
+level that is not placed, on an aggregate overflow, and on a crossing past the
+grace. ``suspect_o`` pulses when a symbol that was not suspect becomes suspect.
+A suspect symbol is still updated.
+
+The crossing state is updated after every book operation except the first
+operation of a replace, so a replace is judged by the book it leaves. When
+the book is crossed (both sides valid and best bid at or above best ask) and
+no crossing is recorded, the stream time is recorded. When it is crossed and a
+crossing is recorded, the symbol becomes suspect if the stream time exceeds
+the recorded one by more than ``cross_grace_ns``, and ``crossed_o`` pulses.
+This test is made, and ``crossed_o`` pulses, for every such operation, so
+``CROSSED`` counts operations rather than symbols. When the book is not
+crossed, the record is cleared. The second operation of a replace uses the
+stream time of its replace slot. Messages without a book operation do not
+take part in the crossing test.
+
+``cross_grace_ns`` is taken from the pending configuration by the slot that
+carries the epoch flag and by every later slot, and at ``cfg_load_i``.
+
+Resynchronization and initialization
+------------------------------------
+
+``CMD_SYMBOL_RESYNC`` with an index below the symbol count clears both sides
+of the symbol (occupancy row, overflow row, anchor set to zero), the best
+prices, the crossing record and the suspect flag, in the command's own slot.
+
+After a core reset the unit sweeps one symbol a cycle, clearing both banks
+of the occupancy and overflow RAMs and the header RAM, and raises
+``init_done_o`` when the last symbol is written (1,024 cycles at full size).
+Slots that reach the unit before ``init_done_o`` must be empty. The suspect
+flags and all control state are reset directly.
+
+Slot fields and table reads
+---------------------------
+
+The unit fills ``bbo_before``, ``bbo_after`` and ``suspect`` of every slot.
+
+========================================  ==============================================
+Slot                                      Fields
+========================================  ==============================================
+book operation                            best prices before and after the operation,
+                                          suspect after it
+event without an operation, symbol below  the symbol's current best prices in both, and
+the symbol count, not a heartbeat         its suspect flag
+any other slot                            zero
+========================================  ==============================================
+
+The unit answers table reads of three tables, with its response valid in the
+cycle ``slot_o`` carries the command. An index outside the symbol range gives
+a valid response of zero.
+
+=====  =========  ====================================  ==================================
+Table  Name       Index, data                           Response
+=====  =========  ====================================  ==================================
+2      symbol     symbol                                1 suspect, 8 bid valid, 9 ask
+                                                        valid, 63:32 best bid, 95:64 best
+                                                        ask, 96 crossing recorded
+4      level      symbol; data 0 side, 63:32 price      31:0 aggregate, from the window or
+                                                        the overflow row
+9      overflow   symbol; data 0 side, 36:32 entry      31:0 aggregate, 63:32 price,
+                                                        64 valid, 127:96 anchor
+=====  =========  ====================================  ==================================
+
+Ports
+-----
+
+====================  =====  ====================================================
+Port                  Dir    Description
+====================  =====  ====================================================
+``clk_i``             in     core clock
+``rst_ni``            in     core reset
+``cfg_pending_i``     in     pending configuration, ``cross_grace_ns`` is used
+``cfg_load_i``        in     load the active configuration now
+``slot_i``            in     slot from the order table
+``slot_o``            out    the slot 6 cycles later, book fields filled
+``tbl_resp_o``        out    table response, book fields only
+``init_done_o``       out    initialization sweep finished
+``overflow_full_o``   out    pulse, a level was not placed
+``agg_overflow_o``    out    pulse, an add was not applied
+``crossed_o``         out    pulse, an operation found its symbol crossed past the
+                             grace
+``suspect_o``         out    pulse, a symbol became suspect
+====================  =====  ====================================================
+
+The pulses are aligned with the slot that caused them on ``slot_o``.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/book``, target ``test-book``) drives slots as
+the order table would, keeps its own live orders, and holds a reference book
+written from the specification and this chapter. Every output slot is
+compared in full, with the best prices before and after, the suspect flag, the
+pulses and the table responses. Level reads compare the aggregate with the
+sum of the live orders' quantities, or with the reference book on a symbol
+that lost a level. Every level an operation touches is read back later in the
+stream, and every symbol and level is read at the end of a run.
+
+The directed test covers replaces beyond the window on both sides, the touch
+walking 600 ticks with events on both edges of the window and a 10,000-tick
+jump, a full overflow row, a step that waits for room and a stale step that is
+dropped for lack of it, a step that swaps a level out and a far level in, a
+crossed book from a missing cancel with the grace rule and an epoch change of
+the grace, back-to-back operations on one level, one side and one overflow
+row, aggregate overflow, prices at both ends of the range, reject causes,
+out-of-range commands, resynchronization next to operations, and a core reset
+in the middle of traffic followed by an operation in the first slot after
+initialization. The random test runs drifting and jumping markets with far
+levels, crossing orders that are mostly cancelled within the grace, bursts on
+one level, replaces, rejects, resynchronizations and reads, with at most 32
+levels a side so that no level can lack room. The dense test allows 48 levels
+a side. Whether a new level finds room then depends on the window position,
+which the reference does not model, so the testbench lets the pipeline drain
+after each add that could be refused. It accepts a refusal only for a new
+price on a side that already holds 32 levels, and applies it to the
+reference before the next slot.
+
+=============================  ============  ======  =============
+Run                            Build         Slots   Result
+=============================  ============  ======  =============
+directed                       reduced       6,794   pass
+random, seed 2                 reduced       40,255  pass
+random, seed 3                 reduced       40,493  pass
+dense, seed 4                  reduced       52,424  pass
+random, seed 4, random start   reduced       27,109  pass
+directed                       full          6,794   pass
+random over all symbols        full          51,127  pass
+=============================  ============  ======  =============
+
+Longer runs outside the make target also passed: six random seeds of 200,000
+slots and four dense seeds of 200,000 slots at reduced size, and two random
+and one dense run over all symbols at full size. Ten hand-made one-line faults
+in forwarding, window membership, overflow editing, crossing time, the
+best-price search and the re-centering engine were each caught by the
+directed or the random test. The testbench also builds and passes under
+Verilator with assertions on, but its C++ build takes about 13 minutes. Line
+and branch coverage and formal proofs have not been run on this unit.

@@ -1,0 +1,261 @@
+package vq_book_pkg;
+
+  import vq_pkg::*;
+  import vq_cfg_pkg::*;
+
+  // storage shape
+  localparam int unsigned SIDE_ROWS = 2 * SYMBOLS;
+  localparam int unsigned ROW_W = SYMBOL_W + 1;
+  localparam int unsigned LEVELS = SIDE_ROWS * WINDOW_TICKS;
+  localparam int unsigned PAGE_W = PRICE_W - TICK_W;
+  localparam int unsigned RESP_W = 128;
+
+  // window placement
+  localparam int unsigned GUARD_TICKS = 64;
+  localparam int unsigned HYST_TICKS = 32;
+  localparam logic [PRICE_W-1:0] MAX_ANCHOR = {{PAGE_W{1'b1}}, {TICK_W{1'b0}}};
+  localparam logic [PRICE_W-1:0] BID_OFFSET = PRICE_W'(WINDOW_TICKS - 1 - GUARD_TICKS);
+  localparam logic [PRICE_W-1:0] ASK_OFFSET = PRICE_W'(GUARD_TICKS);
+
+  // best-price search groups
+  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUPS = WINDOW_TICKS / GROUP_W;
+  localparam int unsigned GROUP_IDX_W = $clog2(GROUP_W);
+  localparam int unsigned GROUP_SEL_W = $clog2(GROUPS);
+
+  // re-centering requests, scanned one group a cycle
+  localparam int unsigned FLAG_GROUP_W = 32;
+  localparam int unsigned FLAG_GROUPS = SIDE_ROWS / FLAG_GROUP_W;
+  localparam int unsigned FLAG_SEL_W = (FLAG_GROUPS > 1) ? $clog2(FLAG_GROUPS) : 1;
+  localparam int unsigned FLAG_IDX_W = $clog2(FLAG_GROUP_W);
+  localparam int unsigned BURST_W = 4;
+
+  // slot_i to slot_o
+  localparam int unsigned LATENCY = 6;
+
+  typedef struct packed {
+    logic               valid;
+    logic [PRICE_W-1:0] price;
+    logic [AGG_W-1:0]   agg;
+  } vq_ovf_level_t;
+
+  // one overflow ram word, the side's anchor and its far levels best first
+  typedef struct packed {
+    logic [PRICE_W-1:0]                  anchor;
+    vq_ovf_level_t [OVERFLOW_LEVELS-1:0] level;
+  } vq_side_row_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [TIME_W-1:0] since;
+  } vq_cross_t;
+
+  // one header ram word per symbol
+  typedef struct packed {
+    vq_bbo_t   bbo;
+    vq_cross_t crossing;
+  } vq_header_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [PRICE_W-1:0] price;
+  } vq_best_t;
+
+  typedef enum logic [2:0] {
+    SOP_NONE       = 3'd0,
+    SOP_ADD        = 3'd1,
+    SOP_SUB        = 3'd2,
+    SOP_STEP       = 3'd3,
+    SOP_PROBE      = 3'd4,
+    SOP_CLEAR      = 3'd5,
+    SOP_LEVEL_READ = 3'd6,
+    SOP_OVF_READ   = 3'd7
+  } vq_side_kind_e;
+
+  typedef enum logic [1:0] {
+    EDIT_NONE = 2'd0,
+    EDIT_ADD  = 2'd1,
+    EDIT_SUB  = 2'd2,
+    EDIT_MOVE = 2'd3
+  } vq_edit_e;
+
+  typedef enum logic [1:0] {
+    HDR_NONE  = 2'd0,
+    HDR_READ  = 2'd1,
+    HDR_OP    = 2'd2,
+    HDR_CLEAR = 2'd3
+  } vq_hdr_kind_e;
+
+  typedef enum logic [1:0] {
+    ENGINE_FREE   = 2'd0,
+    ENGINE_HOLD   = 2'd1,
+    ENGINE_FLIGHT = 2'd2
+  } vq_engine_e;
+
+  // re-centering step, exact when planned on the state it will meet
+  typedef struct packed {
+    logic               up;
+    logic               exact;
+    logic [PRICE_W-1:0] anchor_from;
+    logic [PRICE_W-1:0] anchor_to;
+  } vq_step_t;
+
+  // operation on one side's window, overflow and level
+  typedef struct packed {
+    vq_side_kind_e         kind;
+    logic                  engine;
+    logic [SYMBOL_W-1:0]   symbol;
+    vq_side_e              side;
+    logic [TICK_W-1:0]     tick;
+    logic [PRICE_W-1:0]    price;
+    logic [QTY_W-1:0]      qty;
+    logic [OVERFLOW_W-1:0] entry;
+    vq_step_t              step;
+  } vq_side_op_t;
+
+  typedef struct packed {
+    vq_side_kind_e       kind;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+  } vq_side_tag_t;
+
+  // side state after an operation, as written and forwarded
+  typedef struct packed {
+    vq_side_kind_e           kind;
+    logic                    engine;
+    logic [SYMBOL_W-1:0]     symbol;
+    vq_side_e                side;
+    logic [TICK_W-1:0]       tick;
+    logic                    row_we;
+    logic                    level_we;
+    vq_side_row_t            row;
+    logic [WINDOW_TICKS-1:0] occ;
+    logic [AGG_W-1:0]        level;
+  } vq_side_res_t;
+
+  typedef struct packed {
+    vq_hdr_kind_e        kind;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic                replace_first;
+    logic                reject;
+    logic                report;
+    logic                symbol_read;
+    logic [TIME_W-1:0]   time_ns;
+  } vq_hdr_op_t;
+
+  // search pipeline, after the group scan
+  typedef struct packed {
+    vq_side_kind_e                      kind;
+    logic                               engine;
+    logic [SYMBOL_W-1:0]                symbol;
+    vq_side_e                           side;
+    logic [PRICE_W-1:0]                 anchor;
+    logic [PAGE_W-1:0]                  next_page;
+    logic [GROUPS-1:0]                  upper_any;
+    logic [GROUPS-1:0][GROUP_IDX_W-1:0] upper_msb;
+    logic [GROUPS-1:0][GROUP_IDX_W-1:0] upper_lsb;
+    logic [GROUPS-1:0]                  lower_any;
+    logic [GROUPS-1:0][GROUP_IDX_W-1:0] lower_msb;
+    logic [GROUPS-1:0][GROUP_IDX_W-1:0] lower_lsb;
+    vq_best_t                           top;
+    logic                               top_above;
+    vq_best_t                           next_up;
+    vq_best_t                           next_down;
+    logic                               full;
+  } vq_scan_t;
+
+  // search pipeline, after the best price
+  typedef struct packed {
+    vq_side_kind_e       kind;
+    logic                engine;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic [PRICE_W-1:0]  anchor;
+    vq_best_t            best;
+    logic                occupied;
+    logic [PRICE_W-1:0]  low;
+    logic [PRICE_W-1:0]  high;
+    vq_best_t            next_up;
+    vq_best_t            next_down;
+    logic                full;
+  } vq_span_t;
+
+  // search pipeline, target and limits
+  typedef struct packed {
+    vq_side_kind_e       kind;
+    logic                engine;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic [PRICE_W-1:0]  anchor;
+    logic                best_valid;
+    logic [PRICE_W-1:0]  target;
+    logic [PRICE_W:0]    anchor_plus;
+    logic [PRICE_W:0]    anchor_minus;
+    logic                occupied;
+    logic [PRICE_W:0]    up_occ;
+    logic [PRICE_W:0]    down_occ;
+    vq_best_t            next_up;
+    vq_best_t            next_down;
+    logic                full;
+  } vq_limit_t;
+
+  // search pipeline, candidate anchors
+  typedef struct packed {
+    logic                valid;
+    logic                engine;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic                need;
+    logic                up;
+    logic [PRICE_W-1:0]  anchor;
+    logic [PRICE_W-1:0]  anchor_up;
+    logic [PRICE_W-1:0]  anchor_down;
+    logic                occupied;
+    logic [PRICE_W:0]    up_occ;
+    logic [PRICE_W:0]    down_occ;
+    vq_best_t            next_up;
+    vq_best_t            next_down;
+    logic                full;
+  } vq_reach_t;
+
+  // re-centering plan handed to the engine
+  typedef struct packed {
+    logic                valid;
+    logic                engine;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic                need;
+    logic                blocked;
+    logic                up;
+    logic [PRICE_W-1:0]  anchor;
+    logic [PRICE_W-1:0]  anchor_multi;
+    logic [PRICE_W-1:0]  anchor_one;
+    logic [TICK_W-1:0]   tick_multi;
+    logic [TICK_W-1:0]   tick_one;
+  } vq_plan_t;
+
+  typedef struct packed {
+    logic                probe;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic                stale;
+    logic                up;
+    logic [PRICE_W-1:0]  anchor;
+    logic [PRICE_W-1:0]  anchor_multi;
+    logic [PRICE_W-1:0]  anchor_one;
+    logic [TICK_W-1:0]   tick_multi;
+    logic [TICK_W-1:0]   tick_one;
+  } vq_hold_t;
+
+  function automatic logic row_hit(input vq_side_tag_t tag, input logic [SYMBOL_W-1:0] symbol,
+                                   input vq_side_e side);
+    return (tag.kind != SOP_NONE) && (tag.symbol == symbol) &&
+        ((tag.kind == SOP_CLEAR) || (tag.side == side));
+  endfunction
+
+  function automatic logic has_level(input vq_side_kind_e kind);
+    return (kind == SOP_ADD) || (kind == SOP_SUB) || (kind == SOP_STEP) || (kind == SOP_LEVEL_READ);
+  endfunction
+
+endpackage

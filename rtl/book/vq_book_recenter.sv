@@ -1,0 +1,195 @@
+`include "vq_assert.svh"
+
+module vq_book_recenter
+  import vq_pkg::*;
+  import vq_cfg_pkg::*;
+  import vq_book_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     enable_i,
+    input  vq_plan_t                 plan_i,
+    input  vq_side_tag_t [LATENCY:0] tag_i,
+    input  logic                     idle_i,
+    output logic                     inject_o,
+    output vq_side_op_t              op_o
+);
+
+  vq_engine_e mode_q;
+  vq_engine_e mode_d;
+  vq_hold_t hold_q;
+  vq_hold_t hold_d;
+  logic [SIDE_ROWS-1:0] flags_q;
+  logic [SIDE_ROWS-1:0] flags_d;
+  logic [FLAG_SEL_W-1:0] walk_q;
+  logic [FLAG_SEL_W-1:0] walk_d;
+  logic [BURST_W-1:0] burst_q;
+  logic [BURST_W-1:0] burst_d;
+  logic waiting_q;
+
+  // a plan is stale once a younger operation has touched its side
+  logic plan_stale;
+  logic plan_cleared;
+  logic plan_take;
+  logic [ROW_W-1:0] plan_row;
+
+  always_comb begin
+    plan_stale   = 1'b0;
+    plan_cleared = 1'b0;
+    for (int k = 0; k <= LATENCY; k++) begin
+      plan_stale |= row_hit(tag_i[k], plan_i.symbol, plan_i.side);
+      plan_cleared |= (tag_i[k].kind == SOP_CLEAR) && (tag_i[k].symbol == plan_i.symbol);
+    end
+  end
+
+  assign plan_take = plan_i.need && !plan_cleared && (plan_stale || !plan_i.blocked);
+  assign plan_row  = {plan_i.symbol, plan_i.side};
+
+  // a side that has had its run of steps makes way for other waiting sides
+  logic yield;
+  assign yield = (burst_q == '1) && waiting_q;
+
+  // waiting requests, one group of flags a cycle
+  logic [FLAG_GROUP_W-1:0] group_flags;
+  logic [FLAG_IDX_W-1:0] group_first;
+  logic [ROW_W-1:0] walk_row;
+
+  assign group_flags = flags_q[FLAG_GROUP_W*walk_q+:FLAG_GROUP_W];
+
+  always_comb begin
+    group_first = '0;
+    for (int i = FLAG_GROUP_W - 1; i >= 0; i--) begin
+      if (group_flags[i]) group_first = FLAG_IDX_W'(i);
+    end
+  end
+
+  if (FLAG_GROUPS > 1) begin : g_walk_row
+    assign walk_row = {walk_q, group_first};
+  end else begin : g_walk_one
+    assign walk_row = ROW_W'(group_first);
+  end
+
+  // hold from a plan
+  vq_hold_t plan_hold;
+  vq_hold_t probe_hold;
+
+  always_comb begin
+    plan_hold.probe = 1'b0;
+    plan_hold.symbol = plan_i.symbol;
+    plan_hold.side = plan_i.side;
+    plan_hold.stale = plan_stale;
+    plan_hold.up = plan_i.up;
+    plan_hold.anchor = plan_i.anchor;
+    plan_hold.anchor_multi = plan_i.anchor_multi;
+    plan_hold.anchor_one = plan_i.anchor_one;
+    plan_hold.tick_multi = plan_i.tick_multi;
+    plan_hold.tick_one = plan_i.tick_one;
+    probe_hold = '0;
+    probe_hold.probe = 1'b1;
+    probe_hold.symbol = walk_row[ROW_W-1:1];
+    probe_hold.side = vq_side_e'(walk_row[0]);
+  end
+
+  logic hold_touched;
+  logic hold_cleared;
+
+  assign hold_touched = row_hit(tag_i[0], hold_q.symbol, hold_q.side);
+  assign hold_cleared = (tag_i[0].kind == SOP_CLEAR) && (tag_i[0].symbol == hold_q.symbol);
+  assign inject_o = (mode_q == ENGINE_HOLD) && enable_i && idle_i;
+
+  always_comb begin
+    mode_d  = mode_q;
+    hold_d  = hold_q;
+    flags_d = flags_q;
+    walk_d  = walk_q;
+    burst_d = burst_q;
+
+    // event plans that the engine cannot take now wait as flags
+    if (plan_i.valid && !plan_i.engine && plan_i.need && !plan_i.blocked) begin
+      flags_d[plan_row] = 1'b1;
+    end
+
+    unique case (mode_q)
+      ENGINE_FREE: begin
+        burst_d = '0;
+        if (plan_i.valid && !plan_i.engine && plan_take) begin
+          mode_d = ENGINE_HOLD;
+          hold_d = plan_hold;
+          flags_d[plan_row] = 1'b0;
+        end else if (enable_i && (group_flags != '0)) begin
+          mode_d = ENGINE_HOLD;
+          hold_d = probe_hold;
+          flags_d[walk_row] = 1'b0;
+        end else begin
+          walk_d = (FLAG_GROUPS > 1) ? walk_q + FLAG_SEL_W'(1) : '0;
+        end
+      end
+      ENGINE_HOLD: begin
+        if (inject_o) begin
+          mode_d = ENGINE_FLIGHT;
+        end else if (hold_cleared) begin
+          mode_d = ENGINE_FREE;
+        end else if (hold_touched) begin
+          hold_d.stale = 1'b1;
+        end
+      end
+      ENGINE_FLIGHT: begin
+        if (plan_i.valid && plan_i.engine) begin
+          if (plan_take && yield) begin
+            mode_d = ENGINE_FREE;
+            flags_d[plan_row] = 1'b1;
+          end else if (plan_take) begin
+            mode_d  = ENGINE_HOLD;
+            hold_d  = plan_hold;
+            burst_d = burst_q + BURST_W'(1);
+          end else begin
+            mode_d = ENGINE_FREE;
+          end
+        end
+      end
+      default: mode_d = ENGINE_FREE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mode_q <= ENGINE_FREE;
+      hold_q <= '0;
+      flags_q <= '0;
+      walk_q <= '0;
+      burst_q <= '0;
+      waiting_q <= 1'b0;
+    end else begin
+      mode_q <= mode_d;
+      hold_q <= hold_d;
+      flags_q <= flags_d;
+      walk_q <= walk_d;
+      burst_q <= burst_d;
+      waiting_q <= |flags_q;
+    end
+  end
+
+  // planned reach when nothing touched the side since, else one tick
+  always_comb begin
+    op_o = '0;
+    op_o.engine = 1'b1;
+    op_o.symbol = hold_q.symbol;
+    op_o.side = hold_q.side;
+    if (hold_q.probe) begin
+      op_o.kind = SOP_PROBE;
+    end else begin
+      op_o.kind = SOP_STEP;
+      op_o.tick = hold_q.stale ? hold_q.tick_one : hold_q.tick_multi;
+      op_o.step.up = hold_q.up;
+      op_o.step.exact = !hold_q.stale;
+      op_o.step.anchor_from = hold_q.anchor;
+      op_o.step.anchor_to = hold_q.stale ? hold_q.anchor_one : hold_q.anchor_multi;
+    end
+  end
+
+  `VQ_ASSERT(a_engine_alone, clk_i, rst_ni,
+             (plan_i.valid && plan_i.engine) |-> (mode_q == ENGINE_FLIGHT))
+  `VQ_ASSERT(a_inject_idle, clk_i, rst_ni, inject_o |-> (tag_i[0].kind == SOP_NONE))
+  `VQ_ASSERT_KNOWN(a_mode_known, clk_i, rst_ni, mode_q)
+
+endmodule
