@@ -20,10 +20,11 @@ KNOWN_FAIL :=
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include syn/synth.mk
+-include dv/coverage/coverage.mk
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include $(sort $(wildcard dv/protocol/*.mk dv/protocol/*/model.mk))
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: all lint lint-verilator lint-slang test elab model formal mutants $(UNIT_TESTS) $(TOP_TESTS)
 
 all: lint test elab
 
@@ -68,3 +69,7 @@ test:
 formal: $(FORMAL_TESTS)
 
 model: $(MODEL_TARGETS)
+
+# planted faults of the mutant table, each run on a copy against its own test
+mutants:
+	python3 dv/mutants/mutants.py run

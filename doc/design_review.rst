@@ -96,7 +96,7 @@ Plan review
      - high
      - Buckets of 4 entries. About 24% of adds relocate, with under two moves
        each.
-     - ``test-order`` (90% load, random keys and 10% relocating),
+     - ``test-otable`` (90% load with random keys),
        ``test-top-throughput``
 
 Second review
@@ -121,7 +121,7 @@ These cases were found by reading the plan and the requirements.
      - high
      - An operation on an absent order is rejected and counted but does not
        mark the symbol suspect. A lost add already shows as a gap.
-     - ``test-order``, ``test-top-errors``
+     - ``test-otable``, ``test-top-errors``
    * - 12
      - A message with a good CRC is rejected by the validator, the expected
        sequence number stays, and the next valid message opens a false gap

@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Planted-fault (mutant) draw and run for the RTL.
+
+draw: picks lines with shuf from a fixed random source, half of them control
+logic, and gives each the first operator of OPERATORS that applies. New rows
+are appended to the table; rows already in it are kept.
+run: applies each selected mutant to a copy of the repository and runs the
+test named in its row. A mutant is killed only when that test fails in
+simulation; a build error is reported as such and is never a kill.
+"""
+
+import argparse
+import concurrent.futures
+import hashlib
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+
+# rtl directory -> unit test that must catch its mutants; files named in
+# FILE_TESTS have a test of their own
+UNIT_TESTS = {
+    "ingest": "test-ingest",
+    "front": "test-front",
+    "seq": "test-seq",
+    "otable": "test-otable",
+    "book": "test-book",
+    "window": "test-window",
+    "sketch": "test-sketch",
+    "alert": "test-alert",
+    "csr": "test-csr",
+}
+FILE_TESTS = {
+    "rtl/window/vq_pdir.sv": "test-pdir",
+    "rtl/sketch/vq_heavy.sv": "test-heavy",
+    "rtl/sketch/vq_heavy_tree.sv": "test-heavy",
+}
+
+# fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"<=(?=[^=])", "<"),
+    (r">=", ">"),
+    (r"(?<![<>=!])<(?![<=])", "<="),
+    (r"(?<![-=<>])>(?![>=])", ">="),
+    (r"\+ 1\b", "+ 2"),
+    (r"- 1\b", "- 2"),
+    (r"\+", "-"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"\|(?!\|)", "&"),
+    (r"&(?!&)", "|"),
+    (r"!(?!=)", ""),
+]
+
+CONTROL = re.compile(r"\b(if|case|valid|ready|enable|state|busy|full|empty|done|stall|_en\b|_q\s*<=\s*1'b)")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|end|begin|else\s*begin|\)|\(|always|assign\s+\w+\s*=\s*\w+;|genvar|for\b|default)")
+
+
+def candidate_lines():
+    control, data = [], []
+    for unit in sorted(UNIT_TESTS):
+        folder = os.path.join(ROOT, "rtl", unit)
+        if not os.path.isdir(folder):
+            continue
+        for name in sorted(os.listdir(folder)):
+            if not name.endswith(".sv"):
+                continue
+            path = os.path.join("rtl", unit, name)
+            with open(os.path.join(ROOT, path)) as handle:
+                for number, text in enumerate(handle, start=1):
+                    if SKIP.match(text) or "VQ_ASSERT" in text or "VQ_COVER" in text or "rst_n" in text:
+                        continue
+                    if mutate(text) is None:
+                        continue
+                    entry = f"{path}:{number}"
+                    (control if CONTROL.search(text) else data).append(entry)
+    return control, data
+
+
+ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+)?[\w\.\[\]:+\-' ]+?\s*(?:<=|=)(?!=))")
+
+
+def mutate(text):
+    # only the right-hand side of an assignment is mutated, so that an
+    # assignment never turns into a comparison
+    code = text.split("//")[0]
+    head = ""
+    match = ASSIGNMENT.match(code)
+    if match:
+        head = match.group(1)
+    body = code[len(head):]
+    for pattern, replacement in OPERATORS:
+        found = re.search(pattern, body)
+        if found:
+            new = head + body[:found.start()] + replacement + body[found.end():]
+            return new.rstrip("\n") + text[len(code):].rstrip("\n")
+    return None
+
+
+def shuf(lines, count, seed):
+    # shuf reads its randomness from a file; a hash chain of the seed keeps the draw repeatable
+    source = os.path.join(ROOT, "build", "mutants", f"random_{seed}")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    block = str(seed).encode()
+    with open(source, "wb") as handle:
+        for _ in range(4096):
+            block = hashlib.sha256(block).digest()
+            handle.write(block)
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    control, data = candidate_lines()
+    control = [entry for entry in control if tuple(entry.split(":")) not in taken]
+    data = [entry for entry in data if tuple(entry.split(":")) not in taken]
+    half = args.count // 2
+    picks = [(entry, "control") for entry in shuf(control, half, args.seed)]
+    picks += [(entry, "data") for entry in shuf(data, args.count - half, args.seed)]
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    for entry, kind in picks:
+        path, number = entry.split(":")
+        with open(os.path.join(ROOT, path)) as handle:
+            old = handle.readlines()[int(number) - 1].rstrip("\n")
+        unit = path.split("/")[1]
+        rows.append({"id": str(next_id), "unit": unit, "file": path, "line": number, "kind": kind,
+                     "old": old.strip(), "new": mutate(old).strip(), "test": FILE_TESTS.get(path, UNIT_TESTS[unit]),
+                     "status": "drawn"})
+        next_id += 1
+    write_table(rows)
+    print(f"{len(picks)} mutants drawn, {len(rows)} in the table")
+
+
+def run_one(row, workdir):
+    copy = os.path.join(workdir, f"m{row['id']}")
+    if os.path.exists(copy):
+        shutil.rmtree(copy)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(copy, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return "line gone"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    build = subprocess.run(["make", "-s", "lint-slang"], cwd=copy, capture_output=True, text=True)
+    if build.returncode != 0:
+        return "no build"
+    test = subprocess.run(["make", "-s", row["test"]], cwd=copy, capture_output=True, text=True,
+                          timeout=1800)
+    with open(os.path.join(copy, "mutant.log"), "w") as handle:
+        handle.write(test.stdout + test.stderr)
+    return "killed" if test.returncode != 0 else "survived"
+
+
+def run(args):
+    rows = read_table()
+    units = set(args.units.split(",")) if args.units else None
+    workdir = os.path.join(ROOT, "build", "mutants")
+    os.makedirs(workdir, exist_ok=True)
+    selected = [row for row in rows if units is None or row["unit"] in units]
+    if not selected:
+        print("no mutants selected")
+        return 1
+    waived = {row["id"] for row in rows if row["status"].startswith("waived")}
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = list(pool.map(lambda row: run_one(row, workdir), selected))
+    for row, result in zip(selected, results):
+        verdict = "ok" if result == "killed" or row["id"] in waived else "FAIL"
+        if verdict == "FAIL":
+            failures += 1
+        print(f"mutant {row['id']} {row['file']}:{row['line']} {result} by {row['test']} {verdict}")
+    print(f"{len(selected) - failures} passed, {failures} failed")
+    return 1 if failures else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
