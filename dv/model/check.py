@@ -8,8 +8,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vq_ingest_model as ingest  # noqa: E402
 from vq_exact import ExactCounts  # noqa: E402
 from vq_model import (  # noqa: E402
-    CAUSES, IRQ_FIFO_OVERFLOW, MASK32, PORT_COUNTERS, REC_ALERT, REC_HEAVY, REC_PANE,
-    ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_HEAVY, TBL_SYMBOL, register_name,
+    CAUSES, IRQ_FIFO_OVERFLOW, MASK32, PORT_COUNTERS, REC_ALERT, REC_HEAVY,
+    REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_SYMBOL, register_name,
 )
 
 READ_LAG = 400
@@ -220,6 +220,8 @@ class Checker:
                             following = next(next_seen, None)
                         continue
                     send = alignment.cuts[cut].send
+                    if self.lost_at_reset(send, following):
+                        continue
                     if last is not None and cut < last:
                         anchor = delivered[following] if following is not None else len(self.entries)
                         self.port_event(anchor, port, "FIFO_FULL", uncertain[send])
@@ -238,6 +240,8 @@ class Checker:
         for number, send in enumerate(sends):
             port = send.port
             anchor = max(self.after_write(send.writes_before), latest[port])
+            if send.after_reset is not None:
+                anchor = max(anchor, self.reset_order[send.after_reset] + 1)
             if number in last_entry[port]:
                 anchor = max(anchor, last_entry[port][number] + 1)
             latest[port] = anchor
@@ -245,6 +249,18 @@ class Checker:
             names = [verdict.drop] if verdict.drop else ["FRAMES"] + verdict.counts
             for name in names:
                 self.port_event(anchor, port, name, uncertain[number])
+
+    def lost_at_reset(self, send, following):
+        """A message cut before a core reset and not delivered ahead of it is lost without a count."""
+        frame = self.stimulus.sends[send]
+        if frame.start is None:
+            return False
+        for position in self.reset_order:
+            cycle = self.entries[position][1] if position < len(self.entries) else float("inf")
+            if frame.start > cycle:
+                continue
+            return following is None or self.delivered[frame.port][following] > position
+        return False
 
     def port_event(self, position, port, name, uncertain):
         self.port_events.setdefault(position, []).append((port, PORT_COUNTERS.index(name), uncertain))
@@ -257,14 +273,17 @@ class Checker:
             if len(explicit) != len(stimulus):
                 raise LogError(f"merge.log has {len(explicit)} core resets, stim.txt {len(stimulus)}")
             self.resets = {position: event[3] for position, event in zip(explicit, stimulus)}
+            self.reset_order = explicit
             return
         self.resets = {}
-        for _, writes, _, reads in stimulus:
+        self.reset_order = []
+        for _, writes, _, reads, _ in stimulus:
             low = self.after_write(writes)
             high = self.a_positions[writes] if writes < len(self.a_positions) else len(self.entries)
             slots = [i for i in range(low, high) if self.entries[i][0] in "EC"]
             if not slots:
                 self.resets[low] = reads
+                self.reset_order.append(low)
                 continue
             # no slot can leave the merge during the reset and the sweep, so the
             # reset lies in the widest gap between slots
@@ -272,17 +291,37 @@ class Checker:
             cycles = [self.entries[i][1] if i < len(self.entries) else self.entries[-1][1] for i in edges]
             widths = [(cycles[i + 1] - cycles[i], edges[i + 1]) for i in range(len(edges) - 1)]
             self.resets[max(widths)[1]] = reads
+            self.reset_order.append(max(widths)[1])
             self.report.append("a core reset in traffic was placed by the widest gap between merge slots")
+
+    def time_frames(self):
+        """Places the frames against core resets by the frame logs."""
+        stimulus = [event for event in self.stimulus.events if event[0] == "core"]
+        if not stimulus:
+            return
+        for port in (0, 1):
+            starts = ingest.read_frame_log(self.path(f"mac{port}.log"))
+            ingest.time_frames(self.stimulus.sends, port, starts)
+        untimed = [send for send in self.stimulus.sends if send.start is None]
+        resets = []
+        for position, event in zip(self.reset_order, stimulus):
+            entry = self.entries[position] if position < len(self.entries) else self.entries[-1]
+            resets.append((entry[1], event[4], event[2]))
+            if entry[0] != "R":
+                self.note("a core reset without its merge-log line is timed by the slot next to it")
+        ingest.place_core_resets(self.stimulus.sends, resets)
+        if untimed:
+            self.note(f"{len(untimed)} frames have no start in the frame logs")
 
     # model run
     def new_model(self):
         model = Model(self.build)
         alerts = [beats for _, beats in self.dma if beats and beats[0] >> 56 == REC_ALERT]
-        panes = [beats for _, beats in self.dma if beats and beats[0] >> 56 == REC_PANE]
+        stats = [beats for _, beats in self.dma if beats and beats[0] >> 56 in (REC_PANE, REC_HEAVY)]
         self.dut_alerts = alerts
-        self.dut_panes = panes
+        self.dut_stats = stats
         self.alert_cursor = 0
-        self.pane_cursor = 0
+        self.stats_cursor = 0
         backpressure = self.stimulus.dma_backpressure
 
         def alert_takes(record):
@@ -296,13 +335,25 @@ class Checker:
         def stats_takes(record):
             if not (backpressure or self.heavy_enabled):
                 return True
-            if self.pane_cursor < len(panes) and panes[self.pane_cursor] == record:
-                self.pane_cursor += 1
+            return take_stats(record)
+
+        def take_stats(record):
+            if self.stats_cursor < len(stats) and stats[self.stats_cursor] == record:
+                self.stats_cursor += 1
                 return True
             return False
 
+        # a round delivers a leading part of its records, as far as the design's stream shows
+        def round_takes(records):
+            taken = 0
+            while taken < len(records) and take_stats(records[taken]):
+                taken += 1
+            return taken
+
         model.alert_fifo_takes = alert_takes
         model.stats_fifo_takes = stats_takes
+        model.heavy_round_takes = round_takes
+        model.heavy_carry_takes = take_stats
         return model
 
     def start_exact(self):
@@ -432,14 +483,8 @@ class Checker:
             mask &= ~(1 << 3)
             if any(any(port) for port in self.slack):
                 mask &= ~(1 << IRQ_FIFO_OVERFLOW)
-            if self.heavy_enabled:
-                mask &= ~(1 << 2)
         if addr == RELOCATIONS:
             self.note("RELOCATIONS is not modeled: the order table's placement is not part of the model")
-            return
-        if addr == 0x494 and self.heavy_enabled:
-            if data < expected:
-                self.fail(f"{where}: {data}, model at least {expected}", "read")
             return
         if addr in (UNKNOWN_ORDER_ADDR, STALE_ORDER_ADDR):
             either = model.stale_either
@@ -458,9 +503,6 @@ class Checker:
         if 0x340 <= addr <= 0x35C and self.last_command is not None:
             op, table = self.last_command
             word = (addr - 0x340) // 4
-            if op == 3 and table == TBL_HEAVY:
-                self.note("heavy-hitter table reads not checked")
-                return
             if op == 3 and table == TBL_SYMBOL:
                 valid = model.rdata[0]
                 if word == 1 and not (valid >> 8) & 1:
@@ -509,15 +551,15 @@ class Checker:
                           "alert")
         if len(self.dut_alerts) != len(expected):
             self.fail(f"{len(self.dut_alerts)} alert records, model {len(expected)}")
-        expected = self.model_panes
-        for number, (got, want) in enumerate(zip(self.dut_panes, expected)):
+        expected = self.model_stats
+        for number, (got, want) in enumerate(zip(self.dut_stats, expected)):
             if got != want:
-                self.fail(f"pane record {number}: {show_record(got)}\n    model:        {show_record(want)}",
-                          "pane")
-        if len(self.dut_panes) != len(expected):
-            self.fail(f"{len(self.dut_panes)} pane records, model {len(expected)}")
+                self.fail(f"statistics record {number}: {show_record(got)}\n    model:              "
+                          f"{show_record(want)}", "stats")
+        if len(self.dut_stats) != len(expected):
+            self.fail(f"{len(self.dut_stats)} statistics records, model {len(expected)}")
         heavy = sum(1 for _, beats in self.dma if beats[0] >> 56 == REC_HEAVY)
-        self.report.append(f"records: {len(self.dut_alerts)} alert, {len(self.dut_panes)} pane, "
+        self.report.append(f"records: {len(self.dut_alerts)} alert, {len(self.dut_stats) - heavy} pane, "
                            f"{heavy} heavy-hitter")
 
     def check_latency(self):
@@ -579,14 +621,15 @@ class Checker:
     def check(self):
         try:
             self.load()
-            self.align()
             self.place_resets()
+            self.time_frames()
+            self.align()
             self.run()
         except (LogError, ingest.FrameFileError, ingest.StimError, OSError) as error:
             self.fail(str(error))
             return
         self.model_alerts = self.model.alerts
-        self.model_panes = self.model.stats
+        self.model_stats = self.model.stats
         self.check_identity()
         self.check_records()
         self.check_latency()
@@ -616,7 +659,6 @@ def main():
     checker = Checker(args.directory, args.build or stimulus_build(args.directory))
     checker.check()
     name = os.path.basename(os.path.normpath(args.directory))
-    print("heavy-hitter records not checked: the heavy-hitter rule is not yet specified")
     for line in checker.report:
         print(line)
     for group, count in checker.listed.items():

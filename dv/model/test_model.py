@@ -397,6 +397,113 @@ def test_rate_limit_virtual_schedule():
     assert feed.table(8, 1) >> 64 == 4000
 
 
+def test_pair_state_per_sketch_key():
+    feed = Feed()
+    feed.write(0x114, 0x10)
+    feed.write(0x158, 1)
+    feed.write(0x15C, 1)
+    feed.write(0x010, 1)
+    for i in range(2):
+        feed.send(ADD, order_id=i + 1, participant=3, symbol=2, price=1, qty=1, timestamp=100)
+    # a second symbol of the same participant has a bit of its own
+    for i in range(2):
+        result = feed.send(ADD, order_id=i + 11, participant=3, symbol=5, price=1, qty=1, timestamp=100)
+    assert result.estimate == 2
+    assert [record[0] >> 40 & 0x1F for record in feed.model.alerts] == [0x10, 0x10]
+    assert feed.table(8, 3, 2) & 0x1F == 0x10
+    assert feed.table(8, 3, 5) & 0x1F == 0x10
+    assert feed.table(8, 3, 7) & 0x1F == 0
+    assert feed.table(8, 3, 1024 + 2) & 0x1F == 0
+    assert feed.table(8, 4096, 2) == 0
+
+    # a seed change restarts the sketch at the epoch, which clears every pair bit
+    feed.write(0x120, 0x12345679)
+    feed.write(0x010, 1)
+    feed.send(HEARTBEAT, seq=5, timestamp=100 + PANE)
+    assert feed.table(8, 3, 2) & 0x1F == 0
+    assert feed.table(8, 3, 5) & 0x1F == 0
+
+
+def test_pair_state_cleared_by_window_restart():
+    feed = Feed()
+    feed.write(0x114, 0x10)
+    feed.write(0x158, 1)
+    feed.write(0x15C, 1)
+    feed.write(0x010, 1)
+    for i in range(2):
+        feed.send(ADD, order_id=i + 1, participant=3, symbol=2, price=1, qty=1, timestamp=100)
+    assert feed.table(8, 3, 2) & 0x10
+    feed.write(0x100, 2 * PANE)
+    feed.write(0x010, 1)
+    feed.send(HEARTBEAT, seq=3, timestamp=100 + PANE)
+    assert feed.table(8, 3, 2) & 0x10 == 0
+
+
+def heavy_record(slot, pane, key, count):
+    return ((0x03 << 56) | (4 << 48) | (slot << 32) | pane, key, count, 0)
+
+
+def test_heavy_hitter_promotion_by_hand():
+    feed = Feed("reduced")
+    feed.write(0x008, 0x8)
+    key_a = (1 << 16) | 2
+    key_b = (1 << 16) | 3
+    key_c = (1 << 16) | 4
+    order = iter(range(1, 100))
+
+    def add(symbol, time=100):
+        return feed.send(ADD, order_id=next(order), participant=1, symbol=symbol, price=1, qty=1, timestamp=time)
+
+    # A takes free slot 0; B is refused while slot 0 holds a recent promotion, and
+    # the snapshot four counted events back then offers free slot 1
+    first = add(2)
+    assert first.estimate == 1
+    estimates = [add(3).estimate for _ in range(5)]
+    assert estimates[-1] == 5
+    add(2)
+    assert feed.table(7, 0) == 1 | (key_a << 32) | (2 << 64) | (2 << 96)
+    assert feed.table(7, 1) == 1 | (key_b << 32) | (1 << 64) | (5 << 96)
+    assert feed.table(7, 2) == 0
+    assert feed.table(7, 32) == 0
+
+    # C is refused because slot 1 was promoted within the last four counted events;
+    # the pane advance sends a round of records
+    add(4, 100 + PANE)
+    assert feed.model.stats == [heavy_record(0, 1, key_a, 2), heavy_record(1, 1, key_b, 1)]
+    assert all(feed.table(7, slot) >> 32 & 0xFFFFFFFF != key_c for slot in range(32))
+
+    # after 16 panes the inherited estimates leave the ranks
+    add(2, 100 + 16 * PANE)
+    assert feed.table(7, 0) == 1 | (key_a << 32) | (1 << 64) | (1 << 96)
+    assert feed.table(7, 1) == 1 | (key_b << 32)
+
+
+def test_heavy_hitter_round_cut_short_counts_drops():
+    feed = Feed("reduced")
+    feed.write(0x008, 0x8)
+    for number in range(8):
+        feed.send(ADD, order_id=number + 1, participant=number, symbol=1, price=1, qty=1, timestamp=100)
+    feed.model.heavy_round_takes = lambda records: 1
+    feed.send(ADD, order_id=20, participant=1, symbol=1, price=1, qty=1, timestamp=100 + PANE)
+    occupied = sum(feed.table(7, slot) & 1 for slot in range(32))
+    assert occupied > 1
+    assert len(feed.model.stats) == 1
+    assert feed.read(0x494) == 0
+    feed.send(ADD, order_id=21, participant=1, symbol=1, price=1, qty=1, timestamp=100 + 2 * PANE)
+    assert feed.read(0x494) == occupied - 1
+    assert feed.read(0x014) & 0x4
+
+
+def test_heavy_hitter_key_mode_change_frees_slots():
+    feed = Feed("reduced")
+    feed.send(ADD, order_id=1, participant=1, symbol=1, price=1, qty=1, timestamp=100)
+    assert feed.table(7, 0) & 1
+    feed.write(0x118, 1)
+    feed.write(0x010, 1)
+    feed.send(HEARTBEAT, seq=2, timestamp=100 + PANE)
+    assert feed.table(7, 0) == 0
+
+
 def test_suppressed_by_suspect_symbol_raises_later():
     feed = Feed()
     rate_alerts(feed)
@@ -715,3 +822,43 @@ def test_port_alignment_after_reset():
     strict = ingest.PortAlignment(0, sends, resets=0)
     assert strict.locate(0, wire(messages[0])) == 0
     assert strict.locate(0, wire(messages[6])) is None
+
+
+def test_core_reset_cuts_the_frame_in_progress():
+    messages = [encode_message(ADD, seq=i + 1, qty=1) for i in range(9)]
+    config = port_config()
+    sends = []
+    for number, start in enumerate((0, 3, 6)):
+        frame = ingest.Frame(udp_frame(b"".join(messages[start:start + 3])), False, "t", 1, 20)
+        sends.append(ingest.Send(0, frame, config, True, 0, ingest.check_frame(frame, config),
+                                 file=f"f{number}", start=100 * number))
+
+    # the reset meets frame 1 after its first message; frame 2 starts during the reset
+    ingest.place_core_resets(sends, [(110, 20, 3)])
+    assert sends[0].after_reset is None
+    assert sends[1].cut_short and sends[1].verdict.drop == "NOT_READY" and not sends[1].uncertain
+    assert sends[2].verdict.drop == "NOT_READY" and sends[2].after_reset == 0 and sends[2].uncertain
+
+    def wire(data):
+        return bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+
+    sends[2].verdict = ingest.check_frame(sends[2].frame, config)
+    alignment = ingest.PortAlignment(0, sends, resets=0)
+    assert [alignment.locate(i, wire(messages[i])) for i in range(4)] == [0, 1, 2, 3]
+    # two messages of frame 1 were never cut, so frame 2 continues at index 4
+    assert alignment.locate(4, wire(messages[6])) == 4
+    assert alignment.locate(5, wire(messages[7])) == 5
+    assert alignment.uncut == 2
+    assert len(alignment.cuts) == 7
+
+
+def test_core_reset_after_a_frame_ends():
+    config = port_config()
+    frame = ingest.Frame(udp_frame(encode_message(ADD, seq=1, qty=1)), False, "t", 1, 10)
+    send = ingest.Send(0, frame, config, True, 0, ingest.check_frame(frame, config), file="f", start=0)
+    ingest.place_core_resets([send], [(100, 20, 1)])
+    assert send.verdict.drop is None and send.after_reset is None
+    # a last beat within a few cycles of the reset may fall on either side of it
+    send.start = 100 - 9 * 2560 // 1739
+    ingest.place_core_resets([send], [(100, 20, 1)])
+    assert send.verdict.drop == "NOT_READY" and send.uncertain

@@ -14,6 +14,8 @@ class Frame:
     data: bytes
     error: bool
     source: str
+    first_line: int = 0
+    mac_cycles: int = 0
 
 
 @dataclass
@@ -37,6 +39,9 @@ def read_frame_file(path):
     """Returns the frames of one file; every line must parse."""
     frames = []
     beats = bytearray()
+    first_line = 0
+    mac_cycles = 0
+    in_frame = False
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             parts = line.split()
@@ -45,9 +50,11 @@ def read_frame_file(path):
             where = f"{path}:{number}"
             if parts[0] == "G" and len(parts) == 2:
                 try:
-                    int(parts[1], 16)
+                    idle = int(parts[1], 16)
                 except ValueError:
                     raise FrameFileError(f"{where}: cannot parse '{line.strip()}'") from None
+                if in_frame:
+                    mac_cycles += idle
                 continue
             if parts[0] == "M" and len(parts) == 3:
                 continue
@@ -67,11 +74,17 @@ def read_frame_file(path):
                 raise FrameFileError(f"{where}: tkeep {tkeep:02x} is not contiguous from bit 0")
             if width != 8 and not tlast:
                 raise FrameFileError(f"{where}: partial tkeep before the last beat")
+            if not in_frame:
+                in_frame = True
+                first_line = number
+                mac_cycles = 0
             beats += tdata.to_bytes(8, "little")[:width]
+            mac_cycles += 1
             if tlast:
-                frames.append(Frame(bytes(beats), bool(tuser), f"{path}:{number}"))
+                frames.append(Frame(bytes(beats), bool(tuser), f"{path}:{number}", first_line, mac_cycles))
                 beats = bytearray()
-    if beats:
+                in_frame = False
+    if in_frame:
         raise FrameFileError(f"{path}: ends inside a frame")
     return frames
 
@@ -183,6 +196,10 @@ class Send:
     writes_before: int
     verdict: Verdict = None
     uncertain: bool = False
+    file: str = ""
+    start: int = None
+    cut_short: bool = False
+    after_reset: int = None
 
 
 @dataclass
@@ -246,15 +263,15 @@ def read_stimulus(directory):
                     raise StimError(f"{path}:{number}: port {port}")
                 for frame in read_frame_file(os.path.join(directory, parts[2])):
                     sends.append(Send(port, frame, port_config_from_registers(registers, port),
-                                      ready, len(writes), uncertain=not ready))
+                                      ready, len(writes), uncertain=not ready, file=parts[2]))
             elif word == "DRAIN":
                 drained = len(sends)
             elif word == "RESET":
                 domain = parts[1]
                 if domain not in ("core", "p0", "p1"):
                     raise StimError(f"{path}:{number}: reset domain {domain}")
-                int(parts[2], 16)
-                events.append((domain, len(writes), len(sends), reads))
+                cycles = int(parts[2], 16)
+                events.append((domain, len(writes), len(sends), reads, cycles))
                 if domain == "core":
                     # frames queued since the last drain may be cut anywhere by the reset
                     for send in sends[drained:]:
@@ -278,6 +295,86 @@ def read_stimulus(directory):
     return Stimulus(sends, writes, events, backpressure)
 
 
+MAC_PS = 2560
+CORE_PS = 1739
+RESET_MARGIN = 3
+
+
+def read_frame_log(path):
+    """Frame starts of one port's log, as (cycle, file, first line) in order."""
+    starts = []
+    if not os.path.exists(path):
+        raise FrameFileError(f"missing {os.path.basename(path)}")
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            parts = line.split()
+            if not parts:
+                continue
+            try:
+                if parts[0] == "S" and len(parts) == 4:
+                    starts.append((int(parts[1], 16), parts[2], int(parts[3])))
+                elif parts[0] == "X" and len(parts) == 5:
+                    int(parts[1], 16)
+                    int(parts[4], 16)
+                else:
+                    raise ValueError
+            except ValueError:
+                raise FrameFileError(f"{os.path.basename(path)}:{number}: cannot parse "
+                                     f"'{line.strip()}'") from None
+    return starts
+
+
+def time_frames(sends, port, starts):
+    """Gives each frame of a port the core cycle of its first beat."""
+    queue = [send for send in sends if send.port == port]
+    position = 0
+    for cycle, name, line in starts:
+        while position < len(queue) and (queue[position].file, queue[position].frame.first_line) != (name, line):
+            position += 1
+        if position == len(queue):
+            raise FrameFileError(f"mac{port}.log: frame {name} line {line} is not queued on port {port}")
+        queue[position].start = cycle
+        position += 1
+
+
+def place_core_resets(sends, resets):
+    """Applies core resets to the frames they meet.
+
+    resets lists (cycle, cycles held, sends queued before the RESET line) in
+    order. The frame in progress at a reset is counted once under NOT_READY
+    after it and keeps only the messages cut before it, how many the merge log
+    shows. A frame whose last beat lies within a few cycles of the reset may
+    have ended before it, so its count is uncertain. Frames that start later,
+    while the core is held in reset, are NOT_READY as well.
+    """
+    ratio = MAC_PS / CORE_PS
+    for number, (cycle, held, queued) in enumerate(resets):
+        for send in sends[queued:]:
+            send.after_reset = number
+        for port in (0, 1):
+            timed = [send for send in sends[:queued] if send.port == port and send.start is not None]
+            for send in timed:
+                if send.start > cycle:
+                    send.after_reset = number
+                    if send.verdict.drop != "DISABLED":
+                        send.verdict = Verdict(drop="NOT_READY")
+                        send.uncertain = send.start > cycle + held
+                    continue
+                end = send.start + (send.frame.mac_cycles - 1) * ratio
+                if end < cycle - RESET_MARGIN:
+                    continue
+                send.after_reset = number
+                send.uncertain = end <= cycle + RESET_MARGIN
+                if send.verdict.drop == "DISABLED":
+                    continue
+                if not send.verdict.drop:
+                    send.cut_short = True
+                    messages = send.verdict.messages
+                else:
+                    messages = []
+                send.verdict = Verdict(drop="NOT_READY", messages=messages)
+
+
 @dataclass
 class Cut:
     """One message cut by a port, placed against the merge log."""
@@ -299,11 +396,15 @@ class PortAlignment:
     def __init__(self, port, sends, resets):
         self.port = port
         self.cuts = []
+        self.short = []
         for number, send in enumerate(sends):
-            if send.port != port or send.verdict.drop:
+            if send.port != port or (send.verdict.drop and not send.cut_short):
                 continue
+            if send.cut_short:
+                self.short.append(number)
             for offset, data in enumerate(send.verdict.messages):
                 self.cuts.append(Cut(number, offset, data))
+        self.uncut = 0
         self.resets_left = resets
         self.run_start = 0
         self.last_index = None
@@ -315,6 +416,10 @@ class PortAlignment:
         position = self.run_start + index
         in_order = self.last_index is None or index > self.last_index
         if in_order and position < len(self.cuts) and same_fields(self.cuts[position].data, wire):
+            self.last_index = index
+            self.last_cut = position
+            return position
+        if in_order and self.cut_frame(position, wire):
             self.last_index = index
             self.last_cut = position
             return position
@@ -330,6 +435,30 @@ class PortAlignment:
                 self.last_cut = position
                 return position
         return None
+
+    def cut_frame(self, position, wire):
+        """Drops the messages that a core reset kept a frame from cutting.
+
+        They take no index, so the first message after the reset shows how many
+        there were. Returns True when dropping them places the message.
+        """
+        for send in self.short:
+            span = [i for i, cut in enumerate(self.cuts) if cut.send == send]
+            if not span:
+                continue
+            first, end = span[0], span[-1] + 1
+            kept = first if self.last_cut is None or self.last_cut < first else self.last_cut + 1
+            if kept >= end or position < kept:
+                continue
+            for dropped in range(1, end - kept + 1):
+                if position < end - dropped:
+                    continue
+                if position + dropped < len(self.cuts) and same_fields(self.cuts[position + dropped].data, wire):
+                    del self.cuts[end - dropped:end]
+                    self.uncut += dropped
+                    self.short.remove(send)
+                    return True
+        return False
 
     def next_send_start(self):
         if self.last_cut is None:

@@ -13,6 +13,7 @@ class Sizes:
     bucket_bits: int
     sketch_bits: int
     heavy_slots: int
+    heavy_delay: int
     sketch_rows: int = 4
 
     @property
@@ -29,8 +30,10 @@ class Sizes:
 
 
 BUILDS = {
-    "full": Sizes(symbols=1024, participants=4096, sessions=64, bucket_bits=13, sketch_bits=12, heavy_slots=256),
-    "reduced": Sizes(symbols=64, participants=256, sessions=64, bucket_bits=8, sketch_bits=8, heavy_slots=32),
+    "full": Sizes(symbols=1024, participants=4096, sessions=64, bucket_bits=13, sketch_bits=12, heavy_slots=256,
+                  heavy_delay=5),
+    "reduced": Sizes(symbols=64, participants=256, sessions=64, bucket_bits=8, sketch_bits=8, heavy_slots=32,
+                     heavy_delay=4),
 }
 
 # message types
@@ -341,10 +344,102 @@ class Session:
         self.symbols = set()
 
 
+class HeavySlot:
+    __slots__ = ("key", "counts", "promoted", "estimate")
+
+    def __init__(self, key, pane, estimate):
+        self.key = key
+        self.counts = {pane: 1}
+        self.promoted = pane
+        self.estimate = estimate
+
+
+class HeavyTracker:
+    """Space-saving heavy hitters over sketch keys, with exact windowed counts."""
+
+    def __init__(self, slots, delay):
+        self.slots = [None] * slots
+        self.delay = delay
+        self.pane = 0
+        self.snapshots = []
+        self.promotions = []
+
+    def count(self, number, pane=None):
+        slot = self.slots[number]
+        if slot is None:
+            return 0
+        pane = self.pane if pane is None else pane
+        total = sum(amount for counted, amount in slot.counts.items() if (pane - counted) & MASK32 < PANES)
+        return total & MASK32
+
+    def rank(self, number, pane=None):
+        slot = self.slots[number]
+        if slot is None:
+            return 0
+        pane = self.pane if pane is None else pane
+        count = self.count(number, pane)
+        if (pane - slot.promoted) & MASK32 < PANES:
+            return (count + slot.estimate - 1) & MASK32
+        return count
+
+    def candidate(self):
+        ranks = [(int(slot is not None), self.rank(number), number) for number, slot in enumerate(self.slots)]
+        occupied, rank, number = min(ranks)
+        return number, occupied, rank
+
+    def step(self, pane, counted=False, key=0, estimate=0, free=False):
+        """Applies one event or command slot; returns True when it moved the pane."""
+        if counted:
+            snapshot = self.candidate()
+        moved = pane != self.pane
+        self.pane = pane
+        for slot in self.slots:
+            if slot is not None:
+                slot.counts = {counted_pane: amount for counted_pane, amount in slot.counts.items()
+                               if (pane - counted_pane) & MASK32 < PANES}
+        if free:
+            self.slots = [None] * len(self.slots)
+        if counted:
+            self.apply(key, estimate)
+            self.snapshots.append(snapshot)
+            self.snapshots = self.snapshots[-self.delay:]
+        return moved
+
+    def apply(self, key, estimate):
+        promoted = None
+        hit = next((slot for slot in self.slots if slot is not None and slot.key == key), None)
+        if hit is not None:
+            hit.counts[self.pane] = hit.counts.get(self.pane, 0) + 1
+        else:
+            if len(self.snapshots) < self.delay:
+                number, occupied, rank = 0, 0, 0
+            else:
+                number, occupied, rank = self.snapshots[0]
+            if number not in self.promotions and (not occupied or estimate > rank):
+                self.slots[number] = HeavySlot(key, self.pane, estimate)
+                promoted = number
+        self.promotions.append(promoted)
+        self.promotions = self.promotions[-self.delay:]
+
+    def records(self):
+        return [(
+            (REC_HEAVY << 56) | (HEAVY_BEATS << 48) | (number << 32) | (self.pane & MASK32),
+            slot.key & MASK32,
+            self.count(number),
+            0,
+        ) for number, slot in enumerate(self.slots) if slot is not None]
+
+    def read(self, number):
+        if number >= len(self.slots) or self.slots[number] is None:
+            return 0
+        return (1 | ((self.slots[number].key & MASK32) << 32) | (self.count(number) << 64)
+                | (self.rank(number) << 96))
+
+
 class Result:
     """What became of one message slot."""
     __slots__ = ("cause", "pane", "advanced", "epoch", "gap", "estimate", "alert",
-                 "stream_time", "accepted")
+                 "stream_time", "accepted", "key", "key_mode_changed")
 
     def __init__(self):
         self.cause = 0
@@ -356,6 +451,8 @@ class Result:
         self.alert = None
         self.stream_time = 0
         self.accepted = False
+        self.key = None
+        self.key_mode_changed = False
 
 
 class Model:
@@ -365,6 +462,8 @@ class Model:
         # them when the design's drops must be followed
         self.alert_fifo_takes = lambda record: True
         self.stats_fifo_takes = lambda record: True
+        self.heavy_round_takes = len
+        self.heavy_carry_takes = lambda record: False
         # observers, for the exact counts and the accuracy measure
         self.on_sketch_event = None
         self.on_pane_advance = None
@@ -410,7 +509,10 @@ class Model:
         self.window_total = WindowBank(1)
         self.sketch = [WindowBank(1) for _ in range(sizes.sketch_rows)]
         self.sketch_restart_pane = None
+        self.heavy = HeavyTracker(sizes.heavy_slots, sizes.heavy_delay)
+        self.heavy_round = []
         self.alert_bits = {}
+        self.pair_bits = set()
         self.alert_time = {}
 
     # configuration helpers
@@ -449,6 +551,7 @@ class Model:
     def restart_sketch(self):
         for row in self.sketch:
             row.clear()
+        self.pair_bits = set()
         self.sketch_restart_pane = self.pane
         if self.on_sketch_restart:
             self.on_sketch_restart(self.pane)
@@ -456,6 +559,11 @@ class Model:
     # message slot
     def message(self, port, index, data, time_ns):
         msg = data if isinstance(data, Message) else Message(data)
+        result = self.check_message(port, msg, time_ns)
+        self.heavy_slot(result.key is not None, result.key, result.estimate, result.key_mode_changed)
+        return result
+
+    def check_message(self, port, msg, time_ns):
         result = Result()
         sizes = self.sizes
         self.port_counts[port][0] = (self.port_counts[port][0] + 1) & MASK32
@@ -545,9 +653,10 @@ class Model:
         else:
             new_pane = self.pane + PANES
             new_end = timestamp + width
-        sketch_changed = False
+        pane_changed = sketch_changed = False
         if self.pending is not None:
             result.epoch = True
+            result.key_mode_changed = self.pending[SHADOW_ADDR["KEY_MODE"]] != self.cfg("KEY_MODE")
             pane_changed, sketch_changed = self.apply_config(self.pending)
             self.pending = None
             if pane_changed:
@@ -558,6 +667,8 @@ class Model:
         result.advanced = True
         if sketch_changed:
             self.restart_sketch()
+        elif pane_changed:
+            self.pair_bits = set()
         if self.on_pane_advance:
             self.on_pane_advance(old_pane, self.pane)
         if self.ctrl(2):
@@ -570,6 +681,27 @@ class Model:
                 0,
             )
             self.queue_stats(record)
+
+    def heavy_slot(self, counted=False, key=0, estimate=0, free=False):
+        """Steps the heavy-hitter tracker with one event or command slot."""
+        if self.heavy.step(self.pane, counted, key, estimate or 0, free):
+            self.end_heavy_round()
+            if self.ctrl(3):
+                round_records = self.heavy.records()
+                taken = self.heavy_round_takes(round_records)
+                self.stats.extend(round_records[:taken])
+                self.heavy_round = round_records[taken:]
+
+    def end_heavy_round(self):
+        # a record already offered to the alert engine is kept past the advance
+        left = self.heavy_round
+        if left and self.heavy_carry_takes(left[0]):
+            self.stats.append(left[0])
+            left = left[1:]
+        if left:
+            self.count("STATS_DROPPED", len(left))
+            self.raise_irq(IRQ_RECORD_DROPPED)
+        self.heavy_round = []
 
     def queue_stats(self, record):
         if self.stats_fifo_takes(record):
@@ -652,6 +784,7 @@ class Model:
         self.window_total.add(0, pane, (1,))
         estimate = self.sketch_update(msg, pane)
         result.estimate = estimate
+        result.key = self.sketch_key(msg)
         self.alert(msg, result, counts, estimate, excluded, time_ns)
         return result
 
@@ -716,7 +849,10 @@ class Model:
     def alert(self, msg, result, counts, estimate, excluded, time_ns):
         messages, adds, cancels, executions, fleeting, away = counts
         enable = self.cfg("CLASS_ENABLE")
+        key = self.sketch_key(msg)
         bits = self.alert_bits.get(msg.participant, 0)
+        if key in self.pair_bits:
+            bits |= 1 << PAIR
 
         cancel_on_num = self.cfg("CANCEL_NUM") & 0xFFFF
         cancel_off_num = self.cfg("CANCEL_NUM") >> 16
@@ -751,7 +887,7 @@ class Model:
             elif on[cls]:
                 mask |= 1 << cls
         bits = cleared
-        self.alert_bits[msg.participant] = bits
+        self.store_alert_bits(msg.participant, key, bits)
         if not mask:
             return
 
@@ -783,9 +919,16 @@ class Model:
             return
         self.alerts.append(record)
         self.alert_time[msg.participant] = max(schedule, now) + period
-        self.alert_bits[msg.participant] = bits | mask
+        self.store_alert_bits(msg.participant, key, bits | mask)
         self.count("ALERTS")
         result.alert = record
+
+    def store_alert_bits(self, participant, key, bits):
+        self.alert_bits[participant] = bits & ~(1 << PAIR)
+        if (bits >> PAIR) & 1:
+            self.pair_bits.add(key)
+        else:
+            self.pair_bits.discard(key)
 
     # table commands
     def command(self, op, table, index, data):
@@ -807,6 +950,7 @@ class Model:
                 symbol.min_price = data & MASK32
                 symbol.max_price = (data >> 32) & MASK32
                 symbol.max_qty = (data >> 64) & MASK32
+        self.heavy_slot()
         if response is not None:
             self.rdata = [(response >> (32 * i)) & MASK32 for i in range(8)]
         self.table_busy = False
@@ -882,10 +1026,16 @@ class Model:
                 return 0
             total = self.sketch[row].totals(column, pane)[0]
             return (total & MASK32) | ((pane & ((1 << PANE_TAG_BITS) - 1)) << 32)
+        if table == TBL_HEAVY:
+            return self.heavy.read(index)
         if table == TBL_ALERT:
             if index >= sizes.participants:
                 return 0
-            return self.alert_bits.get(index, 0) | ((self.alert_time.get(index, 0) & MASK64) << 64)
+            low = data & 0xFFFF
+            value = self.alert_bits.get(index, 0) | ((self.alert_time.get(index, 0) & MASK64) << 64)
+            if low < sizes.symbols and ((index << 16) | low) in self.pair_bits:
+                value |= 1 << PAIR
+            return value
         return 0
 
     # apb
@@ -930,6 +1080,9 @@ class Model:
             self.table_start = (data & 7, (data >> 4) & 0xF, self.registers[0x304],
                                 sum(self.registers[0x310 + 4 * i] << (32 * i) for i in range(4)))
             return 0
+        if addr == 0x008 and not (data >> 3) & 1:
+            # records still offered are taken and discarded while the statistics are off
+            self.heavy_round = []
         if addr in PLAIN_RW:
             self.registers[addr] = data & PLAIN_RW[addr]
             return 0
