@@ -78,7 +78,7 @@ module vq_sequencer
     return kind == SLOT_EVENT ? session : index;
   endfunction
 
-  // stage 1: whole skew limits, session record read
+  // stage 1: session record read
   vq_sess_rec_t [ SESSIONS-1:0] records_q;
   vq_sess_rec_t                 record_d;
   logic                         record_write;
