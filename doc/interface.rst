@@ -174,7 +174,9 @@ Core pipeline
 Messages from both ports enter one pipeline of slots, at most one a core
 cycle. A slot is empty, carries one message, or carries one command. The
 merge takes messages from the two ports round-robin when both have one, and
-leaves an empty slot after every replace. Commands (resynchronization and
+leaves an empty slot after every message decoded as a replace, even one that
+is rejected later. The merge pause bit stops messages only, so table commands
+still enter the pipeline. Commands (resynchronization and
 table access) are put into empty slots, so they are ordered with messages.
 
 The interleaving of the two ports depends on the relation of the three
@@ -250,7 +252,17 @@ sequence below expected                 rejected as duplicate or replay, no chan
 Comparisons are unsigned on 32 bits. A gap-open session stays gap-open until
 software resynchronizes it, which makes it unsynchronized, sets its expected
 number to zero and clears its row of the session-symbol map. A symbol
-resynchronization leaves the map unchanged. The block does no A/B feed arbitration. A session
+resynchronization leaves the map unchanged.
+
+Software should resynchronize a session only while it is gap-open, or else
+resynchronize every symbol in the session's row afterwards. A message lost
+just before the resynchronization of a session in sequence opens no gap,
+because the next message synchronizes the session, so its order could stay in
+the book of a symbol that is neither quarantined nor suspect. Note that a
+retransmitted message that reaches a session before any live message after its
+resynchronization synchronizes it on an old number.
+
+The block does no A/B feed arbitration. A session
 carried on both ports is deduplicated by sequence number, so a message lost on
 the port that delivers first opens a gap even when the other port brings it
 later.
@@ -683,8 +695,8 @@ Table  Name             Index, data                      Response
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number
-of the command slot. Operations and tables not listed change nothing and read
-as zero. A best price is meaningful only while its valid bit is set.
+of the command slot. Operations and tables not listed, and resynchronizations
+and reads of an index out of range, change nothing and read as zero. A best price is meaningful only while its valid bit is set.
 
 Limits table reset values are minimum price 0, maximum price 0xFFFFFFFF and
 maximum quantity 0xFFFFFFFF.
