@@ -352,7 +352,14 @@ A symbol becomes suspect when any of these happens on it:
   time (every such event is counted under ``CROSSED``)
 
 The crossing time is recorded by the first operation that crosses the symbol
-and cleared by any operation that leaves it uncrossed. The grace covers the
+and cleared by any operation that leaves it uncrossed. The crossing state is
+updated after every book operation except the first half of a replace, whose
+second half uses the replace slot's stream time, and ``CROSSED`` counts
+operations. The window of a side is placed around a target anchor of best
+price - 191 for bids and best price - 64 for asks, within 0 to 2^32 - 256, and
+is moved when its anchor is more than 32 ticks from the target, so a level
+fails to be placed only when an add makes a new price outside the window
+while the side already holds 32 levels outside it. The grace covers the
 skew between ports, so a cancel and a crossing order on different ports do
 not make a healthy symbol suspect. A suspect symbol is still updated. Suspect
 and quarantined symbols raise no alerts and count no quotes away from the
@@ -692,6 +699,8 @@ Table  Name             Index, data                      Response
 8      alert state      participant; data 15:0 symbol    3:0 state bits of rate, cancel, order and
                         or session of the pair key       fleeting, 4 pair state bit of the key,
                                                          127:64 rate-limit time
+9      overflow         symbol; data 0 side, 36:32       31:0 aggregate, 63:32 price, 64 valid,
+                        entry                            127:96 window anchor
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number

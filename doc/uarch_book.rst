@@ -283,12 +283,12 @@ reference before the next slot.
 Run                            Build         Slots   Result
 =============================  ============  ======  =============
 directed                       reduced       6,794   pass
-random, seed 2                 reduced       40,255  pass
-random, seed 3                 reduced       40,493  pass
-dense, seed 4                  reduced       52,424  pass
-random, seed 4, random start   reduced       27,109  pass
+random, seed 2                 reduced       40,331  pass
+random, seed 3                 reduced       40,315  pass
+dense, seed 4                  reduced       52,265  pass
+random, seed 4, random start   reduced       27,366  pass
 directed                       full          6,794   pass
-random over all symbols        full          51,127  pass
+random over all symbols        full          51,589  pass
 =============================  ============  ======  =============
 
 Longer runs outside the make target also passed: six random seeds of 200,000
@@ -296,6 +296,6 @@ slots and four dense seeds of 200,000 slots at reduced size, and two random
 and one dense run over all symbols at full size. Ten hand-made one-line faults
 in forwarding, window membership, overflow editing, crossing time, the
 best-price search and the re-centering engine were each caught by the
-directed or the random test. The testbench also builds and passes under
-Verilator with assertions on, but its C++ build takes about 13 minutes. Line
+directed or the random test. The directed, random and dense tests also pass
+under Verilator with assertions on, from a build of about 2.5 minutes. Line
 and branch coverage and formal proofs have not been run on this unit.

@@ -241,6 +241,19 @@ module vq_book_header
     symbol_data_o <= symbol_data;
   end
 
+`ifndef SYNTHESIS
+  logic merge_known;
+
+  // every header that is written or merged belongs to a known symbol
+  always_comb begin
+    merge_known = 1'b1;
+    if (write6_q && $isunknown(symbol6_q)) merge_known = 1'b0;
+    if (write7_q && $isunknown(symbol7_q)) merge_known = 1'b0;
+    if (write8_q && $isunknown(symbol8_q)) merge_known = 1'b0;
+  end
+
+  `VQ_ASSERT(a_merge_known, clk_i, rst_ni, merge_known)
+`endif
   `VQ_ASSERT(a_before_known, clk_i, rst_ni,
              ((op5.kind == HDR_OP) || (op5.kind == HDR_READ)) |-> !$isunknown(prior))
   `VQ_ASSERT(a_time_order, clk_i, rst_ni,
