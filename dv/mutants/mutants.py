@@ -193,7 +193,7 @@ def run(args):
     if not selected:
         print("no mutants selected")
         return 1
-    waived = {row["id"] for row in rows if row["status"].startswith("waived")}
+    waived = {row["id"] for row in rows if row["status"].startswith(("waived", "equivalent"))}
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = list(pool.map(lambda row: run_one(row, workdir), selected))
@@ -206,6 +206,41 @@ def run(args):
     return 1 if failures else 0
 
 
+def prove(args):
+    # equivalence of a surviving mutant's module with the original, by SymbiYosys's eqy
+    row = next(row for row in read_table() if row["id"] == args.id)
+    work = os.path.join(ROOT, "build", "mutants", f"prove{row['id']}")
+    os.makedirs(work, exist_ok=True)
+    source = os.path.join(ROOT, row["file"])
+    with open(source) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if lines[index].strip() != row["old"]:
+        print(f"mutant {row['id']}: line gone")
+        return 1
+    module = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    gate = list(lines)
+    gate[index] = indent + row["new"] + "\n"
+    shutil.copy(source, os.path.join(work, "gold.sv"))
+    with open(os.path.join(work, "gate.sv"), "w") as handle:
+        handle.writelines(gate)
+    folder = os.path.dirname(row["file"])
+    packages = ["rtl/pkg/full/vq_cfg_pkg.sv", "rtl/pkg/vq_pkg.sv"]
+    packages += sorted(os.path.join(folder, name) for name in os.listdir(os.path.join(ROOT, folder))
+                       if name.endswith("_pkg.sv"))
+    files = " ".join(os.path.join(ROOT, name) for name in packages)
+    with open(os.path.join(work, "prove.eqy"), "w") as handle:
+        for side in ("gold", "gate"):
+            handle.write(f"[{side}]\nread_slang -I{ROOT}/rtl/lib -DSYNTHESIS {files} {side}.sv --top {module}\n"
+                         f"prep -top {module}\n\n")
+        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+    result = subprocess.run(["eqy", "-f", "prove.eqy"], cwd=work, capture_output=True, text=True)
+    verdict = "equivalent" if result.returncode == 0 else "not proved"
+    print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}")
+    return result.returncode
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -215,7 +250,11 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("id")
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "draw":
         draw(args)
         return 0
