@@ -18,6 +18,11 @@ MODEL_TARGETS :=
 KNOWN_FAIL := test-top-replace_window test-top-stash
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
+
+# self-tests of the reference model on hand-worked cases
+UNIT_TESTS += test-model
+test-model:
+	cd dv/model && python3 -m pytest -q -p no:cacheprovider test_model.py
 -include dv/tb/top.mk
 -include syn/synth.mk
 -include dv/coverage/coverage.mk

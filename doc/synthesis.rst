@@ -133,14 +133,22 @@ Top                   Cells    Registers  Area (um2)   Macros  Core,     Core,  
 ``vq_pdir``           111,444  22,990     369,313      1,280   -1,135.4  -959.7      \-      -858          make synth
 ``vq_sketch``         92,520   21,082     260,587      896     -393.8    -36.6       \-      36            make synth
 ``vq_heavy``          799,687  186,048    114,975      0       -428.6    -196.8      \-      -101          make synth
-``vq_alert``          93,909   24,262     244,064      832     -352.6    -236.8      \-      47            make synth
-``vq_csr``            19,335   5,373      3,383        0       -0.1      46.0        \-      8             make synth
+``vq_alert``          104,928  28,953     \-           832     -114.8    -114.8      \-      6             make synth
+``vq_csr``            19,648   5,432      \-           0       13.8      13.8        \-      37            make synth
+``vq_front``          19,625   \-         \-           \-      34        \-          \-      \-            make synth
+``vq_sequencer``      43,941   \-         \-           \-      10        \-          \-      39            make synth
 ====================  =======  =========  ===========  ======  ========  ==========  ======  ============  ==========
 
 Area includes the macros, at 275.2 um2 for each 128 x 64 tile. ``vq_window_bank``
-is timed at its default parameters, one lane of 4,096 words. ``vq_top`` has
-not been synthesized yet, because ``vq_front``, ``vq_sequencer`` and
-``vq_order_table`` have no source.
+is timed at its default parameters, one lane of 4,096 words. A dash is a
+figure that was not recorded. The rows of ``vq_book``, ``vq_window_bank``,
+``vq_pdir``, ``vq_sketch`` and ``vq_heavy`` are from an earlier state of their
+RTL. Those units were pipelined since, and their own runs of ``make synth``
+then missed the clock by 91 to 140 ps on 29- to 32-bit carry chains, with the
+estimate after layout met, but the table was not rebuilt from those runs.
+``vq_order_table`` has not been synthesized alone. The whole ``vq_top`` at
+full size has not completed synthesis: one run was stopped by the machine's
+memory limit while other jobs ran.
 
 Layout
 ------
