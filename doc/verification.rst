@@ -299,12 +299,13 @@ Test                   Result  Measured
 ``silence``            pass    one ``TIME_SKEW``
 ``port_reset``         pass    one ``PORT_RESET`` message on each port
 ``core_reset``         pass
-``core_reset_frame``   fail    the frame in progress at a core reset: see below
+``core_reset_frame``   pass    the frame in progress at a core reset counted once under
+                               ``NOT_READY``
 ``line_rate``          pass    121 alerts, worst latency 62 cycles, no message lost
-``backpressure``       pass    7 ``ALERT_DROPPED``, 113 ``STATS_DROPPED``, worst latency 71
-                               cycles
+``backpressure``       pass    7 ``ALERT_DROPPED``, 116 ``STATS_DROPPED``, heavy-hitter
+                               records checked, worst latency 71 cycles
 ``reconfig``           pass    worst latency 71 cycles
-``seed_switch``        fail    the model keeps one pair state bit per participant
+``seed_switch``        pass    pair state per sketch key, cleared by the restart
 ``crossed``            pass    4 ``CROSSED``, one suspect symbol
 ``replace_window``     fail    the model does not predict ``OVERFLOW_FULL``
 ``stash``              fail    the model does not predict ``TABLE_FULL``
@@ -315,15 +316,9 @@ Test                   Result  Measured
 ``line_rate_full``     pass    119 alerts, worst latency 62 cycles, no message lost
 =====================  ======  ==============================================================
 
-In ``seed_switch``, ``replace_window`` and ``stash`` the design gives the
-outcome that the specification fixes. In ``seed_switch`` the model keeps the
-pair state bit per participant where the specification keeps it per sketch
-key, and with the bit kept per key the model agrees with every record and
-read. In ``replace_window`` the bid side holds 39 levels at least 291 ticks
-from its best, which no window can hold, so 7 of them cannot be placed. In
-``stash`` 97 adds are accepted and 32 refused, then 8 accepted and 1 refused
-after 8 cancels, as the shared buckets fix. The specification does not say
-what happens to a frame in progress at a core reset. The design counts it
-under ``NOT_READY`` and gives the rest of its messages no index, while the
-model takes the frame as cut whole.
-
+``replace_window`` and ``stash`` fail because the reference model does not
+predict ``OVERFLOW_FULL`` or ``TABLE_FULL``, and both are listed as known
+failures. In ``replace_window`` the bid side holds 39 levels at least 291
+ticks from its best, which no window can hold, so 7 of them cannot be placed.
+In ``stash`` 97 adds are accepted and 32 refused, then 8 accepted and 1
+refused after 8 cancels, as the shared buckets fix.

@@ -43,7 +43,7 @@ pair over sliding windows, and writes alert records to a host DMA stream.
 | --- | --- |
 | `rtl/` | the design, with `vq_full.f` and `vq_reduced.f` for the two sizes |
 | `dv/` | unit testbenches, the top-level testbench, the reference model, formal proofs and protocol models |
-| `doc/` | the specification (`interface.rst`), microarchitecture chapters, design review and test plan |
+| `doc/` | the interface specification, microarchitecture chapters, design review, test plan and synthesis notes |
 | `syn/` | constraints and layout configuration |
 | `sw/` | the C register header |
 | `tools/` | the tool commands and versions |
