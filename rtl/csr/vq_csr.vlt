@@ -1,6 +1,4 @@
 `verilator_config
-// the assertion macros sample rst_ni in disable iff, beside its use as the asynchronous reset
-lint_off -rule SYNCASYNCNET -file "*rtl/csr/*"
 // APB protection is ignored by the specification
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csr/vq_csr.sv" -match "*pprot_i*"
 // the slot at the end of the pipeline is watched for its kind, cause and epoch flag only

@@ -1,7 +1,4 @@
 `verilator_config
-// the assertion macros disable on the reset, which Verilator takes for a
-// synchronous use of an asynchronous reset
-lint_off -rule SYNCASYNCNET -file "*rtl/sketch/*"
 // each unit reads only its own fields of the shared configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/sketch/*" -match "*cfg_pending_i*"
 // the sketch reads totals, not the updated pane counters of its banks

@@ -1,7 +1,4 @@
 `verilator_config
-// the assertion macros disable on the reset, which Verilator takes for a
-// synchronous use of an asynchronous reset
-lint_off -rule SYNCASYNCNET -file "*rtl/window/*"
 // each unit reads only its own fields of the shared configuration
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*cfg_pending_i*"
 // the participant directory adds fixed increments, so it takes neither the
