@@ -51,7 +51,7 @@ pair over sliding windows, and writes alert records to a host DMA stream.
 ## Use
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every
@@ -59,7 +59,8 @@ unit and top-level test in the simulator, `make elab` checks the whole
 design for latches, loops and undriven or multiply driven nets, `make formal`
 runs the SymbiYosys proofs, and `make mutants` runs the 30 planted faults of
 `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy)
-against their tests. The tools
+against their tests. `make coverage` reruns the unit tests and two top-level
+tests under Verilator and reports line and branch coverage of the RTL. The tools
 that run each step are listed in `tools/README.rst`.
 
 Protocol models (`make model`, Rumur) and the layout (`make pnr`) run
@@ -79,6 +80,7 @@ constraints in `syn/vq_top.sdc` (see `doc/synthesis.rst`).
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 9.9 | `make test-ingest` |
 | planted faults caught by their unit test | 30, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | 99.4% of lines, 99.0% of branches | `make coverage` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | setup slack at 575 MHz, slow corner, per unit | 0 ps | see `doc/synthesis.rst`; several units miss by up to 140 ps before layout | `make synth` |
 
@@ -99,6 +101,8 @@ constraints in `syn/vq_top.sdc` (see `doc/synthesis.rst`).
   tiles (the sketch) leave router design-rule violations at the tiles' pin
   edges, and the reduced `vq_top` has not been laid out. The gate-level test
   and the start-from-X reset check have not run.
+- The test plan's cover points are listed in the test plan but not measured;
+  `make coverage` counts lines and branches only.
 - The heavy-hitter tracker uses about 195K flip-flops against the plan's
   100K, and the sketch takes 9 cycles against its budget of 8 (the
   participant directory and sketch together meet their 16).
