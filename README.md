@@ -63,10 +63,13 @@ against their tests. `make coverage` reruns the unit tests and two top-level
 tests under Verilator and reports line and branch coverage of the RTL. The tools
 that run each step are listed in `tools/README.rst`.
 
-Protocol models (`make model`, Rumur) and the layout (`make pnr`) run
-outside CI. `make synth` synthesizes the full-size design; `make pnr` lays
-out the reduced build from `rtl/vq_reduced.f` with `syn/config.mk` and the
-constraints in `syn/vq_top.sdc` (see `doc/synthesis.rst`). 
+Protocol models (`make model`, Rumur), synthesis and layout run outside CI.
+`make synth` synthesizes each unit and then the whole design at full size,
+and `make pnr` lays out the reduced build from `rtl/vq_reduced.f` with
+`syn/config.mk` and the constraints in `syn/vq_top.sdc`, as
+`doc/synthesis.rst` describes. Both fall short today, as the known issues
+say.
+
 ## Results
 
 | Figure | Target | Measured | Make target |
