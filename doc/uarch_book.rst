@@ -53,13 +53,18 @@ Cycle  Work
        slot; read the level word, both banks of the occupancy and overflow rows,
        and the header
 1      decode the tick, derive the compare prices, select the forwarding sources
-2      execute: take the side state from the RAM or an earlier result, apply the
-       operation to the window level or the overflow row
+2      execute: test the operation against the RAM word and each earlier result,
+       take the side state and its tests from the RAM or an earlier result, apply
+       the operation to the window level or the overflow row
 3      write the level, occupancy and overflow RAMs; scan the window in groups of
        16 ticks, classify the far levels against the anchor
-4      lowest and highest occupied ticks, best price of the touched side
-5      best bid and offer before and after, crossing test, suspect flags
-6      ``slot_o``, table response and pulses; header RAM write
+4      lowest and highest occupied ticks, best price of the touched side; stream
+       time since the crossing
+5      best bid and offer before and after, crossing test, suspect flags; target
+       anchor and every bound of a step, with all wide adds
+6      ``slot_o``, table response and pulses; header RAM and suspect flag
+       writes; the bounds compared in parallel and the direction chosen
+7      re-centering plan to the engine
 =====  ============================================================================
 
 The side state is a read-modify-write loop that closes in one cycle in the
@@ -86,10 +91,47 @@ a resynchronization and an operation on the        the operation sees the empty 
 symbol in the next slot
 =================================================  ==========================================
 
-A synthesis estimate of the execute stage with its one-cycle loop meets the
-1.739 ns period at the slow corner, with 35 ps to spare, and the search stages
-meet it with 26 ps. Both runs use regular-threshold cells and trade spare time
-for area, so the margin is larger in a build for speed.
+Synthesis builds a plain sum or difference as a ripple chain of full adders,
+about 57 ps a bit at the slow corner, so every sum of 32 or 64 bits in the
+unit is written as 8-bit pieces, each formed for both carries in and chosen by
+the piece below, and the magnitude compares of the execute stage are built
+from 8-bit pieces too. The execute stage makes its compares (far prices
+against the operation's prices, far aggregates against its quantity, window
+membership and the occupancy of the tick) on all four candidate states at
+once, and the forwarding select then picks one set of results. Sums with the
+operation's quantity are formed on the latest result and on the older state
+side by side in the same way. The loop through the latest result therefore
+holds one set of compares or sums and the edit of the row, but not the select
+in front of them. The header merge in front of the time since the crossing is
+chosen a cycle early, the suspect flag is written a cycle after its test and
+forwarded to the next operation on the symbol, and the re-centering search
+compares all bounds of a step in parallel in one stage and picks the step in
+the next. The engine looks only at registered tags of the slots in flight,
+so a slot that enters the book is seen by the engine one cycle later, before
+a step can follow it.
+
+Synthesis of the unit alone at full size (``make synth-vq_book``) gives
+389,072 cells, 25,335 registers and 1,271,455 um2 with 5,328 macros. The
+period is not met before layout. The worst setup slack at the slow corner is
+-74.2 ps, on a register-to-register path, and 30 endpoints miss it by 616 ps
+in all:
+
+=================================================================  ==========
+Path                                                               Slack (ps)
+=================================================================  ==========
+execute loop, a far aggregate of the latest result through its     -74.2
+sum and the row edit back to the result register
+execute loop, from the forwarding select                           -50.5
+suspect flag of the slot, through the flag forwarded from the     -29.1
+write stage
+time since the crossing, from the early merge select               -21.4
+time since the crossing, from the previous operation's time        -17.4
+=================================================================  ==========
+
+The synthesis tool's own estimate after layout meets the period with 26 ps to
+spare, which does not count as meeting it. No path from the unit's inputs
+misses. Before the changes above, and with 2,664 macros from an earlier RAM
+mapping, the unit missed by 115.3 ps with 26,110 ps in all.
 
 Operations
 ----------
@@ -141,9 +183,17 @@ level into it. Both sit in the same level word, because the tick that leaves
 and the tick that enters are 256 apart. A step therefore stops at the first
 occupied tick behind it and at the nearest far level ahead of it, and it can
 cross any run of empty ticks, including jumps of more than 256 ticks when the
-window is empty. A step that would move a level into a full overflow row
-without bringing one in does not run. The side then waits until a later
-operation on it changes the row or the target.
+window is empty.
+
+A step that would move a level into a full overflow row without bringing one
+in is shortened to end one tick before that level, so that it moves no level,
+and the move ends there. When the level already sits at the anchor, no step
+runs. A step cut to one tick (see below) that finds no room is dropped in the
+execute stage, which leaves the anchor at the same place. The settled anchor
+therefore depends only on the levels and the target, not on when the steps
+ran, and it can be worked out from the event stream alone. A move that
+stopped short is taken up again by the next operation on the side that finds
+the anchor more than 32 ticks from the target.
 
 Steps are planned from the state after an operation, at cycle 7, and run in
 the next slot that carries no book operation, resynchronization or level or
@@ -152,10 +202,19 @@ the side path free, so a step can share its slot. When an operation on the
 same side enters the pipeline between the plan and the step, the step moves
 one tick only and checks the anchor and the room in the overflow row in the
 execute stage. The engine works on one side at a time. A side that asks for
-re-centering while the engine is busy is remembered in a flag, and the flags
-are scanned 32 at a time, one group a cycle, when the engine is free. After
-16 steps in a row on one side the engine leaves it for any waiting side and
-flags it again. A step takes at least 8 cycles from plan to plan.
+re-centering while the engine is busy with another side is remembered in a
+flag, and the flags are scanned 32 at a time, one group a cycle, when the
+engine is free. An operation on the side that the engine holds sets no flag,
+because the engine's next plan already sees it. After 16 steps in a row on
+one side the engine leaves it for any waiting side and flags it again. A step
+takes at least 8 cycles from plan to plan.
+
+A move takes at most 65 steps: each step but the last ends where a level
+leaves or enters the window, at most 32 levels enter, and no more than 32
+levels can be outside the window at once. The directed test builds that case
+on each side, 32 far levels entering and 32 window levels leaving in turn,
+and the move completes 516 cycles after the last operation with every slot
+free, against the bound of 520 cycles that the specification gives.
 
 Suspect symbols and crossing
 ----------------------------
@@ -263,39 +322,48 @@ stream, and every symbol and level is read at the end of a run.
 The directed test covers replaces beyond the window on both sides, the touch
 walking 600 ticks with events on both edges of the window and a 10,000-tick
 jump, a full overflow row, a step that waits for room and a stale step that is
-dropped for lack of it, a step that swaps a level out and a far level in, a
-crossed book from a missing cancel with the grace rule and an epoch change of
-the grace, back-to-back operations on one level, one side and one overflow
-row, aggregate overflow, prices at both ends of the range, reject causes,
-out-of-range commands, resynchronization next to operations, and a core reset
-in the middle of traffic followed by an operation in the first slot after
-initialization. The random test runs drifting and jumping markets with far
-levels, crossing orders that are mostly cancelled within the grace, bursts on
-one level, replaces, rejects, resynchronizations and reads, with at most 32
-levels a side so that no level can lack room. The dense test allows 48 levels
-a side. Whether a new level finds room then depends on the window position,
-which the reference does not model, so the testbench lets the pipeline drain
-after each add that could be refused. It accepts a refusal only for a new
-price on a side that already holds 32 levels, and applies it to the
-reference before the next slot.
+dropped for lack of it, a move that stops short of its target for lack of room
+and goes on once an operation passes the hysteresis, a step that swaps a level
+out and a far level in, a crossed book from a missing cancel with the grace
+rule and an epoch change of the grace, back-to-back operations on one level,
+one side and one overflow row, aggregate overflow, prices at both ends of the
+range, reject causes, out-of-range commands, resynchronization next to
+operations, and a core reset in the middle of traffic followed by an
+operation in the first slot after initialization. Each cause of a suspect
+symbol (the four reject causes, a level not placed, an aggregate overflow and
+a crossing past the grace) is followed by a resynchronization, a symbol read
+that shows the flag clear and an operation that reports the symbol healthy.
+The longest move of a side, 65 steps, is built on each side and timed from the
+last operation to the step that reaches the target, which the testbench sees
+in the write stage without reading the side. The random test runs drifting and
+jumping markets with far levels, crossing orders that are mostly cancelled
+within the grace, bursts on one level, replaces, rejects, resynchronizations
+and reads, with at most 32 levels a side so that no level can lack room. The
+dense test allows 48 levels a side. Whether a new level finds room then
+depends on the window position, which the reference does not model, so the
+testbench lets the pipeline drain after each add that could be refused. It
+accepts a refusal only for a new price on a side that already holds 32 levels,
+and applies it to the reference before the next slot.
 
 =============================  ============  ======  =============
 Run                            Build         Slots   Result
 =============================  ============  ======  =============
-directed                       reduced       6,794   pass
+directed                       reduced       11,100  pass
 random, seed 2                 reduced       40,331  pass
 random, seed 3                 reduced       40,315  pass
-dense, seed 4                  reduced       52,265  pass
+dense, seed 4                  reduced       52,493  pass
 random, seed 4, random start   reduced       27,366  pass
-directed                       full          6,794   pass
+directed                       full          11,100  pass
 random over all symbols        full          51,589  pass
 =============================  ============  ======  =============
 
-Longer runs outside the make target also passed: six random seeds of 200,000
-slots and four dense seeds of 200,000 slots at reduced size, and two random
-and one dense run over all symbols at full size. Ten hand-made one-line faults
-in forwarding, window membership, overflow editing, crossing time, the
+Longer runs outside the make target also passed: three random and three dense
+seeds of 150,000 slots at reduced size and one random run of 100,000 slots
+over all symbols at full size. On an earlier state of the unit, before the
+timing changes and the stop short of a move, ten hand-made one-line faults in
+forwarding, window membership, overflow editing, crossing time, the
 best-price search and the re-centering engine were each caught by the
-directed or the random test. The directed, random and dense tests also pass
-under Verilator with assertions on, from a build of about 2.5 minutes. Line
-and branch coverage and formal proofs have not been run on this unit.
+directed or the random test, and that check has not been repeated since. The
+directed, random (seed 2) and dense (seed 4) tests also pass under Verilator
+with assertions on, on the present RTL. Line and branch coverage and formal
+proofs have not been run on this unit.

@@ -141,22 +141,18 @@ module vq_book
   // re-centering steps take the side path of slots that leave it idle
   localparam int unsigned TAGS = LATENCY + 1;
 
-  vq_side_tag_t [TAGS-1:0] tag;
   vq_side_tag_t [TAGS-1:1] tag_q;
   vq_plan_t plan;
   logic inject;
   vq_side_op_t engine_op;
   vq_side_op_t side_op;
 
-  assign tag[0] = '{kind: slot_side.kind, symbol: slot_side.symbol, side: slot_side.side};
-  assign tag[TAGS-1:1] = tag_q;
-
   vq_book_recenter u_recenter (
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .enable_i(init_done_q),
       .plan_i  (plan),
-      .tag_i   (tag),
+      .tag_i   (tag_q),
       .idle_i  (slot_side.kind == SOP_NONE),
       .inject_o(inject),
       .op_o    (engine_op)
@@ -258,17 +254,24 @@ module vq_book
     end
   end
 
-  // active cross grace, switched where the header stage uses it
+  // active cross grace, switched where the header stage uses it. The epoch flag of
+  // stage 5 is registered from stage 4 so that the select does not wait for the slot's
+  // valid gating.
+  logic epoch5_q;
   logic [31:0] grace_q;
   logic [31:0] grace5;
 
-  assign grace5 = slot[5].epoch ? cfg_pending_i.cross_grace_ns : grace_q;
+  assign grace5 = epoch5_q ? cfg_pending_i.cross_grace_ns : grace_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      grace_q <= '0;
-    end else if (cfg_load_i || slot[5].epoch) begin
-      grace_q <= cfg_pending_i.cross_grace_ns;
+      epoch5_q <= 1'b0;
+      grace_q  <= '0;
+    end else begin
+      epoch5_q <= slot[4].epoch;
+      if (cfg_load_i || epoch5_q) begin
+        grace_q <= cfg_pending_i.cross_grace_ns;
+      end
     end
   end
 
@@ -331,6 +334,7 @@ module vq_book
       (slot_i.op.second && (slot_i.op.kind != BOOK_NONE)) |-> (replace_prev_q && (slot_i.op.kind == BOOK_ADD)))
   `VQ_ASSERT(a_replace_pairs, clk_i, rst_ni,
              replace_prev_q |-> (slot_i.op.second && (slot_i.op.kind == BOOK_ADD)))
+  `VQ_ASSERT(a_epoch_stage5, clk_i, rst_ni, epoch5_q == slot[5].epoch)
   `VQ_ASSERT_KNOWN(a_slot_kind_known, clk_i, rst_ni, slot_o.kind)
   `VQ_ASSERT_KNOWN(a_pulses_known, clk_i, rst_ni, {overflow_full_o, agg_overflow_o, crossed_o,
                                                    suspect_o, tbl_resp_o.valid})

@@ -6,26 +6,28 @@ module vq_book_exec
   import vq_cfg_pkg::*;
   import vq_book_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  vq_side_op_t                     op_i,
-    input  logic         [WINDOW_TICKS-1:0] tick_onehot_i,
-    input  logic         [      PAGE_W-1:0] page_below_i,
-    input  logic                            page_below_ok_i,
-    input  logic         [     PRICE_W-1:0] match_price_i,
-    input  logic         [     PRICE_W-1:0] order_price_i,
-    input  vq_side_row_t                    row_i,
-    input  logic         [WINDOW_TICKS-1:0] occ_i,
-    input  logic         [       AGG_W-1:0] level_i,
-    output vq_side_row_t                    row_o,
-    output logic         [WINDOW_TICKS-1:0] occ_o,
-    output logic         [       AGG_W-1:0] level_o,
-    output logic                            row_we_o,
-    output logic                            level_we_o,
-    output logic                            agg_overflow_o,
-    output logic                            overflow_full_o,
-    output logic                            step_ok_o,
-    output logic         [      RESP_W-1:0] read_data_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  vq_side_op_t                                   op_i,
+    input  logic         [   WINDOW_TICKS-1:0]            tick_onehot_i,
+    input  vq_row_test_t                                  test_i,
+    input  logic         [            AGG_W:0]            level_sum_i,
+    input  logic         [          AGG_W-1:0]            level_diff_i,
+    input  logic                                          level_drains_i,
+    input  logic         [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_updated_i,
+    input  logic         [        PRICE_W-1:0]            order_price_i,
+    input  vq_side_row_t                                  row_i,
+    input  logic         [   WINDOW_TICKS-1:0]            occ_i,
+    input  logic         [          AGG_W-1:0]            level_i,
+    output vq_side_row_t                                  row_o,
+    output logic         [   WINDOW_TICKS-1:0]            occ_o,
+    output logic         [          AGG_W-1:0]            level_o,
+    output logic                                          row_we_o,
+    output logic                                          level_we_o,
+    output logic                                          agg_overflow_o,
+    output logic                                          overflow_full_o,
+    output logic                                          step_ok_o,
+    output logic         [         RESP_W-1:0]            read_data_o
 );
 
   logic occupied;
@@ -36,19 +38,9 @@ module vq_book_exec
   assign anchor = row_i.anchor;
 
   // the level ram is never cleared, so its word counts only under an occupied tick
-  assign occupied = |(occ_i & tick_onehot_i);
+  assign occupied = test_i.occupied;
   assign level_now = occupied ? level_i : '0;
-
-  // test window membership by page and tick, so the loop holds no subtract. The price
-  // is in the anchor's page at or above its tick, or in the next page below it.
-  logic same_page;
-  logic next_page;
-  logic tick_at_or_above;
-
-  assign same_page = op_i.price[PRICE_W-1:TICK_W] == anchor[PRICE_W-1:TICK_W];
-  assign next_page = page_below_ok_i && (page_below_i == anchor[PRICE_W-1:TICK_W]);
-  assign tick_at_or_above = op_i.price[TICK_W-1:0] >= anchor[TICK_W-1:0];
-  assign in_window = (same_page && tick_at_or_above) || (next_page && !tick_at_or_above);
+  assign in_window = test_i.in_window;
 
   // window level
   logic [AGG_W:0] level_sum;
@@ -58,9 +50,9 @@ module vq_book_exec
   logic [AGG_W-1:0] window_level;
   logic window_occupied;
 
-  assign level_sum = {1'b0, level_i} + {1'b0, op_i.qty};
-  assign level_diff = level_i - op_i.qty;
-  assign level_drains = level_i <= op_i.qty;
+  assign level_sum = level_sum_i;
+  assign level_diff = level_diff_i;
+  assign level_drains = level_drains_i;
   assign window_overflow = occupied && level_sum[AGG_W];
 
   always_comb begin
@@ -106,11 +98,14 @@ module vq_book_exec
   vq_book_ovf_edit u_edit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .side_i        (op_i.side),
       .edit_i        (edit),
-      .match_price_i (match_price_i),
       .order_price_i (order_price_i),
       .qty_i         (op_i.qty),
+      .equal_i       (test_i.equal),
+      .ahead_i       (test_i.ahead),
+      .drains_i      (test_i.drains),
+      .carry_i       (test_i.carry),
+      .updated_i     (far_updated_i),
       .move_out_i    (occupied),
       .move_level_i  (move_level),
       .level_i       (row_i.level),
@@ -202,7 +197,8 @@ module vq_book_exec
   end
 
   logic unused_op;
-  assign unused_op = ^{op_i.engine, op_i.symbol, op_i.tick, op_i.step.up, op_i.step.exact};
+  assign unused_op = ^{op_i.engine, op_i.symbol, op_i.side, op_i.tick, op_i.price, op_i.step.up,
+                       op_i.step.exact};
 
   `VQ_ASSERT(a_tick_onehot, clk_i, rst_ni, (op_i.kind != SOP_NONE) |-> $onehot(tick_onehot_i))
   `VQ_ASSERT(a_step_anchor, clk_i, rst_ni, move_ok |-> anchor_ok)

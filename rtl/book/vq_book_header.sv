@@ -98,15 +98,25 @@ module vq_book_header
     hdr4 = merge(hdr4_q, write6_q, symbol6_q, new6_q, op4_q.symbol);
   end
 
-  // stream time elapsed since the crossing, against the state before the previous
-  // operation and against that operation itself in case it is the one that crossed
-  logic [TIME_W:0] elapsed_held;
-  logic [TIME_W:0] elapsed_prev;
+  // Stream time elapsed since the crossing, against the state before the previous
+  // operation and against that operation itself in case it is the one that crossed.
+  // The header written at stage 6 next cycle comes from the operation at stage 5 now, so
+  // the merge in front of the difference is chosen a cycle early.
+  logic held_from_write4_q;
+  logic [TIME_W-1:0] since4;
   logic [TIME_W:0] elapsed_held5_q;
   logic [TIME_W:0] elapsed_prev5_q;
 
-  assign elapsed_held = {1'b0, op4_q.time_ns} - {1'b0, hdr4.crossing.since};
-  assign elapsed_prev = {1'b0, op4_q.time_ns} - {1'b0, op5.time_ns};
+  assign since4 = held_from_write4_q ? new6_q.crossing.since : hdr4_q.crossing.since;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_from_write4_q <= 1'b0;
+    end else begin
+      held_from_write4_q <= ((op5.kind == HDR_OP) || (op5.kind == HDR_CLEAR)) &&
+          (op5.symbol == op3_q.symbol);
+    end
+  end
 
   // stage 5, the operation's own result
   logic prev_writes;
@@ -120,6 +130,8 @@ module vq_book_header
   logic cross_fault;
   logic cross_new;
   logic [SYMBOLS-1:0] suspect_q;
+  logic suspect_write6_q;
+  logic suspect_value6_q;
   logic suspect_before;
   logic suspect_after;
   logic causes;
@@ -145,8 +157,9 @@ module vq_book_header
   // the first half of a replace leaves the crossing state alone
   assign crossed = after_bbo.bid_valid && after_bbo.ask_valid && (after_bbo.bid >= after_bbo.ask);
   assign check = (op5.kind == HDR_OP) && !op5.replace_first;
-  assign past_grace = !elapsed[TIME_W] &&
-      ((elapsed[TIME_W-1:32] != '0) || (elapsed[31:0] > grace_i));
+  assign past_grace = !elapsed[TIME_W] && ((elapsed[TIME_W-1:32] != '0) || gt32(
+      elapsed[31:0], grace_i
+  ));
   assign cross_fault = check && crossed && prior.crossing.valid && past_grace;
   assign cross_new = check && crossed && !prior.crossing.valid;
 
@@ -162,16 +175,24 @@ module vq_book_header
     end
   end
 
-  assign suspect_before = suspect_q[op5.symbol];
+  // the flags are written a cycle late, so the flag written last is forwarded
+  assign suspect_before = (suspect_write6_q && (symbol6_q == op5.symbol)) ? suspect_value6_q :
+      suspect_q[op5.symbol];
   assign causes = op5.reject || cross_fault ||
       ((op5.kind == HDR_OP) && (agg_overflow_i || overflow_full_i));
   assign suspect_after = (op5.kind == HDR_CLEAR) ? 1'b0 : (suspect_before || causes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      suspect_write6_q <= 1'b0;
+      suspect_value6_q <= 1'b0;
       suspect_q <= '0;
-    end else if (op5.kind != HDR_NONE) begin
-      suspect_q[op5.symbol] <= suspect_after;
+    end else begin
+      suspect_write6_q <= op5.kind != HDR_NONE;
+      suspect_value6_q <= suspect_after;
+      if (suspect_write6_q) begin
+        suspect_q[symbol6_q] <= suspect_value6_q;
+      end
     end
   end
 
@@ -231,8 +252,8 @@ module vq_book_header
     hdr3_q <= hdr2;
     hdr4_q <= hdr3;
     hdr5_q <= hdr4;
-    elapsed_held5_q <= elapsed_held;
-    elapsed_prev5_q <= elapsed_prev;
+    elapsed_held5_q <= sub64(op4_q.time_ns, since4);
+    elapsed_prev5_q <= sub64(op4_q.time_ns, op5.time_ns);
     new6_q <= new5;
     new7_q <= new6_q;
     new8_q <= new7_q;

@@ -6,22 +6,25 @@ module vq_book_ovf_edit
   import vq_cfg_pkg::*;
   import vq_book_pkg::*;
 (
-    input  logic                                clk_i,
-    input  logic                                rst_ni,
-    input  vq_side_e                            side_i,
-    input  vq_edit_e                            edit_i,
-    input  logic          [        PRICE_W-1:0] match_price_i,
-    input  logic          [        PRICE_W-1:0] order_price_i,
-    input  logic          [          QTY_W-1:0] qty_i,
-    input  logic                                move_out_i,
-    input  vq_ovf_level_t                       move_level_i,
-    input  vq_ovf_level_t [OVERFLOW_LEVELS-1:0] level_i,
-    output vq_ovf_level_t [OVERFLOW_LEVELS-1:0] level_o,
-    output logic                                match_o,
-    output logic          [          AGG_W-1:0] match_agg_o,
-    output logic                                agg_overflow_o,
-    output logic                                full_o,
-    output logic                                move_ok_o
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    input  vq_edit_e                                       edit_i,
+    input  logic          [        PRICE_W-1:0]            order_price_i,
+    input  logic          [          QTY_W-1:0]            qty_i,
+    input  logic          [OVERFLOW_LEVELS-1:0]            equal_i,
+    input  logic          [OVERFLOW_LEVELS-1:0]            ahead_i,
+    input  logic          [OVERFLOW_LEVELS-1:0]            drains_i,
+    input  logic          [OVERFLOW_LEVELS-1:0]            carry_i,
+    input  logic          [OVERFLOW_LEVELS-1:0][AGG_W-1:0] updated_i,
+    input  logic                                           move_out_i,
+    input  vq_ovf_level_t                                  move_level_i,
+    input  vq_ovf_level_t [OVERFLOW_LEVELS-1:0]            level_i,
+    output vq_ovf_level_t [OVERFLOW_LEVELS-1:0]            level_o,
+    output logic                                           match_o,
+    output logic          [          AGG_W-1:0]            match_agg_o,
+    output logic                                           agg_overflow_o,
+    output logic                                           full_o,
+    output logic                                           move_ok_o
 );
 
   localparam int unsigned N = OVERFLOW_LEVELS;
@@ -32,26 +35,13 @@ module vq_book_ovf_edit
   logic [N-1:0] drains;
   logic [N-1:0][AGG_W-1:0] updated;
 
-  // per-level compares and sums, all in parallel
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      logic [AGG_W:0] sum;
-      equal[i] = level_i[i].valid && (level_i[i].price == match_price_i);
-      if (side_i == SIDE_BID) begin
-        ahead[i] = level_i[i].valid && (level_i[i].price > order_price_i);
-      end else begin
-        ahead[i] = level_i[i].valid && (level_i[i].price < order_price_i);
-      end
-      sum = {1'b0, level_i[i].agg} + {1'b0, qty_i};
-      carry[i] = sum[AGG_W];
-      drains[i] = level_i[i].agg <= qty_i;
-      if (edit_i == EDIT_ADD) begin
-        updated[i] = sum[AGG_W-1:0];
-      end else begin
-        updated[i] = level_i[i].agg - qty_i;
-      end
-    end
-  end
+  // the compares come from the side stage, made before the forwarding select
+  assign equal   = equal_i;
+  assign ahead   = ahead_i;
+  assign drains  = drains_i;
+  assign carry   = carry_i;
+
+  assign updated = updated_i;
 
   logic match;
   logic full;

@@ -133,6 +133,16 @@ package vq_book_pkg;
     logic [AGG_W-1:0]        level;
   } vq_side_res_t;
 
+  // execute-stage tests of one candidate side state against the operation
+  typedef struct packed {
+    logic [OVERFLOW_LEVELS-1:0] equal;
+    logic [OVERFLOW_LEVELS-1:0] ahead;
+    logic [OVERFLOW_LEVELS-1:0] drains;
+    logic [OVERFLOW_LEVELS-1:0] carry;
+    logic                       occupied;
+    logic                       in_window;
+  } vq_row_test_t;
+
   typedef struct packed {
     vq_hdr_kind_e        kind;
     logic [SYMBOL_W-1:0] symbol;
@@ -181,7 +191,7 @@ package vq_book_pkg;
     logic                full;
   } vq_span_t;
 
-  // search pipeline, target and limits
+  // search pipeline, target and the bounds of one step each way
   typedef struct packed {
     vq_side_kind_e       kind;
     logic                engine;
@@ -192,15 +202,22 @@ package vq_book_pkg;
     logic [PRICE_W-1:0]  target;
     logic [PRICE_W:0]    anchor_plus;
     logic [PRICE_W:0]    anchor_minus;
-    logic                occupied;
     logic [PRICE_W:0]    up_occ;
-    logic [PRICE_W:0]    down_occ;
-    vq_best_t            next_up;
-    vq_best_t            next_down;
+    logic [PRICE_W:0]    up_far;
+    logic                down_occ_valid;
+    logic [PRICE_W-1:0]  down_occ;
+    logic                down_far_valid;
+    logic [PRICE_W-1:0]  down_far;
+    logic [PRICE_W-1:0]  up_creep;
+    logic                up_stuck;
+    logic [PRICE_W-1:0]  down_creep;
+    logic                down_stuck;
+    logic [PRICE_W-1:0]  anchor_inc;
+    logic [PRICE_W-1:0]  anchor_dec;
     logic                full;
   } vq_limit_t;
 
-  // search pipeline, candidate anchors
+  // search pipeline, what bounds the step in the chosen direction
   typedef struct packed {
     logic                valid;
     logic                engine;
@@ -209,13 +226,14 @@ package vq_book_pkg;
     logic                need;
     logic                up;
     logic [PRICE_W-1:0]  anchor;
-    logic [PRICE_W-1:0]  anchor_up;
-    logic [PRICE_W-1:0]  anchor_down;
-    logic                occupied;
-    logic [PRICE_W:0]    up_occ;
-    logic [PRICE_W:0]    down_occ;
-    vq_best_t            next_up;
-    vq_best_t            next_down;
+    logic [PRICE_W-1:0]  target;
+    logic                leaves;
+    logic                enters;
+    logic [PRICE_W-1:0]  occ_bound;
+    logic [PRICE_W-1:0]  far_bound;
+    logic [PRICE_W-1:0]  creep;
+    logic                stuck;
+    logic [PRICE_W-1:0]  anchor_one;
     logic                full;
   } vq_reach_t;
 
@@ -247,6 +265,61 @@ package vq_book_pkg;
     logic [TICK_W-1:0]   tick_multi;
     logic [TICK_W-1:0]   tick_one;
   } vq_hold_t;
+
+  // Wide sums are written as 8-bit pieces, each formed for both carries in and chosen
+  // by the piece below. Synthesis otherwise builds them as ripple chains of full adders,
+  // about 57 ps a bit at the slow corner, which no stage of this unit has room for.
+  localparam int unsigned PIECE_W = 8;
+
+  // {carry out, a + b + carry in}
+  function automatic logic [32:0] add32(input logic [31:0] a, input logic [31:0] b,
+                                        input logic carry_in);
+    logic [32:0] result;
+    logic carry;
+    logic [PIECE_W:0] with0;
+    logic [PIECE_W:0] with1;
+    carry = carry_in;
+    for (int k = 0; k < 32 / PIECE_W; k++) begin
+      with0 = {1'b0, a[PIECE_W*k+:PIECE_W]} + {1'b0, b[PIECE_W*k+:PIECE_W]};
+      with1 = {1'b0, a[PIECE_W*k+:PIECE_W]} + {1'b0, b[PIECE_W*k+:PIECE_W]} + (PIECE_W + 1)'(1);
+      result[PIECE_W*k+:PIECE_W] = carry ? with1[PIECE_W-1:0] : with0[PIECE_W-1:0];
+      carry = carry ? with1[PIECE_W] : with0[PIECE_W];
+    end
+    result[32] = carry;
+    return result;
+  endfunction
+
+  // {borrow, a - b}, the same as a 33-bit difference of the zero-extended words
+  function automatic logic [32:0] sub32(input logic [31:0] a, input logic [31:0] b);
+    logic [32:0] sum;
+    sum = add32(a, ~b, 1'b1);
+    return {~sum[32], sum[31:0]};
+  endfunction
+
+  // {borrow, a - b} on 64 bits, the upper half formed for both borrows of the lower
+  function automatic logic [64:0] sub64(input logic [63:0] a, input logic [63:0] b);
+    logic [32:0] low;
+    logic [32:0] high0;
+    logic [32:0] high1;
+    low   = add32(a[31:0], ~b[31:0], 1'b1);
+    high0 = add32(a[63:32], ~b[63:32], 1'b0);
+    high1 = add32(a[63:32], ~b[63:32], 1'b1);
+    return low[32] ? {~high1[32], high1[31:0], low[31:0]} : {~high0[32], high0[31:0], low[31:0]};
+  endfunction
+
+  // a > b, from 8-bit pieces combined from the top
+  function automatic logic gt32(input logic [31:0] a, input logic [31:0] b);
+    logic greater;
+    greater = 1'b0;
+    for (int k = 0; k < 32 / PIECE_W; k++) begin
+      logic [PIECE_W-1:0] piece_a;
+      logic [PIECE_W-1:0] piece_b;
+      piece_a = a[PIECE_W*k+:PIECE_W];
+      piece_b = b[PIECE_W*k+:PIECE_W];
+      greater = (piece_a > piece_b) || ((piece_a == piece_b) && greater);
+    end
+    return greater;
+  endfunction
 
   function automatic logic row_hit(input vq_side_tag_t tag, input logic [SYMBOL_W-1:0] symbol,
                                    input vq_side_e side);

@@ -9,7 +9,7 @@ module vq_book_recenter
     input  logic                     rst_ni,
     input  logic                     enable_i,
     input  vq_plan_t                 plan_i,
-    input  vq_side_tag_t [LATENCY:0] tag_i,
+    input  vq_side_tag_t [LATENCY:1] tag_i,
     input  logic                     idle_i,
     output logic                     inject_o,
     output vq_side_op_t              op_o
@@ -27,23 +27,28 @@ module vq_book_recenter
   logic [BURST_W-1:0] burst_d;
   logic waiting_q;
 
-  // a plan is stale once a younger operation has touched its side
+  // A plan is stale once a younger operation has touched its side. Only registered tags
+  // are looked at: the slot entering now is seen one cycle later, before any step can
+  // take a slot after it.
   logic plan_stale;
   logic plan_cleared;
   logic plan_take;
+  logic plan_own;
   logic [ROW_W-1:0] plan_row;
 
   always_comb begin
     plan_stale   = 1'b0;
     plan_cleared = 1'b0;
-    for (int k = 0; k <= LATENCY; k++) begin
+    for (int k = 1; k <= LATENCY; k++) begin
       plan_stale |= row_hit(tag_i[k], plan_i.symbol, plan_i.side);
       plan_cleared |= (tag_i[k].kind == SOP_CLEAR) && (tag_i[k].symbol == plan_i.symbol);
     end
   end
 
   assign plan_take = plan_i.need && !plan_cleared && (plan_stale || !plan_i.blocked);
-  assign plan_row  = {plan_i.symbol, plan_i.side};
+  assign plan_own = (mode_q != ENGINE_FREE) && (plan_i.symbol == hold_q.symbol) &&
+      (plan_i.side == hold_q.side);
+  assign plan_row = {plan_i.symbol, plan_i.side};
 
   // a side that has had its run of steps makes way for other waiting sides
   logic yield;
@@ -92,10 +97,12 @@ module vq_book_recenter
 
   logic hold_touched;
   logic hold_cleared;
+  logic hold_stale;
 
-  assign hold_touched = row_hit(tag_i[0], hold_q.symbol, hold_q.side);
-  assign hold_cleared = (tag_i[0].kind == SOP_CLEAR) && (tag_i[0].symbol == hold_q.symbol);
-  assign inject_o = (mode_q == ENGINE_HOLD) && enable_i && idle_i;
+  assign hold_touched = row_hit(tag_i[1], hold_q.symbol, hold_q.side);
+  assign hold_cleared = (tag_i[1].kind == SOP_CLEAR) && (tag_i[1].symbol == hold_q.symbol);
+  assign hold_stale = hold_q.stale || hold_touched;
+  assign inject_o = (mode_q == ENGINE_HOLD) && enable_i && idle_i && !hold_cleared;
 
   always_comb begin
     mode_d  = mode_q;
@@ -104,8 +111,9 @@ module vq_book_recenter
     walk_d  = walk_q;
     burst_d = burst_q;
 
-    // event plans that the engine cannot take now wait as flags
-    if (plan_i.valid && !plan_i.engine && plan_i.need && !plan_i.blocked) begin
+    // event plans that the engine cannot take now wait as flags. The side the engine
+    // works on needs none, because its next plan sees the event.
+    if (plan_i.valid && !plan_i.engine && plan_i.need && !plan_i.blocked && !plan_own) begin
       flags_d[plan_row] = 1'b1;
     end
 
@@ -125,12 +133,11 @@ module vq_book_recenter
         end
       end
       ENGINE_HOLD: begin
+        hold_d.stale = hold_stale;
         if (inject_o) begin
           mode_d = ENGINE_FLIGHT;
         end else if (hold_cleared) begin
           mode_d = ENGINE_FREE;
-        end else if (hold_touched) begin
-          hold_d.stale = 1'b1;
         end
       end
       ENGINE_FLIGHT: begin
@@ -179,17 +186,17 @@ module vq_book_recenter
       op_o.kind = SOP_PROBE;
     end else begin
       op_o.kind = SOP_STEP;
-      op_o.tick = hold_q.stale ? hold_q.tick_one : hold_q.tick_multi;
+      op_o.tick = hold_stale ? hold_q.tick_one : hold_q.tick_multi;
       op_o.step.up = hold_q.up;
-      op_o.step.exact = !hold_q.stale;
+      op_o.step.exact = !hold_stale;
       op_o.step.anchor_from = hold_q.anchor;
-      op_o.step.anchor_to = hold_q.stale ? hold_q.anchor_one : hold_q.anchor_multi;
+      op_o.step.anchor_to = hold_stale ? hold_q.anchor_one : hold_q.anchor_multi;
     end
   end
 
   `VQ_ASSERT(a_engine_alone, clk_i, rst_ni,
              (plan_i.valid && plan_i.engine) |-> (mode_q == ENGINE_FLIGHT))
-  `VQ_ASSERT(a_inject_idle, clk_i, rst_ni, inject_o |-> (tag_i[0].kind == SOP_NONE))
+  `VQ_ASSERT(a_inject_idle, clk_i, rst_ni, inject_o |-> idle_i)
   `VQ_ASSERT_KNOWN(a_mode_known, clk_i, rst_ni, mode_q)
 
 endmodule

@@ -112,7 +112,7 @@ module vq_book_search
     scan_d.symbol = res_i.symbol;
     scan_d.side = res_i.side;
     scan_d.anchor = anchor3;
-    scan_d.next_page = anchor3[PRICE_W-1:TICK_W] + PAGE_W'(1);
+    scan_d.next_page = PAGE_W'(add32(PRICE_W'(anchor3[PRICE_W-1:TICK_W]), '0, 1'b1));
     for (int g = 0; g < GROUPS; g++) begin
       scan_d.upper_any[g] = |upper_occ[g*GROUP_W+:GROUP_W];
       scan_d.upper_msb[g] = group_msb(upper_occ[g*GROUP_W+:GROUP_W]);
@@ -184,13 +184,18 @@ module vq_book_search
     end
   end
 
-  // stage 5, target anchor and the limits of one step
+  // stage 5, target anchor and the bounds of one step, with every wide add here
   logic [PRICE_W:0] target_diff;
+  logic [PRICE_W:0] down_occ5;
   vq_limit_t limit_d;
   vq_limit_t limit_q;
 
-  assign target_diff = {1'b0, span_q.best.price} -
-      {1'b0, (span_q.side == SIDE_BID) ? BID_OFFSET : ASK_OFFSET};
+  localparam logic [PRICE_W:0] UNBOUNDED = {1'b1, {PRICE_W{1'b0}}};
+
+  assign target_diff = sub32(
+      span_q.best.price, (span_q.side == SIDE_BID) ? BID_OFFSET : ASK_OFFSET
+  );
+  assign down_occ5 = sub32(span_q.high, PRICE_W'(WINDOW_TICKS));
 
   always_comb begin
     limit_d.kind = live_q[5] ? span_q.kind : SOP_NONE;
@@ -206,48 +211,51 @@ module vq_book_search
     end else begin
       limit_d.target = target_diff[PRICE_W-1:0];
     end
-    limit_d.anchor_plus = {1'b0, span_q.anchor} + (PRICE_W + 1)'(HYST_TICKS);
-    limit_d.anchor_minus = {1'b0, span_q.anchor} - (PRICE_W + 1)'(HYST_TICKS);
-    limit_d.occupied = span_q.occupied;
-    limit_d.up_occ = {1'b0, span_q.low} + (PRICE_W + 1)'(1);
-    limit_d.down_occ = {1'b0, span_q.high} - (PRICE_W + 1)'(WINDOW_TICKS);
-    limit_d.next_up = span_q.next_up;
-    limit_d.next_down = span_q.next_down;
+    limit_d.anchor_plus = add32(span_q.anchor, PRICE_W'(HYST_TICKS), 1'b0);
+    limit_d.anchor_minus = sub32(span_q.anchor, PRICE_W'(HYST_TICKS));
+
+    // moving up, the lowest tick leaves first and the nearest far level above enters
+    limit_d.up_occ = span_q.occupied ? add32(span_q.low, '0, 1'b1) : UNBOUNDED;
+    limit_d.up_far = span_q.next_up.valid ?
+        sub32(span_q.next_up.price, PRICE_W'(WINDOW_TICKS - 1)) : UNBOUNDED;
+    limit_d.down_occ_valid = span_q.occupied && !down_occ5[PRICE_W];
+    limit_d.down_occ = down_occ5[PRICE_W-1:0];
+    limit_d.down_far_valid = span_q.next_down.valid;
+    limit_d.down_far = span_q.next_down.price;
+
+    // the furthest anchor that keeps the first level to leave inside the window
+    limit_d.up_creep = span_q.low;
+    limit_d.up_stuck = span_q.low[TICK_W-1:0] == span_q.anchor[TICK_W-1:0];
+    limit_d.down_creep = PRICE_W'(sub32(span_q.high, PRICE_W'(WINDOW_TICKS - 1)));
+    limit_d.down_stuck = span_q.high[TICK_W-1:0] == (span_q.anchor[TICK_W-1:0] - TICK_W'(1));
+    limit_d.anchor_inc = PRICE_W'(add32(span_q.anchor, '0, 1'b1));
+    limit_d.anchor_dec = PRICE_W'(add32(span_q.anchor, '1, 1'b0));
     limit_d.full = span_q.full;
   end
 
-  // stage 6, how far one step may go each way
-  logic [PRICE_W:0] up_occ6;
-  logic [PRICE_W:0] up_far6;
+  // stage 6, every compare in parallel, then the direction picks its bounds
   logic [PRICE_W:0] up_target6;
-  logic [PRICE_W:0] up_reach6;
-  logic [PRICE_W-1:0] down_occ6;
-  logic [PRICE_W-1:0] down_far6;
-  logic [PRICE_W-1:0] down_reach6;
+  logic up_occ_first6;
+  logic up_far_first6;
+  logic down_occ_first6;
+  logic down_far_first6;
+  logic up6;
   logic plan_kind6;
   logic beyond6;
   vq_reach_t reach_d;
   vq_reach_t reach_q;
 
-  localparam logic [PRICE_W:0] UNBOUNDED = {1'b1, {PRICE_W{1'b0}}};
-
   assign up_target6 = {1'b0, limit_q.target};
-  assign up_occ6 = limit_q.occupied ? limit_q.up_occ : UNBOUNDED;
-  assign up_far6 = limit_q.next_up.valid ?
-      ({1'b0, limit_q.next_up.price} - (PRICE_W + 1)'(WINDOW_TICKS - 1)) : UNBOUNDED;
-  assign down_occ6 = (limit_q.occupied && !limit_q.down_occ[PRICE_W]) ?
-      limit_q.down_occ[PRICE_W-1:0] : '0;
-  assign down_far6 = limit_q.next_down.valid ? limit_q.next_down.price : '0;
 
-  always_comb begin
-    up_reach6 = up_target6;
-    if (up_occ6 < up_reach6) up_reach6 = up_occ6;
-    if (up_far6 < up_reach6) up_reach6 = up_far6;
-    down_reach6 = limit_q.target;
-    if (down_occ6 > down_reach6) down_reach6 = down_occ6;
-    if (down_far6 > down_reach6) down_reach6 = down_far6;
-  end
+  // a bound that ties with another one moves both levels in one step
+  assign up_occ_first6 = (limit_q.up_occ <= up_target6) && (limit_q.up_occ <= limit_q.up_far);
+  assign up_far_first6 = (limit_q.up_far <= up_target6) && (limit_q.up_far <= limit_q.up_occ);
+  assign down_occ_first6 = limit_q.down_occ_valid && (limit_q.down_occ >= limit_q.target) &&
+      (!limit_q.down_far_valid || (limit_q.down_occ >= limit_q.down_far));
+  assign down_far_first6 = limit_q.down_far_valid && (limit_q.down_far >= limit_q.target) &&
+      (!limit_q.down_occ_valid || (limit_q.down_far >= limit_q.down_occ));
 
+  assign up6 = limit_q.target > limit_q.anchor;
   assign plan_kind6 = live_q[6] && ((limit_q.kind == SOP_ADD) || (limit_q.kind == SOP_SUB) ||
       (limit_q.kind == SOP_STEP) || (limit_q.kind == SOP_PROBE));
   assign beyond6 = ({1'b0, limit_q.target} > limit_q.anchor_plus) ||
@@ -259,40 +267,51 @@ module vq_book_search
     reach_d.engine = limit_q.engine;
     reach_d.symbol = limit_q.symbol;
     reach_d.side = limit_q.side;
-    reach_d.up = limit_q.target > limit_q.anchor;
+    reach_d.up = up6;
     if (limit_q.engine) begin
       reach_d.need = limit_q.best_valid && (limit_q.target != limit_q.anchor);
     end else begin
       reach_d.need = limit_q.best_valid && beyond6;
     end
     reach_d.anchor = limit_q.anchor;
-    reach_d.anchor_up = up_reach6[PRICE_W-1:0];
-    reach_d.anchor_down = down_reach6;
-    reach_d.occupied = limit_q.occupied;
-    reach_d.up_occ = limit_q.up_occ;
-    reach_d.down_occ = limit_q.down_occ;
-    reach_d.next_up = limit_q.next_up;
-    reach_d.next_down = limit_q.next_down;
-    reach_d.full = limit_q.full;
-  end
-
-  // stage 7, the plan
-  logic [PRICE_W-1:0] reach7;
-  logic leaves7;
-  logic enters7;
-
-  assign reach7 = reach_q.up ? reach_q.anchor_up : reach_q.anchor_down;
-
-  always_comb begin
-    if (reach_q.up) begin
-      leaves7 = reach_q.occupied && ({1'b0, reach7} == reach_q.up_occ);
-      enters7 = reach_q.next_up.valid &&
-          ({1'b0, reach7} == ({1'b0, reach_q.next_up.price} - (PRICE_W + 1)'(WINDOW_TICKS - 1)));
+    reach_d.target = limit_q.target;
+    reach_d.full   = limit_q.full;
+    if (up6) begin
+      reach_d.leaves = up_occ_first6;
+      reach_d.enters = up_far_first6;
+      reach_d.occ_bound = limit_q.up_occ[PRICE_W-1:0];
+      reach_d.far_bound = limit_q.up_far[PRICE_W-1:0];
+      reach_d.creep = limit_q.up_creep;
+      reach_d.stuck = limit_q.up_stuck;
+      reach_d.anchor_one = limit_q.anchor_inc;
     end else begin
-      leaves7 = reach_q.occupied && ({1'b0, reach7} == reach_q.down_occ);
-      enters7 = reach_q.next_down.valid && (reach7 == reach_q.next_down.price);
+      reach_d.leaves = down_occ_first6;
+      reach_d.enters = down_far_first6;
+      reach_d.occ_bound = limit_q.down_occ;
+      reach_d.far_bound = limit_q.down_far;
+      reach_d.creep = limit_q.down_creep;
+      reach_d.stuck = limit_q.down_stuck;
+      reach_d.anchor_one = limit_q.anchor_dec;
     end
   end
+
+  // stage 7, the plan. A step that would push a level into a full row stops short of it.
+  logic [PRICE_W-1:0] reach7;
+  logic short7;
+  logic [PRICE_W-1:0] anchor_to7;
+
+  always_comb begin
+    if (reach_q.leaves) begin
+      reach7 = reach_q.occ_bound;
+    end else if (reach_q.enters) begin
+      reach7 = reach_q.far_bound;
+    end else begin
+      reach7 = reach_q.target;
+    end
+  end
+
+  assign short7 = reach_q.leaves && !reach_q.enters && reach_q.full;
+  assign anchor_to7 = short7 ? reach_q.creep : reach7;
 
   always_comb begin
     plan_o.valid = live_q[7] && reach_q.valid;
@@ -300,12 +319,12 @@ module vq_book_search
     plan_o.symbol = reach_q.symbol;
     plan_o.side = reach_q.side;
     plan_o.need = plan_o.valid && reach_q.need;
-    plan_o.blocked = leaves7 && !enters7 && reach_q.full;
+    plan_o.blocked = short7 && reach_q.stuck;
     plan_o.up = reach_q.up;
     plan_o.anchor = reach_q.anchor;
-    plan_o.anchor_multi = reach7;
-    plan_o.anchor_one = reach_q.up ? (reach_q.anchor + PRICE_W'(1)) : (reach_q.anchor - PRICE_W'(1));
-    plan_o.tick_multi = reach_q.up ? (reach7[TICK_W-1:0] - TICK_W'(1)) : reach7[TICK_W-1:0];
+    plan_o.anchor_multi = anchor_to7;
+    plan_o.anchor_one = reach_q.anchor_one;
+    plan_o.tick_multi = reach_q.up ? (anchor_to7[TICK_W-1:0] - TICK_W'(1)) : anchor_to7[TICK_W-1:0];
     plan_o.tick_one = reach_q.up ? reach_q.anchor[TICK_W-1:0] :
         (reach_q.anchor[TICK_W-1:0] - TICK_W'(1));
   end
@@ -334,7 +353,10 @@ module vq_book_search
 
   `VQ_ASSERT(
       a_plan_moves, clk_i, rst_ni,
-      plan_o.need |-> (plan_o.up ? (plan_o.anchor_multi > plan_o.anchor) : (plan_o.anchor_multi < plan_o.anchor)))
+      (plan_o.need && !plan_o.blocked) |-> (plan_o.up ? (plan_o.anchor_multi > plan_o.anchor) : (plan_o.anchor_multi < plan_o.anchor)))
   `VQ_ASSERT(a_plan_in_range, clk_i, rst_ni, plan_o.need |-> (plan_o.anchor_multi <= MAX_ANCHOR))
+  `VQ_ASSERT(
+      a_plan_short_of_target, clk_i, rst_ni,
+      plan_o.need |-> (plan_o.up ? (plan_o.anchor_multi <= reach_q.target) : (plan_o.anchor_multi >= reach_q.target)))
 
 endmodule

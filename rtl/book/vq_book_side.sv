@@ -135,7 +135,7 @@ module vq_book_side
     tick_onehot1[op1.tick] = 1'b1;
   end
 
-  assign page_below1 = op1.price[PRICE_W-1:TICK_W] - PAGE_W'(1);
+  assign page_below1 = PAGE_W'(add32(PRICE_W'(op1.price[PRICE_W-1:TICK_W]), '1, 1'b0));
   assign page_below_ok1 = op1.price[PRICE_W-1:TICK_W] != '0;
 
   // a step brings in the level at match price and pushes out the one at order price
@@ -144,11 +144,11 @@ module vq_book_side
     order_price1 = op1.price;
     if (op1.kind == SOP_STEP) begin
       if (op1.step.up) begin
-        match_price1 = op1.step.anchor_to + PRICE_W'(WINDOW_TICKS - 1);
-        order_price1 = op1.step.anchor_to - PRICE_W'(1);
+        match_price1 = PRICE_W'(add32(op1.step.anchor_to, PRICE_W'(WINDOW_TICKS - 1), 1'b0));
+        order_price1 = PRICE_W'(add32(op1.step.anchor_to, '1, 1'b0));
       end else begin
         match_price1 = op1.step.anchor_to;
-        order_price1 = op1.step.anchor_to + PRICE_W'(WINDOW_TICKS);
+        order_price1 = PRICE_W'(add32(op1.step.anchor_to, PRICE_W'(WINDOW_TICKS), 1'b0));
       end
     end
   end
@@ -214,31 +214,128 @@ module vq_book_side
 
   // execute on the state left by every older operation
   vq_side_row_t row_in;
+  vq_side_row_t row_old;
   logic [OCC_BITS-1:0] occ_in;
+  logic [OCC_BITS-1:0] occ_old;
   logic [AGG_W-1:0] level_in;
+  logic [AGG_W-1:0] level_old;
+
+  always_comb begin
+    if (row_sel2_q[1]) begin
+      row_old = res4.row;
+      occ_old = res4.occ;
+    end else if (row_sel2_q[2]) begin
+      row_old = res5.row;
+      occ_old = res5.occ;
+    end else begin
+      row_old = vq_side_row_t'(row_rdata[op2.side]);
+      occ_old = occ_rdata[op2.side];
+    end
+    if (level_sel2_q[1]) begin
+      level_old = res4.level;
+    end else if (level_sel2_q[2]) begin
+      level_old = res5.level;
+    end else begin
+      level_old = level_rdata;
+    end
+  end
+
+  assign row_in   = row_sel2_q[0] ? res3.row : row_old;
+  assign occ_in   = row_sel2_q[0] ? res3.occ : occ_old;
+  assign level_in = level_sel2_q[0] ? res3.level : level_old;
+
+  // Sums with the operation's quantity are formed on the latest result and on the older
+  // state alike, so that the loop through the latest result holds no forwarding select
+  // in front of an adder.
+  logic [AGG_W:0] level_sum;
+  logic [AGG_W-1:0] level_diff;
+  logic level_drains;
+  logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_updated;
+
+  always_comb begin
+    logic [  AGG_W:0] sum_young;
+    logic [  AGG_W:0] sum_old;
+    logic [AGG_W-1:0] diff_young;
+    logic [AGG_W-1:0] diff_old;
+    sum_young  = add32(res3.level, op2.qty, 1'b0);
+    sum_old    = add32(level_old, op2.qty, 1'b0);
+    diff_young = AGG_W'(sub32(res3.level, op2.qty));
+    diff_old   = AGG_W'(sub32(level_old, op2.qty));
+    level_sum  = level_sel2_q[0] ? sum_young : sum_old;
+    level_diff = level_sel2_q[0] ? diff_young : diff_old;
+    level_drains = level_sel2_q[0] ? !gt32(res3.level, op2.qty) : !gt32(level_old, op2.qty);
+    for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+      logic [AGG_W-1:0] young;
+      logic [AGG_W-1:0] old;
+      if (op2.kind == SOP_ADD) begin
+        young = AGG_W'(add32(res3.row.level[i].agg, op2.qty, 1'b0));
+        old   = AGG_W'(add32(row_old.level[i].agg, op2.qty, 1'b0));
+      end else begin
+        young = AGG_W'(sub32(res3.row.level[i].agg, op2.qty));
+        old   = AGG_W'(sub32(row_old.level[i].agg, op2.qty));
+      end
+      far_updated[i] = row_sel2_q[0] ? young : old;
+    end
+  end
+
+  // The execute stage's tests are made on every candidate state at once, so that the
+  // forwarding select comes after them and the loop through the latest result holds no
+  // wide compare in series with the select.
+  localparam int unsigned CANDIDATES = 4;
+
+  vq_side_row_t [CANDIDATES-1:0] row_cand;
+  logic [CANDIDATES-1:0][OCC_BITS-1:0] occ_cand;
+  vq_row_test_t [CANDIDATES-1:0] test_cand;
+  vq_row_test_t test_in;
+
+  assign row_cand[0] = res3.row;
+  assign row_cand[1] = res4.row;
+  assign row_cand[2] = res5.row;
+  assign row_cand[3] = vq_side_row_t'(row_rdata[op2.side]);
+  assign occ_cand[0] = res3.occ;
+  assign occ_cand[1] = res4.occ;
+  assign occ_cand[2] = res5.occ;
+  assign occ_cand[3] = occ_rdata[op2.side];
+
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      logic [PRICE_W-1:0] anchor;
+      logic same_page;
+      logic next_page;
+      logic tick_at_or_above;
+      anchor = row_cand[c].anchor;
+      for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+        vq_ovf_level_t level;
+        logic [PRICE_W-1:0] better;
+        logic [PRICE_W-1:0] worse;
+        level = row_cand[c].level[i];
+        better = (op2.side == SIDE_BID) ? level.price : order_price2_q;
+        worse = (op2.side == SIDE_BID) ? order_price2_q : level.price;
+        test_cand[c].equal[i] = level.valid && (level.price == match_price2_q);
+        test_cand[c].ahead[i] = level.valid && gt32(better, worse);
+        test_cand[c].drains[i] = !gt32(level.agg, op2.qty);
+        test_cand[c].carry[i] = gt32(level.agg, ~op2.qty);
+      end
+      test_cand[c].occupied = |(occ_cand[c] & tick_onehot2_q);
+
+      // window membership by page and tick: the anchor's page at or above its tick, or
+      // the next page below it
+      same_page = op2.price[PRICE_W-1:TICK_W] == anchor[PRICE_W-1:TICK_W];
+      next_page = page_below_ok2_q && (page_below2_q == anchor[PRICE_W-1:TICK_W]);
+      tick_at_or_above = op2.price[TICK_W-1:0] >= anchor[TICK_W-1:0];
+      test_cand[c].in_window = (same_page && tick_at_or_above) || (next_page && !tick_at_or_above);
+    end
+  end
 
   always_comb begin
     if (row_sel2_q[0]) begin
-      row_in = res3.row;
-      occ_in = res3.occ;
+      test_in = test_cand[0];
     end else if (row_sel2_q[1]) begin
-      row_in = res4.row;
-      occ_in = res4.occ;
+      test_in = test_cand[1];
     end else if (row_sel2_q[2]) begin
-      row_in = res5.row;
-      occ_in = res5.occ;
+      test_in = test_cand[2];
     end else begin
-      row_in = vq_side_row_t'(row_rdata[op2.side]);
-      occ_in = occ_rdata[op2.side];
-    end
-    if (level_sel2_q[0]) begin
-      level_in = res3.level;
-    end else if (level_sel2_q[1]) begin
-      level_in = res4.level;
-    end else if (level_sel2_q[2]) begin
-      level_in = res5.level;
-    end else begin
-      level_in = level_rdata;
+      test_in = test_cand[3];
     end
   end
 
@@ -257,9 +354,11 @@ module vq_book_side
       .rst_ni         (rst_ni),
       .op_i           (op2),
       .tick_onehot_i  (tick_onehot2_q),
-      .page_below_i   (page_below2_q),
-      .page_below_ok_i(page_below_ok2_q),
-      .match_price_i  (match_price2_q),
+      .test_i         (test_in),
+      .level_sum_i    (level_sum),
+      .level_diff_i   (level_diff),
+      .level_drains_i (level_drains),
+      .far_updated_i  (far_updated),
       .order_price_i  (order_price2_q),
       .row_i          (row_in),
       .occ_i          (occ_in),

@@ -190,6 +190,22 @@ module tb_book;
   end
 
 
+  // Re-centering steps of one side as the book writes them. The bound test times the
+  // move from outside, since any read of the side would itself delay the steps.
+  bit watch_on;
+  int unsigned watch_row;
+  longint unsigned watch_target;
+  int unsigned watch_steps;
+  longint unsigned watch_done;
+
+  always @(posedge clk) begin
+    if (watch_on && (dut.u_side.res_o.kind == vq_book_pkg::SOP_STEP) &&
+        (2 * int'(dut.u_side.res_o.symbol) + int'(dut.u_side.res_o.side) == watch_row)) begin
+      watch_steps++;
+      if ((watch_done == 0) && (dut.u_side.res_o.row.anchor == watch_target)) watch_done = cycle;
+    end
+  end
+
   // reference book and the testbench's own orders
   typedef struct {
     int unsigned     symbol;

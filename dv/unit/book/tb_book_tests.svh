@@ -223,6 +223,141 @@ task automatic test_swap();
   read_level(16, BID, 20000);
 endtask
 
+// The longest move of one side: 32 far levels enter and 32 window levels leave in turn,
+// each in a step of its own, then a last step reaches the target. Far prices are mirrored
+// for the ask side.
+task automatic recenter_bound(input int unsigned symbol, input bit side);
+  int unsigned id;
+  int unsigned anchor;
+  int unsigned target;
+  longint unsigned start;
+  use_symbol(symbol);
+  anchor = 99809;
+  add_order(symbol, side, mirror(side, 100000), 10, id);
+  settle();
+  for (int k = 0; k < FAR_LEVELS; k++) begin
+    add_order(symbol, side, mirror(side, anchor + 1 + 2 * k), 3, id);
+  end
+  settle();
+  read_far(symbol, side, 0, side ? mirror(side, anchor + WINDOW - 1) : anchor);
+
+  // the far levels arrive back to back, so the first step waits behind them
+  target = anchor + 2 * FAR_LEVELS + 63;
+  watch_row = row_of(symbol, side);
+  watch_target = side ? mirror(side, target + WINDOW - 1) : target;
+  watch_steps = 0;
+  watch_done = 0;
+  watch_on = 1'b1;
+  for (int k = 0; k < FAR_LEVELS; k++) begin
+    add_order(symbol, side, mirror(side, anchor + WINDOW + 2 * k), 4, id);
+  end
+  start = cycle;
+  idle(1000);
+  watch_on = 1'b0;
+  if (watch_done == 0) begin
+    fail($sformatf("side %0d/%0d never reached its target", symbol, side));
+  end else begin
+    $display(
+        "book_recenter_bound: side %0d/%0d, %0d steps, target reached %0d cycles after the last operation",
+        symbol, side, watch_steps, watch_done - start);
+  end
+  read_far(symbol, side, 0, watch_target);
+  read_symbol(symbol);
+endtask
+
+function automatic int unsigned mirror(input bit side, input int unsigned price);
+  return side ? 300000 - price : price;
+endfunction
+
+// With the overflow row full, a move stops where the next tick would push a level out,
+// and goes on to the target once an operation finds room and the hysteresis passed.
+task automatic test_stop_short();
+  int unsigned id;
+  int unsigned far0;
+  use_symbol(17);
+  add_order(17, BID, 200000, 10, id);
+  settle();
+  read_far(17, BID, 0, 199809);
+  add_order(17, BID, 150000, 5, far0);
+  for (int k = 1; k < FAR_LEVELS; k++) begin
+    add_order(17, BID, 150000 + 3 * k, 5, id);
+  end
+  add_order(17, BID, 199859, 6, id);
+  add_order(17, BID, 200064, 7, id);
+  settle();
+  read_far(17, BID, 0, 199859);
+  read_level(17, BID, 199859);
+
+  // room alone does not restart a move within the hysteresis
+  reduce_order(far0, 0);
+  settle();
+  read_far(17, BID, 0, 199859);
+  add_order(17, BID, 200110, 8, id);
+  settle();
+  read_far(17, BID, 0, settled_anchor(BID, 200110));
+  read_far(17, BID, 0, settled_anchor(BID, 200110), 1'b1, 1'b1, 199859, 6);
+  read_level(17, BID, 199859);
+  read_symbol(17);
+endtask
+
+// each cause of a suspect symbol, cleared by a resynchronization
+task automatic test_suspect_causes();
+  int unsigned id;
+  int unsigned bid;
+  vq_cause_e causes[4] = '{
+      CAUSE_DUP_ORDER,
+      CAUSE_FIELD_MISMATCH,
+      CAUSE_OVER_RESTING,
+      CAUSE_TABLE_FULL
+  };
+  for (int c = 0; c < 4; c++) begin
+    use_symbol(20 + c);
+    add_order(20 + c, BID, 500, 5, id);
+    reject(20 + c, causes[c]);
+    read_symbol(20 + c);
+    resync(20 + c);
+    read_symbol(20 + c);
+    add_order(20 + c, BID, 500, 5, id);
+  end
+
+  // a level that finds no room
+  use_symbol(24);
+  add_order(24, BID, 100000, 1, id);
+  settle();
+  for (int k = 0; k < FAR_LEVELS; k++) add_order(24, BID, 90000 + k, 1, id);
+  add_order(24, BID, 80000, 1, id, 1'b1);
+  read_symbol(24);
+  resync(24);
+  read_symbol(24);
+  read_level(24, BID, 90000);
+  add_order(24, BID, 80000, 1, id);
+  read_symbol(24);
+
+  // an aggregate past 2^32 - 1
+  use_symbol(25);
+  add_order(25, ASK, 700, 64'hFFFF_FFFF, id);
+  add_order(25, ASK, 700, 1, id);
+  read_symbol(25);
+  resync(25);
+  read_symbol(25);
+  read_level(25, ASK, 700);
+
+  // crossed past the grace, then resynchronized while still crossed in the model's view
+  use_symbol(26);
+  now_ns = 10000;
+  add_order(26, BID, 300, 5, bid);
+  add_order(26, ASK, 290, 5, id);
+  now_ns = 11000;
+  add_order(26, ASK, 295, 5, id);
+  read_symbol(26);
+  resync(26);
+  read_symbol(26);
+  now_ns = 11100;
+  add_order(26, BID, 280, 5, id);
+  add_order(26, ASK, 285, 5, id);
+  read_symbol(26);
+endtask
+
 task automatic test_crossed();
   int unsigned lost;
   int unsigned id;
@@ -451,6 +586,11 @@ task automatic run_directed();
   test_back_to_back();
   test_limits();
   test_resync();
+  test_stop_short();
+  test_suspect_causes();
+  settle();
+  recenter_bound(18, BID);
+  recenter_bound(19, ASK);
   final_sweep();
   drain();
   test_reset();
