@@ -5,10 +5,11 @@ The sketch engine (``vq_sketch``) is a count-min sketch of four rows over
 participant-symbol or participant-session keys, with conservative update in
 every pane. Each row is a window bank (see the window bank chapter) of 4,096
 words (256 reduced) and one lane, and the four banks are accessed in
-lockstep. The unit passes every slot with a fixed latency of 9 cycles and
+lockstep. The unit passes every slot with a fixed latency of 8 cycles and
 fills ``slot.pair_estimate`` for counted slots, with zero for every other
 slot. With the participant directory's 7 cycles, the two units together
-take the 16 cycles that the latency budget gives them. A slot is counted under the same rule as in the participant directory.
+take 15 of the 16 cycles that the latency budget gives them. A slot is
+counted under the same rule as in the participant directory.
 
 Key and columns
 ---------------
@@ -16,11 +17,10 @@ Key and columns
 The key is ``(participant << 16) | symbol``, or ``(participant << 16) |
 session`` in session keying, with the key mode of the active configuration.
 Row ``r`` takes the top bits of the low 32 bits of ``key * (seed_r | 1)``.
-The multiply takes three stages. The first registers the key and the odd
-seeds, with the pending set for an epoch slot. The second forms the 32
-partial products of the low 32 bits and reduces them with 3:2 counters to a
-sum word and a carry word. The third adds the two words and takes the
-column.
+The multiply takes two stages. The first forms the 32 partial products of the
+low 32 bits from the slot's key and the odd seeds, with the pending set for
+an epoch slot, and reduces them with 3:2 counters to a sum word and a carry
+word. The second adds the two words and takes the column.
 
 Conservative update
 -------------------
@@ -32,11 +32,11 @@ no deletions, and expiry removes whole panes, so every row's total stays at
 or above the key's windowed count.
 
 An event can meet the event ahead of it on a row word, and its decision
-depends on that event's increments, which are 0 or 1. In cycle 5 each bank
+depends on that event's increments, which are 0 or 1. In cycle 4 each bank
 gives the current-pane counter ``b_r`` as if the event ahead added nothing,
 and whether the event ahead is on the same word and pane. The unit registers,
 for every pair of rows, ``b_r <= b_s``, ``b_r < b_s`` and ``b_r <= b_s + 1``.
-In cycle 6 row ``r`` is incremented when, for every other row ``s``, the
+In cycle 5 row ``r`` is incremented when, for every other row ``s``, the
 comparison picked by the carries holds:
 
 ==============  ==============  ====================
@@ -57,7 +57,7 @@ The reported estimate is the smallest updated total plus ``pre_restart_i``,
 the count the participant directory gives with the slot. The directory gives
 zero except in the 15 panes after a restart (see the participant directory
 chapter). The count is passed to every bank as its bias, so it joins each
-row's total in the banks' sum stage, and cycle 8 only compares the four
+row's total in the banks' sum stage, and cycle 7 only compares the four
 totals and takes the smallest, the lowest row on a tie. Table reads and
 uncounted slots pass a bias of zero.
 
@@ -90,15 +90,15 @@ Pipeline
 =====  =========================================================================
 Cycle  Work
 =====  =========================================================================
-0      key and odd seeds, pane offset
-1      partial products reduced to two words, pane plus offset
-2      carry chain of the product, columns, bank requests
-3-4    bank reads
-5      bases and links, comparisons of every row pair for both carries
-6      decision, bank update with the pre-restart count as bias
-7      bank running totals
-8      smallest total
-9      ``slot_o`` and table response
+0      partial products of the key and odd seeds reduced to two words, pane
+       plus offset
+1      carry chain of the product, columns, bank requests
+2-3    bank reads
+4      bases and links, comparisons of every row pair for both carries
+5      decision, bank update with the pre-restart count as bias
+6      bank running totals
+7      smallest total
+8      ``slot_o`` and table response
 =====  =========================================================================
 
 Ports
@@ -111,7 +111,7 @@ Port                      Dir  Description
 ``cfg_pending_i``         in   pending configuration set (seeds, key mode)
 ``cfg_load_i``            in   load the pending set now
 ``slot_i``                in   slot from the participant directory
-``slot_o``                out  ``slot_i`` 9 cycles later, with ``pair_estimate``
+``slot_o``                out  ``slot_i`` 8 cycles later, with ``pair_estimate``
 ``tbl_resp_o``            out  ``TBL_SKETCH`` response, with the command on ``slot_o``
 ``init_done_o``           out  sweep of the four banks finished
 ``pre_restart_i``         in   ``pre_restart_o`` of the participant directory, with
@@ -161,8 +161,13 @@ Synthesis
 ---------
 
 The unit was synthesized alone at full size on the slow corner with the
-project's constraints (``make synth-vq_sketch``): 85,761 cells, 21,537
-registers, 896 macros and 259,950 um2. The synthesized netlist misses the
-clock by 91 ps on the carry chain of a row's running total, and synthesis's
-own estimate of the layout meets it with 34 ps to spare. Layout of the unit
-has not been run.
+project's constraints (``make synth-vq_sketch``): 116,836 cells, 20,168
+registers, 1,792 macros and 428,314 um2. Every register-to-register path meets
+the clock, the worst with 37 ps to spare on the carry chain of a bank's
+running total. The first hash stage takes the key and the seeds straight
+from ``slot_i`` and ``cfg_pending_i``, so with the unit's input budget of 30%
+of the period that path misses by 370 ps. Both ports are driven by registers
+in the block (the participant directory's slot register and the pending
+configuration set), where the same path is register to register and has
+72 ps to spare. Synthesis's own estimate of the layout meets the clock with
+52 ps to spare. Layout of the unit has not been run.

@@ -30,23 +30,21 @@ module vq_heavy_tree
     logic [INDEX_W-1:0] index;
   } entry_t;
 
-  // The leaves and every level load only on advance_i, so the output is the
-  // smallest {occupied, rank} over the leaves loaded LEVELS + 1 advances
-  // earlier. Padding entries lose every tie.
-  entry_t [LEAVES-1:0] leaf_q;
+  // every level loads only on advance_i, so the output is the smallest
+  // {occupied, rank} over the inputs as they stood LEVELS advances earlier.
+  // Padding entries lose every tie. The owner keeps the rank of a free slot
+  // at 0.
+  entry_t [LEAVES-1:0] leaf;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int i = 0; i < LEAVES; i++) begin
-        leaf_q[i].occupied <= (i >= SLOTS);
-        leaf_q[i].rank     <= (i >= SLOTS) ? '1 : '0;
-        leaf_q[i].index    <= INDEX_W'(i);
-      end
-    end else if (advance_i) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        leaf_q[i].occupied <= occupied_i[i];
-        leaf_q[i].rank     <= occupied_i[i] ? rank_i[i] : '0;
-      end
+  always_comb begin
+    for (int i = 0; i < LEAVES; i++) begin
+      leaf[i].occupied = 1'b1;
+      leaf[i].rank     = '1;
+      leaf[i].index    = INDEX_W'(i);
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      leaf[i].occupied = occupied_i[i];
+      leaf[i].rank     = rank_i[i];
     end
   end
 
@@ -75,7 +73,7 @@ module vq_heavy_tree
     entry_t [RADIX*NODES-1:0] below;
 
     if (level == 1) begin : g_from_leaves
-      assign below = leaf_q;
+      assign below = leaf;
     end else begin : g_from_level
       assign below = g_level[level-1].node_q;
     end

@@ -15,7 +15,7 @@ module vq_sketch
     input logic [TOTAL_W-1:0] pre_restart_i
 );
 
-  localparam int unsigned LATENCY = 9;
+  localparam int unsigned LATENCY = 8;
   localparam int unsigned TAG_W = PANE_TAG_W;
   localparam int unsigned ROWS = SKETCH_ROWS;
   localparam int unsigned ROW_W = $clog2(ROWS);
@@ -104,15 +104,19 @@ module vq_sketch
     };
   endfunction
 
-  // column hash, three stages: the key and the odd seeds, then the partial
-  // products reduced to two words, then the carry chain
-  logic                  h1_valid_q;
-  logic                  h1_counted_q;
-  logic   [SKETCH_W-1:0] h1_column_q;
-  logic   [   TAG_W-1:0] h1_pane_q;
-  logic   [   TAG_W-1:0] h1_offset_q;
-  logic   [        31:0] h1_key_q;
-  seeds_t                h1_seed_q;
+  // column hash, two stages: the partial products of the key and the odd
+  // seeds reduced to two words, then the carry chain
+  logic                      h1_valid_q;
+  logic                      h1_counted_q;
+  logic       [SKETCH_W-1:0] h1_column_q;
+  logic       [   TAG_W-1:0] h1_pane_q;
+  redundant_t [    ROWS-1:0] h1_product_q;
+  logic       [        31:0] key;
+
+  assign key = {
+    slot_i.msg.participant,
+    (key_mode == KEY_SESSION) ? {8'd0, slot_i.msg.session} : slot_i.msg.symbol
+  };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,38 +130,9 @@ module vq_sketch
 
   always_ff @(posedge clk_i) begin
     h1_column_q <= slot_i.cmd.data[16+:SKETCH_W];
-    h1_pane_q <= pane;
-    h1_offset_q <= offset;
-    h1_key_q <= {
-      slot_i.msg.participant,
-      (key_mode == KEY_SESSION) ? {8'd0, slot_i.msg.session} : slot_i.msg.symbol
-    };
+    h1_pane_q   <= pane + offset;
     for (int r = 0; r < ROWS; r++) begin
-      h1_seed_q[r] <= seed[r] | 32'd1;
-    end
-  end
-
-  logic                      h2_valid_q;
-  logic                      h2_counted_q;
-  logic       [SKETCH_W-1:0] h2_column_q;
-  logic       [   TAG_W-1:0] h2_pane_q;
-  redundant_t [    ROWS-1:0] h2_product_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      h2_valid_q   <= 1'b0;
-      h2_counted_q <= 1'b0;
-    end else begin
-      h2_valid_q   <= h1_valid_q;
-      h2_counted_q <= h1_counted_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    h2_column_q <= h1_column_q;
-    h2_pane_q   <= h1_pane_q + h1_offset_q;
-    for (int r = 0; r < ROWS; r++) begin
-      h2_product_q[r] <= low_product(h1_key_q, h1_seed_q[r]);
+      h1_product_q[r] <= low_product(key, seed[r] | 32'd1);
     end
   end
 
@@ -166,8 +141,8 @@ module vq_sketch
 
   always_comb begin
     for (int r = 0; r < ROWS; r++) begin
-      product[r] = h2_product_q[r][0] + h2_product_q[r][1];
-      column[r]  = h2_counted_q ? product[r][31-:SKETCH_W] : h2_column_q;
+      product[r] = h1_product_q[r][0] + h1_product_q[r][1];
+      column[r]  = h1_counted_q ? product[r][31-:SKETCH_W] : h1_column_q;
     end
   end
 
@@ -194,9 +169,9 @@ module vq_sketch
     ) u_bank (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .req_valid_i(h2_valid_q),
+        .req_valid_i(h1_valid_q),
         .req_key_i  (column[r]),
-        .pane_i     (h2_pane_q),
+        .pane_i     (h1_pane_q),
         .base_o     (base[r]),
         .link_o     (link[r]),
         .inc_i      (inc[r]),

@@ -6,8 +6,9 @@ module tb_heavy;
 
   localparam int unsigned SLOTS = HH_SLOTS;
   localparam int unsigned LEVELS = (HH_SLOT_W + 1) / 2;
-  localparam int unsigned SNAPSHOT_AGE = LEVELS + 1;
-  localparam int unsigned READ_LATENCY = 3;
+  localparam int unsigned SNAPSHOT_AGE = LEVELS;
+  localparam int unsigned RERANK_DELAY = 8;
+  localparam int unsigned READ_LATENCY = 7;
   localparam int unsigned READ_LIMIT = 8;
 
   logic         clk;
@@ -60,6 +61,7 @@ module tb_heavy;
   logic         [31:0] ref_key          [SLOTS];
   logic         [31:0] ref_promoted_pane[SLOTS];
   logic         [31:0] ref_estimate     [SLOTS];
+  logic         [31:0] ref_rank         [SLOTS];
   logic         [31:0] ring_pane        [SLOTS] [PANES];
   int unsigned         ring_count       [SLOTS] [PANES];
   snapshot_t           history          [    $];
@@ -83,6 +85,20 @@ module tb_heavy;
   longint unsigned refusals;
   longint unsigned evictions;
   longint unsigned reads;
+  longint unsigned reranks;
+  longint unsigned voided_by_pane;
+  longint unsigned voided_by_promotion;
+  longint unsigned rank_zeroed;
+
+  // re-ranks in flight, one per counted event
+  typedef struct {
+    int unsigned slot;
+    logic [31:0] pane;
+    bit          voided;
+  } rerank_t;
+
+  rerank_t     reranks_due  [$];
+  int unsigned event_number;
 
   typedef struct {
     longint unsigned       due;
@@ -103,6 +119,8 @@ module tb_heavy;
     return sum;
   endfunction
 
+  // the rank that a re-rank gives: the exact count and, while young, the
+  // inherited estimate
   function automatic logic [31:0] rank_of(input int unsigned s, input logic [31:0] pane);
     logic [31:0] r;
     r = exact_count(s, pane);
@@ -134,11 +152,16 @@ module tb_heavy;
     // a counted event's snapshot is the slots as the previous slot left them
     for (int unsigned s = 0; s < SLOTS; s++) begin
       snap[s].occupied = ref_occupied[s];
-      snap[s].rank = ref_occupied[s] ? rank_of(s, ref_pane) : '0;
+      snap[s].rank = ref_occupied[s] ? ref_rank[s] : '0;
     end
 
+    // a step of 16 empties every window and leaves no slot young
     advanced = 1'b0;
     if ((slot.kind != SLOT_EMPTY) && (slot.pane != ref_pane)) begin
+      if (slot.pane - ref_pane >= PANES) begin
+        for (int unsigned s = 0; s < SLOTS; s++) ref_rank[s] = '0;
+        rank_zeroed++;
+      end
       ref_pane = slot.pane;
       advanced = 1'b1;
     end
@@ -154,6 +177,21 @@ module tb_heavy;
               (slot.msg.msg_type != MSG_HEARTBEAT) && !slot.op.second;
     if (counted) begin
       counted_events++;
+
+      // the re-rank read by the counted event RERANK_DELAY events earlier
+      if (reranks_due.size() == RERANK_DELAY) begin
+        rerank_t r;
+        r = reranks_due.pop_front();
+        if (r.pane != ref_pane) begin
+          voided_by_pane++;
+        end else if (r.voided) begin
+          voided_by_promotion++;
+        end else if (ref_occupied[r.slot]) begin
+          ref_rank[r.slot] = rank_of(r.slot, ref_pane);
+          reranks++;
+        end
+      end
+
       key = {
         slot.msg.participant,
         (ref_key_mode == KEY_SESSION) ? {8'd0, slot.msg.session} : slot.msg.symbol
@@ -179,6 +217,7 @@ module tb_heavy;
       if (hit_slot >= 0) begin
         hits++;
         count_in(hit_slot, ref_pane);
+        ref_rank[hit_slot]++;
         promoted_history.push_back(-1);
       end else if (!excluded && (!old[candidate].occupied || (slot.pair_estimate > old[candidate].rank))) begin
         promotions++;
@@ -187,6 +226,10 @@ module tb_heavy;
         ref_key[candidate] = key;
         ref_promoted_pane[candidate] = ref_pane;
         ref_estimate[candidate] = slot.pair_estimate;
+        ref_rank[candidate] = slot.pair_estimate;
+        foreach (reranks_due[i]) begin
+          if (reranks_due[i].slot == candidate) reranks_due[i].voided = 1'b1;
+        end
         for (int j = 0; j < PANES; j++) begin
           ring_pane[candidate][j]  = ref_pane - PANES;
           ring_count[candidate][j] = 0;
@@ -198,6 +241,15 @@ module tb_heavy;
         promoted_history.push_back(-1);
       end
       if (promoted_history.size() > SNAPSHOT_AGE) void'(promoted_history.pop_front());
+
+      begin
+        rerank_t r;
+        r.slot   = event_number % SLOTS;
+        r.pane   = ref_pane;
+        r.voided = (promoted_history[$] == int'(r.slot));
+        reranks_due.push_back(r);
+        event_number++;
+      end
     end
 
     // statistics records see the slots as the advancing slot left them
@@ -226,7 +278,7 @@ module tb_heavy;
         r.data[0] = 1'b1;
         r.data[63:32] = ref_key[slot.cmd.index];
         r.data[95:64] = exact_count(slot.cmd.index, ref_pane);
-        r.data[127:96] = rank_of(slot.cmd.index, ref_pane);
+        r.data[127:96] = ref_rank[slot.cmd.index];
       end
       read_queue.push_back(r);
       reads++;
@@ -412,11 +464,72 @@ module tb_heavy;
     end
   endtask
 
+  // every slot read through the table interface
+  task automatic read_all();
+    vq_slot_t read;
+    read = '0;
+    read.kind = SLOT_COMMAND;
+    read.cmd.op = CMD_TABLE_READ;
+    read.cmd.table_id = TBL_HEAVY;
+    read.pane = pane_number;
+    for (int unsigned i = 0; i < SLOTS; i++) begin
+      read.cmd.index = i;
+      drive(read);
+    end
+  endtask
+
+  // a counted event of a key that is in no slot, with a large estimate
+  function automatic vq_slot_t stranger();
+    vq_slot_t s;
+    s = event_for(0);
+    s.msg.msg_type = MSG_ADD;
+    s.cause = CAUSE_NONE;
+    s.op.second = 1'b0;
+    s.msg.participant = 16'($urandom_range(PARTICIPANTS - 1));
+    s.msg.symbol = 16'($urandom_range(SYMBOLS - 1));
+    s.pair_estimate = 32'd200 + $urandom_range(2000);
+    return s;
+  endfunction
+
+  // ranks while the sweep is under way: counted events back to back after
+  // an advance, with hits, promotions, a jump of three panes before the
+  // sweep has come round, and jumps of 5 and 16 panes to start a pass
+  task automatic sweep_cases();
+    vq_slot_t s;
+    for (int p = 0; p < 18; p++) begin
+      pane_number += 1;
+      for (int n = 0; n < 2 * SLOTS; n++) begin
+        s = event_for(draw_key());
+        s.cause = CAUSE_NONE;
+        s.op.second = 1'b0;
+        s.pane = pane_number;
+        drive(s);
+      end
+    end
+    read_all();
+    for (int pass = 0; pass < 6; pass++) begin
+      pane_number += (pass == 2) ? 5 : ((pass == 4) ? PANES : 1);
+      for (int n = 0; n < 3 * SLOTS / 2; n++) begin
+        s = (n % 8 == 3) ? stranger() : event_for(draw_key());
+        if (n == SLOTS / 2) pane_number += 3;
+        s.pane = pane_number;
+        drive(s);
+        if (n % 64 == 0) read_all();
+      end
+      read_all();
+    end
+  endtask
+
   task automatic reset_core(input int unsigned cycles);
     rst_n   = 1'b0;
     slot_in = '0;
     repeat (cycles) @(negedge clk);
-    for (int unsigned s = 0; s < SLOTS; s++) ref_occupied[s] = 1'b0;
+    for (int unsigned s = 0; s < SLOTS; s++) begin
+      ref_occupied[s] = 1'b0;
+      ref_rank[s] = '0;
+    end
+    reranks_due.delete();
+    event_number = 0;
     history.delete();
     promoted_history.delete();
     rounds.delete();
@@ -426,6 +539,8 @@ module tb_heavy;
     ref_key_mode = KEY_SYMBOL;
     cfg_pending = '0;
     rst_n = 1'b1;
+    // the pane RAM is cleared before the first slot
+    while (!init_done) @(negedge clk);
   endtask
 
   // empty slots until no record is offered and the drop pulses have ended
@@ -453,6 +568,10 @@ module tb_heavy;
     refusals = 0;
     evictions = 0;
     reads = 0;
+    reranks = 0;
+    voided_by_pane = 0;
+    voided_by_promotion = 0;
+    rank_zeroed = 0;
     cycle = 0;
     stats_en = 1'b1;
     hh_ready = 1'b1;
@@ -466,6 +585,7 @@ module tb_heavy;
     reset_core(5);
     if (!init_done) $fatal(1, "tb_heavy: not ready after reset");
 
+    sweep_cases();
     random_slots(RANDOM_SLOTS);
     hammer_one_key();
     advance_burst();
@@ -493,6 +613,12 @@ module tb_heavy;
              delivered, dropped_pulses);
     end
 
+    if (reranks == 0 || voided_by_pane == 0 || voided_by_promotion == 0 || rank_zeroed == 0) begin
+      $fatal(
+          1,
+          "tb_heavy: a re-rank case was not reached: %0d re-ranks, %0d voided by an advance, %0d by a promotion, %0d jumps of 16",
+          reranks, voided_by_pane, voided_by_promotion, rank_zeroed);
+    end
     if (hits == 0 || promotions == 0 || refusals == 0 || evictions == 0 || reads == 0 ||
         total_delivered == 0 || delivered == 0) begin
       $fatal(
@@ -503,6 +629,9 @@ module tb_heavy;
     $display(
         "PASS tb_heavy slots %0d: %0d counted, %0d hits, %0d promotions (%0d evictions), %0d refused, %0d reads, %0d records after reset",
         SLOTS, counted_events, hits, promotions, evictions, refusals, reads, delivered);
+    $display(
+        "PASS tb_heavy re-ranks: %0d applied, %0d voided by an advance, %0d by a promotion, %0d jumps of 16",
+        reranks, voided_by_pane, voided_by_promotion, rank_zeroed);
     $finish;
   end
 

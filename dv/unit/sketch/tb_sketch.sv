@@ -4,7 +4,7 @@ module tb_sketch;
   parameter int unsigned RANDOM_SLOTS = 120000;
   parameter int unsigned HOT_PAIRS = 8;
 
-  localparam int unsigned LATENCY = 9;
+  localparam int unsigned LATENCY = 8;
   localparam int unsigned INIT_LIMIT = 40000;
   localparam real E = 2.718281828459045;
 
