@@ -1,7 +1,7 @@
 -f rtl/ingest/ingest.f
 -f rtl/front/front.f
 -f rtl/seq/seq.f
--f rtl/otable/otable.f
+-f rtl/order/order.f
 -f rtl/book/book.f
 -f rtl/window/window.f
 -f rtl/sketch/sketch.f

@@ -1,6 +1,0 @@
--Irtl/lib
-rtl/pkg/full/vq_cfg_pkg.sv
-rtl/pkg/vq_pkg.sv
--f rtl/lib/lib.f
--f rtl/otable/otable.f
-dv/unit/otable/tb_otable.sv
