@@ -7,23 +7,26 @@ and slots collide. ``make model`` builds and runs every model outside CI and
 fails on the first property that a model violates. The models are in
 ``dv/protocol``.
 
-======================  ====================================  =========  ========
-Run                     Model and size                        States     Time
-======================  ====================================  =========  ========
-``vq_session``          one session, two symbols, three       751,885    30 s
-                        numbers, ports two deep
-``vq_session_pair``     two sessions sharing one symbol, two  455,018    20 s
-                        numbers, ports one deep
-``vq_session_changed``  as ``vq_session``, with both rule     1,308,167  45 s
-                        changes and no software rules
-``vq_seq_pipe``         two sessions, two symbols, numbers    392,298    30 s
-                        0 and 1
-``vq_pane``             clamp of 5 panes, widths 0 to 2,      299,598    15 s
-                        timestamps 0 to 13
-======================  ====================================  =========  ========
+=======================  ====================================  =========  ========
+Run                      Model and size                        States     Time
+=======================  ====================================  =========  ========
+``vq_session``           one session, two symbols, three       1,308,167  28 s
+                         numbers, ports two deep
+``vq_session_pair``      two sessions sharing one symbol, two  1,893,813  97 s
+                         numbers, ports one deep
+``vq_seq_pipe``          two sessions, two symbols, numbers    1,263,208  103 s
+                         0 and 1
+``vq_pane``              clamp of 5 panes, widths 0 to 2,      299,598    9 s
+                         timestamps 0 to 13
+``vq_order_pipe_reloc``  order table pipeline, relocation      2,391,002  379 s
+                         with one generation
+``vq_order_pipe_gen``    order table pipeline, generations     1,426,844  132 s
+                         and the scrubber without relocation
+=======================  ====================================  =========  ========
 
-The times were taken on 8 cores shared with other work, and the whole of
-``make model`` took under 3 minutes. Each verifier is compiled with ``-O2 -mcx16``
+The times are those that each verifier reports, on 8 cores shared with
+other work, for ``make model-vq_session`` and the other targets named by run.
+Each verifier is compiled with ``-O2 -mcx16``
 and idle fields (unused port entries, log entries no rule can read again,
 pipeline registers of empty slots) are undefined so that equal futures share
 one state.
@@ -59,20 +62,28 @@ The model checks:
   and no symbol flagged (a liveness property), and no state is without a
   next step.
 
-With the sequence rules as specified, the model holds only under two
-software rules, which the environment keeps: a session is resynchronized
-only while it is gap-open, and no replay reaches a session between its
-resynchronization and its first message. A resynchronization is made only
-while no copy of the session's messages is in a port. Without the first rule
-the model finds a session in sequence whose cancel is lost on both ports,
-then resynchronized, then synchronized by its next message, which leaves
-the cancelled order in the book of an unflagged symbol. Without the second it
-finds a replayed add that synchronizes a resynchronized session on an old
-number and is applied after the execution that ended the order. The run
-``vq_session_changed`` shows that two rule changes remove both cases with no
-software rule: a resynchronization of a session in sequence quarantines its
-row, and a retransmitted message never synchronizes a session. The session
-sequencer chapter lists these cases.
+The environment keeps one condition: a session is resynchronized only while
+no copy of its messages is in a port. Software may resynchronize any session
+in any state, and replays may arrive at any time.
+
+Under the earlier rules the model held only with two more conditions on
+software, and without them it found two counterexamples. In the first, a
+session in sequence loses a cancel on both ports, is resynchronized, and is
+synchronized by its next message, which leaves the cancelled order in the
+book of an unflagged symbol. In the second, a replayed add synchronizes a
+resynchronized session on an old number and is applied after the execution
+that ended the order. The specification now has two rules that remove both:
+a resynchronization of a session in sequence quarantines its row, and a
+retransmitted message never synchronizes a session. Each counterexample is a
+directed phase of ``make test-seq`` (``lose_resync`` and ``resync_replay``),
+which fails with the earlier rules.
+
+Without the condition on copies in a port, the model finds a copy that
+arrives through the slower port after the resynchronization, synchronizes
+the session on its own number and is applied a second time. The next live
+message opens a gap and quarantines the copy's symbols, so the order is then
+covered, but not when the feed has ended. The specification states this
+case.
 
 Pipeline model
 --------------
@@ -81,8 +92,10 @@ Pipeline model
 3: the session records read in stage 1 with the bypass from the stage 2
 write, the map row read in stage 2 from a RAM that returns the old row for a
 read in the cycle of its write, the bypass from the last stage 3 write, and
-the quarantine vector. In every cycle the environment offers an event, a
-heartbeat, a session or symbol resync or an empty slot. Each slot is also
+the quarantine vector, with the quarantine of the row at the resync of a
+session in sequence. In every cycle the environment offers an event or a
+heartbeat, either with or without the retransmission flag, a session or
+symbol resync or an empty slot. Each slot is also
 applied whole to a reference when it enters, and the model checks that it
 leaves with the reference's cause, gap and quarantined flag, and that the
 drained pipeline holds the reference's records, map and quarantine vector.
@@ -100,18 +113,65 @@ specification, and the model checks the step and the pane end after every
 slot. Ignoring the previous slot's step, or taking the active width after a
 load, makes it fail.
 
+Order table pipeline model
+--------------------------
+
+``vq_order_pipe.m`` follows the order table cycle by cycle from the RAM read
+to the write at W: the ways, the stash, every operation in flight with its
+RAM data, stash search and view, the rows written at W that are kept for
+forwarding, the relocation engine with its busy and parked flags, and the
+scrubber. It has the forwarding paths and corrections of the order table's
+microarchitecture chapter and no others. Two ways of one bucket of one
+entry, a stash of 2 and 3 keys make every key share both buckets, so a third
+key needs the stash. In every cycle the environment offers an add or a
+partial cancel of any key, an empty slot, or (in the second run) a symbol
+resync, and empty slots take relocation or scrub steps.
+
+The model checks:
+
+* at X2, that the corrected view of the operation equals the table with the
+  write at W applied;
+* at W, that the change of the table is the serial specification of the
+  operation, which keeps every order's data and the order of operations;
+* in every state, that no key is held twice, that no stale entry survives a
+  finished scrub pass, and that every busy stash entry has its relocation
+  step in flight;
+* progress: a parked entry waits only while the ways are full, which with the
+  kick bound lets relocation go on, and Rumur's deadlock detection finds no
+  state without a next step.
+
+Each forwarding path was taken out of the model in turn, and each removal
+gave a counterexample, except the stash entry freed just ahead, which 3 keys
+in 4 places cannot reach. Each counterexample is a directed phase of
+``make test-order`` (``traces``), and its stash-full phase covers the path
+the model cannot reach. The model forced these rules of the
+microarchitecture chapter: an add of a key held only by a stale entry reuses
+that entry, relocation drops a stale stash entry and never displaces a stale
+way entry, and a chain that reaches the kick bound is parked until a way
+entry is freed.
+
 What the models leave out
 -------------------------
 
 * Sizes: the pane clamp is 5 panes in place of 16, widths are 0 to 2 and
   timestamps 0 to 13; sequence numbers do not wrap; sessions have one order
   key.
-* The pipeline model leaves out the retransmission flag, which only names
-  the cause of a message below the expected number. The pane model takes
+* The pane model takes
   rejected messages as empty slots, which they are to the pane stage, and
   raises and drops commit pending only in cycles of empty slots.
 * The validator's checks are one flag per message, and the time skew check is
   left out of the pipeline models.
+* The order table model starts at the RAM read, without the hash stages, and
+  has one way RAM register where the RTL has two. It therefore forwards from
+  W and one row history register where the RTL forwards from W and two. A
+  version with both registers (operations entering one stage earlier, a
+  second history register) ran past five minutes in both runs, with over
+  four million states explored and the queue still growing, and was cut
+  back. The second history register is covered by the formal proof and by
+  ``make test-order``.
+* Replace, execute, over-resting quantities and field mismatches take the
+  paths of partial cancel and are left out. Quantities are 1 and 2, and
+  relocation and generations run separately.
 * The order table is an exact map: cuckoo placement, the stash, relocation and
   the scrubber are the order table's own concern. Symbol generations are
   modelled as the removal of the symbol's orders.

@@ -64,9 +64,11 @@ match, so two messages of one session can follow each other in consecutive
 slots. Stage 2 applies the rules of the specification to every message whose
 cause is neither ``CRC`` nor ``SESSION_RANGE``. A message below the expected
 number gets ``DUPLICATE`` or ``REPLAY`` by its retransmission flag, in place
-of any cause from the validator. Only type code 6 is a heartbeat. A message
-of an unknown type is numbered like an event. A session resync with an
-index below 64 sets the record to unsynchronized with zero.
+of any cause from the validator, and so does a retransmitted message to an
+unsynchronized session, which then stays unsynchronized. Only type code 6 is
+a heartbeat. A message of an unknown type is numbered like an event. A
+session resync with an index below 64 sets the record to unsynchronized with
+zero.
 
 Map and quarantine
 ------------------
@@ -86,7 +88,8 @@ In stage 3, with a message that passes checks 1 to 10 called accepted:
   message's own symbol when that message is accepted;
 * an accepted event of a session that is gap-open after it quarantines its
   symbol;
-* a session resync writes a zero row;
+* a session resync writes a zero row, and when its session was in sequence
+  it first ORs the row into the quarantine vector;
 * a symbol resync with an index below the symbol count clears the symbol's
   quarantine bit.
 
@@ -100,8 +103,9 @@ Time skew
 A message is late when its timestamp is above the slot's ``stream_time`` (the
 time input sampled at the merge) plus the skew allowance, on 65 bits, so a
 time input near the end of the 64-bit range does not wrap. Stage 1 adds the
-low halves under the active and the pending allowance, and stage 2 compares
-by halves. The configuration carries a version bit that toggles at every load.
+low halves under the active and the pending allowance, each as two 16-bit
+quarters with the upper quarter formed for both carries, and stage 2 picks
+the upper quarter by the lower carry and compares by halves. The configuration carries a version bit that toggles at every load.
 Stage 3 takes the pending comparison when the version has changed since stage
 1, so a load applies to every slot after it at stage 3, whichever stage the
 slot was in when the load came. A message that is late and has no other cause
@@ -176,38 +180,34 @@ The following were decided here and belong in the specification:
 * ``cfg_pending_i`` holds its value for 4 cycles before a load or before
   ``commit_pending_i`` rises.
 
-The protocol model (see the protocol model chapter) shows two cases in which
-the sequence rules as specified leave an order in the book that the exchange
-no longer holds, on a symbol that is neither quarantined nor suspect. The
-sequencer follows the specification as written. The model passes with either
-the software rule or the rule change of each case.
+The protocol model (see the protocol model chapter) found two cases in which
+the earlier rules left an order in the book that the exchange no longer held,
+on a symbol that was neither quarantined nor suspect. The rules of the
+specification now close both, with no rule for software.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Case
-     - Software rule
-     - Rule change
+     - Rule
    * - A session in sequence is resynchronized while a cancel is lost. Its
        row is cleared and the next message synchronizes it, so the loss is
        never a gap.
-     - Resynchronize a session only while it is gap-open, or resynchronize
-       every symbol of its row after it.
      - A resynchronization of a session in sequence quarantines its row
-       before clearing it.
+       before clearing it. Stage 2 notes that the record read for the
+       command is in sequence, and stage 3 ORs the row, with the stage 3
+       bypass, into the quarantine vector.
    * - A replay reaches a resynchronized session before any new message. It
        synchronizes the session on an old number, and its add is applied
        after the execution that ended the order.
-     - None that software can keep, since the exchange sends replays on its
-       own.
-     - A retransmitted message never synchronizes a session and is rejected
-       as ``REPLAY``.
+     - A retransmitted message never synchronizes a session. Stage 2 gives
+       it ``REPLAY`` and writes no record.
 
 Copies of old messages still in flight on the slower port when a session is
-resynchronized can synchronize it in the same way. The next live message
-then opens a gap, which quarantines the symbols of the re-applied events,
-unless the feed has ended.
+resynchronized are not retransmissions and can synchronize it in the same
+way. The next live message then opens a gap, which quarantines the symbols of
+the re-applied events, unless the feed has ended.
 
 Verification
 ------------
@@ -234,7 +234,10 @@ back to back              one session in consecutive slots through both bypasses
                           duplicates and resyncs between them
 dual feed                 one session on both ports with a message lost on the leading port:
                           the gap opens and the lagging copies are duplicates
-counterexamples           the two cases of the protocol model, with the outcome specified
+lose_resync               a session in sequence resynchronized after a lost message: its row is
+                          quarantined, and a gap-open session's resync quarantines nothing
+resync_replay             a replayed add and heartbeat after a resync are rejected as
+                          ``REPLAY`` and leave the session unsynchronized
 skew                      at, and one above, the limit; a 65-bit limit
 panes                     steps of 1, 2, 3, 15, 15 just below the clamp, 16 and far beyond, in
                           consecutive slots, after rephases, with earlier timestamps; 60
@@ -254,9 +257,11 @@ reset                     a reset with slots in flight, then a slot in the first
 All three runs pass. Each run takes under a second in the simulator, and
 the testbench also runs under Verilator.
 
-Synthesis of ``vq_sequencer`` at full size gives 43,941 cells, 12,480 of them
-registers, and 16 register-file macros for the map. It meets the 1,739 ps
-clock at the slow corner with 10 ps of slack before layout. The closest paths
-are the low halves of the skew limit in stage 1 and the difference to the pane
-end in stage 2. The differences are written as carry-select subtractions
-because a plain 66-bit subtraction missed the clock by 130 ps.
+Synthesis of ``vq_sequencer`` at full size (``make synth-vq_sequencer``)
+gives 44,509 cells, 12,517 of them registers, and 16 register-file macros for
+the map. It meets the 1,739 ps clock at the slow corner with 43.5 ps of slack
+before layout, on a path of the pane stage from the pending width to the
+multiples. The low halves of the skew limit are added in quarters because a
+single 32-bit add missed the clock by 11 ps, and the differences to the pane
+end are carry-select subtractions because a plain 66-bit subtraction missed
+it by 130 ps.

@@ -4,28 +4,20 @@ MODEL_DIR := $(BUILD)/model
 MODEL_CFLAGS := -O2 -mcx16 -std=gnu11
 MODEL_RUMUR := rumur --deadlock-detection stuck
 
-# the session model runs three times: as specified with one session on two
-# symbols, as specified with two sessions sharing one symbol, and with both
-# proposed rule changes and no software rules
+# the session model runs twice: one session on two symbols, and two sessions
+# sharing one symbol
 MODEL_SESSION_PAIR := -e 's/^  SESSIONS: 1;/  SESSIONS: 2;/' \
   -e 's/^  SYMBOLS: 2;/  SYMBOLS: 1;/' \
   -e 's/^  LAST_SEQ: 3;/  LAST_SEQ: 2;/' \
   -e 's/^  PORT_DEPTH: 2;/  PORT_DEPTH: 1;/'
-MODEL_SESSION_CHANGED := -e 's/^  QUARANTINE_ON_RESYNC: false;/  QUARANTINE_ON_RESYNC: true;/' \
-  -e 's/^  REPLAY_NEVER_SYNCS: false;/  REPLAY_NEVER_SYNCS: true;/'
 
-MODELS := vq_session vq_session_pair vq_session_changed vq_seq_pipe vq_pane
+MODELS := vq_session vq_session_pair vq_seq_pipe vq_pane
 MODEL_TARGETS += $(addprefix model-,$(MODELS))
 
 $(MODEL_DIR)/vq_session_pair.m: dv/protocol/vq_session.m
 	@mkdir -p $(MODEL_DIR)
 	sed $(MODEL_SESSION_PAIR) $< > $@
 	@grep -q '^  SESSIONS: 2;' $@ || { echo "model size substitution failed"; exit 1; }
-
-$(MODEL_DIR)/vq_session_changed.m: dv/protocol/vq_session.m
-	@mkdir -p $(MODEL_DIR)
-	sed $(MODEL_SESSION_CHANGED) $< > $@
-	@grep -q '^  REPLAY_NEVER_SYNCS: true;' $@ || { echo "model rule substitution failed"; exit 1; }
 
 $(MODEL_DIR)/%.m: dv/protocol/%.m
 	@mkdir -p $(MODEL_DIR)

@@ -12,9 +12,7 @@ type
 
   kind_t: enum { EMPTY, EVENT, SESSION_RESYNC, SYMBOL_RESYNC };
   state_t: enum { UNSYNC, IN_SEQ, GAP_OPEN };
-  -- a replay differs from a duplicate only in its cause code, so the
-  -- retransmission flag is left out
-  cause_t: enum { NONE, LATE, DUPLICATE };
+  cause_t: enum { NONE, LATE, DUPLICATE, REPLAY };
 
   record_t: record
     state: state_t;
@@ -36,10 +34,12 @@ type
     symbol: symbol_t;
     seq: seq_t;
     heartbeat: boolean;
+    retrans: boolean;
     late: boolean;
     -- pipeline values
     rec: record_t;
     gap_open: boolean;
+    resync_in_seq: boolean;
     result: result_t;
     -- the reference's answer
     expect: result_t;
@@ -74,15 +74,22 @@ begin
 end;
 
 -- the sequence rules on one record; returns the cause and updates r
-procedure rules(var r: record_t; seq: seq_t; heartbeat: boolean;
+procedure rules(var r: record_t; seq: seq_t; heartbeat: boolean; retrans: boolean;
                 var cause: cause_t; var gap: boolean);
 begin
   gap := false;
   cause := NONE;
-  if r.state = UNSYNC then
+  if r.state = UNSYNC & retrans then
+    cause := REPLAY;
+    return;
+  elsif r.state = UNSYNC then
     r.state := IN_SEQ;
   elsif seq < r.expected then
-    cause := DUPLICATE;
+    if retrans then
+      cause := REPLAY;
+    else
+      cause := DUPLICATE;
+    end;
     return;
   elsif seq > r.expected then
     gap := true;
@@ -107,7 +114,7 @@ begin
   s.expect.quarantined := false;
   switch s.kind
   case EVENT:
-    rules(ref_records[s.session], s.seq, s.heartbeat, cause, gap);
+    rules(ref_records[s.session], s.seq, s.heartbeat, s.retrans, cause, gap);
     s.expect.gap := gap;
     if cause = NONE & s.late then
       cause := LATE;
@@ -129,6 +136,11 @@ begin
       s.expect.quarantined := ref_quarantine[s.symbol];
     end;
   case SESSION_RESYNC:
+    if ref_records[s.session].state = IN_SEQ then
+      for x: symbol_t do
+        if ref_map[s.session][x] then ref_quarantine[x] := true; end;
+      end;
+    end;
     ref_records[s.session].state := UNSYNC;
     ref_records[s.session].expected := 0;
     for x: symbol_t do ref_map[s.session][x] := false; end;
@@ -148,7 +160,7 @@ begin
   switch s.kind
   case EVENT:
     next := s.rec;
-    rules(next, s.seq, s.heartbeat, cause, gap);
+    rules(next, s.seq, s.heartbeat, s.retrans, cause, gap);
     write := true;
     s.result.gap := gap;
     if cause = NONE & s.late then
@@ -157,6 +169,7 @@ begin
     s.result.cause := cause;
     s.gap_open := next.state = GAP_OPEN;
   case SESSION_RESYNC:
+    s.resync_in_seq := s.rec.state = IN_SEQ;
     next.state := UNSYNC;
     next.expected := 0;
     write := true;
@@ -206,6 +219,11 @@ begin
     assert stage3.result.gap = stage3.expect.gap "gap differs from the rules";
     assert stage3.result.quarantined = stage3.expect.quarantined "quarantined flag differs";
   case SESSION_RESYNC:
+    if stage3.resync_in_seq then
+      for x: symbol_t do
+        if row[x] then quarantine[x] := true; end;
+      end;
+    end;
     for x: symbol_t do row[x] := false; end;
     map_write := true;
   case SYMBOL_RESYNC:
@@ -258,7 +276,7 @@ begin
   end;
 end;
 
-ruleset s: session_t; x: symbol_t; q: seq_t; hb: boolean; late: boolean do
+ruleset s: session_t; x: symbol_t; q: seq_t; hb: boolean; rt: boolean; late: boolean do
   rule "event enters"
     !(hb & late)
   ==>
@@ -269,6 +287,7 @@ ruleset s: session_t; x: symbol_t; q: seq_t; hb: boolean; late: boolean do
     n.session := s;
     n.seq := q;
     n.heartbeat := hb;
+    n.retrans := rt;
     n.late := late;
     if !hb then
       n.symbol := x;

@@ -8,13 +8,6 @@ const
   REPLAYS: 1;
   HEARTBEATS: 1;
 
-  -- two changes to the sequence rules, both off as specified; with a change
-  -- off, the environment keeps to the software rule that stands in for it
-  -- (a session is resynchronized only while gap-open, and no replay reaches
-  -- a session between its resynchronization and its first message)
-  QUARANTINE_ON_RESYNC: false;
-  REPLAY_NEVER_SYNCS: false;
-
 type
   session_t: scalarset(SESSIONS);
   symbol_t: scalarset(SYMBOLS);
@@ -216,7 +209,8 @@ begin
   numbered := !w.heartbeat;
 
   if state[s] = UNSYNC then
-    if w.retrans & REPLAY_NEVER_SYNCS then
+    -- a retransmission never synchronizes a session: rejected as a replay
+    if w.retrans then
       return;
     end;
     state[s] := IN_SEQ;
@@ -330,7 +324,6 @@ end;
 ruleset s: session_t; n: number_t; p: port_t do
   rule "exchange replays"
     replays_left > 0 & n < next_seq[s] & port[p].count < PORT_DEPTH
-    & (REPLAY_NEVER_SYNCS | state[s] != UNSYNC)
   ==>
   var w: wire_t;
   begin
@@ -364,10 +357,10 @@ end;
 ruleset s: session_t do
   rule "session resync"
     state[s] != UNSYNC & !in_flight(s)
-    & (QUARANTINE_ON_RESYNC | state[s] = GAP_OPEN)
   ==>
   begin
-    if QUARANTINE_ON_RESYNC & state[s] = IN_SEQ then
+    -- a loss just before the resync would otherwise never show as a gap
+    if state[s] = IN_SEQ then
       for x: symbol_t do
         if row[s][x] then
           quarantined[x] := true;

@@ -89,4 +89,23 @@ package vq_seq_pkg;
     return !diff.neg && (diff.big || diff.low >= mult);
   endfunction
 
+  // a 32-bit sum in two 16-bit quarters, the upper one for both carries
+  typedef struct packed {
+    logic [16:0] lower;
+    logic [16:0] upper;
+    logic [16:0] upper_carry;
+  } vq_split_sum_t;
+
+  function automatic vq_split_sum_t split_add(input logic [31:0] a, input logic [31:0] b);
+    vq_split_sum_t sum;
+    sum.lower       = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    sum.upper       = {1'b0, a[31:16]} + {1'b0, b[31:16]};
+    sum.upper_carry = {1'b0, a[31:16]} + {1'b0, b[31:16]} + 17'd1;
+    return sum;
+  endfunction
+
+  function automatic logic [32:0] split_join(input vq_split_sum_t sum);
+    return {sum.lower[16] ? sum.upper_carry : sum.upper, sum.lower[15:0]};
+  endfunction
+
 endpackage

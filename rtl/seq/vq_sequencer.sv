@@ -100,15 +100,16 @@ module vq_sequencer
 
   // skew limits as low halves under the active allowance and under the
   // pending one, in case a load comes before the check, and the high half
-  // with and without a carry
-  vq_slot_t            s2_q;
-  logic         [32:0] s2_low_active_q;
-  logic         [32:0] s2_low_pending_q;
-  logic         [32:0] s2_high_q;
-  logic         [32:0] s2_high_carry_q;
-  logic                s2_version_q;
-  logic         [31:0] s2_next_seq_q;
-  vq_sess_rec_t        s2_record_q;
+  // with and without a carry. Each low half is added as two 16-bit quarters,
+  // the upper one for both carries, because one 32-bit add missed the clock.
+  vq_slot_t             s2_q;
+  vq_split_sum_t        s2_low_active_q;
+  vq_split_sum_t        s2_low_pending_q;
+  logic          [32:0] s2_high_q;
+  logic          [32:0] s2_high_carry_q;
+  logic                 s2_version_q;
+  logic          [31:0] s2_next_seq_q;
+  vq_sess_rec_t         s2_record_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -122,8 +123,8 @@ module vq_sequencer
       s2_record_q      <= '0;
     end else begin
       s2_q             <= s1_q;
-      s2_low_active_q  <= {1'b0, s1_q.stream_time[31:0]} + {1'b0, skew_ns};
-      s2_low_pending_q <= {1'b0, s1_q.stream_time[31:0]} + {1'b0, pending_skew_q};
+      s2_low_active_q  <= split_add(s1_q.stream_time[31:0], skew_ns);
+      s2_low_pending_q <= split_add(s1_q.stream_time[31:0], pending_skew_q);
       s2_high_q        <= {1'b0, s1_q.stream_time[63:32]};
       s2_high_carry_q  <= {1'b0, s1_q.stream_time[63:32]} + 33'd1;
       s2_version_q     <= version;
@@ -156,7 +157,10 @@ module vq_sequencer
     s2_gap = 1'b0;
     s2_cause = s2_q.cause;
     if (s2_sequenced) begin
-      if (s2_record_q.state == SESS_UNSYNC) begin
+      if (s2_record_q.state == SESS_UNSYNC && s2_q.msg.retrans) begin
+        // an old number must never synchronize the session
+        s2_cause = CAUSE_REPLAY;
+      end else if (s2_record_q.state == SESS_UNSYNC) begin
         record_d.state = SESS_IN_SEQ;
         record_d.expected = s2_expected_next;
         record_write = 1'b1;
@@ -201,8 +205,12 @@ module vq_sequencer
         || (33'(stamp[63:32]) == limit_high && stamp[31:0] > low[31:0]);
   endfunction
 
-  assign s2_late_active  = above(s2_q.msg.timestamp, s2_low_active_q, s2_high_q, s2_high_carry_q);
-  assign s2_late_pending = above(s2_q.msg.timestamp, s2_low_pending_q, s2_high_q, s2_high_carry_q);
+  assign s2_late_active = above(
+      s2_q.msg.timestamp, split_join(s2_low_active_q), s2_high_q, s2_high_carry_q
+  );
+  assign s2_late_pending = above(
+      s2_q.msg.timestamp, split_join(s2_low_pending_q), s2_high_q, s2_high_carry_q
+  );
 
   // session-symbol map, read in stage 2 and written in stage 3
   logic                 map_we;
@@ -233,27 +241,30 @@ module vq_sequencer
   logic         s3_version_q;
   vq_sess_rec_t s3_record_q;
   logic         s3_resync_q;
+  logic         s3_resync_in_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_q              <= '0;
-      s3_gap_q          <= 1'b0;
-      s3_gap_open_q     <= 1'b0;
-      s3_late_active_q  <= 1'b0;
-      s3_late_pending_q <= 1'b0;
-      s3_version_q      <= 1'b0;
-      s3_record_q       <= '0;
-      s3_resync_q       <= 1'b0;
+      s3_q               <= '0;
+      s3_gap_q           <= 1'b0;
+      s3_gap_open_q      <= 1'b0;
+      s3_late_active_q   <= 1'b0;
+      s3_late_pending_q  <= 1'b0;
+      s3_version_q       <= 1'b0;
+      s3_record_q        <= '0;
+      s3_resync_q        <= 1'b0;
+      s3_resync_in_seq_q <= 1'b0;
     end else begin
-      s3_q              <= s2_q;
-      s3_q.cause        <= s2_cause;
-      s3_gap_q          <= s2_gap;
-      s3_gap_open_q     <= s2_sequenced && record_d.state == SESS_GAP;
-      s3_late_active_q  <= s2_late_active;
-      s3_late_pending_q <= s2_late_pending;
-      s3_version_q      <= s2_version_q;
-      s3_record_q       <= s2_record_q;
-      s3_resync_q       <= s2_resync;
+      s3_q               <= s2_q;
+      s3_q.cause         <= s2_cause;
+      s3_gap_q           <= s2_gap;
+      s3_gap_open_q      <= s2_sequenced && record_d.state == SESS_GAP;
+      s3_late_active_q   <= s2_late_active;
+      s3_late_pending_q  <= s2_late_pending;
+      s3_version_q       <= s2_version_q;
+      s3_record_q        <= s2_record_q;
+      s3_resync_q        <= s2_resync;
+      s3_resync_in_seq_q <= s2_resync && s2_record_q.state == SESS_IN_SEQ;
     end
   end
 
@@ -337,6 +348,11 @@ module vq_sequencer
     quarantine_d = quarantine_q;
     if (s3_gap_q) begin
       quarantine_d = quarantine_d | row_d;
+    end
+
+    // a message lost just before the resync would otherwise never show as a gap
+    if (s3_resync_in_seq_q) begin
+      quarantine_d = quarantine_d | row;
     end
     if (s3_marks && s3_gap_open_q) begin
       quarantine_d[s3_symbol] = 1'b1;
@@ -434,6 +450,10 @@ module vq_sequencer
   `VQ_ASSERT(a_seq_epoch_advances, clk_i, rst_ni, slot_o.epoch |-> slot_o.pane_step != '0)
   `VQ_ASSERT(a_seq_gap_quarantines_row, clk_i, rst_ni, s3_gap_q |=> (quarantine_q & $past(row)
                                                        ) == $past(row))
+  `VQ_ASSERT(a_seq_resync_quarantines_row, clk_i, rst_ni,
+             s3_resync_in_seq_q |=> (quarantine_q & $past(row)) == $past(row))
+  `VQ_ASSERT(a_seq_replay_never_syncs, clk_i, rst_ni,
+             s2_sequenced && s2_q.msg.retrans && s2_record_q.state == SESS_UNSYNC |-> !record_write)
   `VQ_ASSERT(a_seq_resp_with_slot, clk_i, rst_ni, tbl_resp_o.valid |-> slot_o.kind == SLOT_COMMAND)
   `VQ_ASSERT(a_seq_record_state, clk_i, rst_ni, record_write |-> record_d.state != 2'd3)
   `VQ_ASSERT_KNOWN(a_seq_out_known, clk_i, rst_ni, {slot_o.kind, gap_o, accepted_any_o})

@@ -160,7 +160,9 @@ module tb_seq;
     if (sequenced(in)) begin
       logic [31:0] next;
       next = heartbeat ? in.msg.seq : in.msg.seq + 1;
-      if (m_state[s] == UNSYNC) begin
+      if (m_state[s] == UNSYNC && in.msg.retrans) begin
+        out.cause = CAUSE_REPLAY;
+      end else if (m_state[s] == UNSYNC) begin
         m_state[s] = IN_SEQ;
         m_expected[s] = next;
       end else if (in.msg.seq == m_expected[s]) begin
@@ -191,6 +193,7 @@ module tb_seq;
       case (in.cmd.op)
         CMD_SESSION_RESYNC: begin
           if (in.cmd.index < SESSIONS) begin
+            if (m_state[in.cmd.index] == IN_SEQ) m_quarantine = m_quarantine | m_row[in.cmd.index];
             m_state[in.cmd.index] = UNSYNC;
             m_expected[in.cmd.index] = '0;
             m_row[in.cmd.index] = '0;
@@ -736,44 +739,79 @@ module tb_seq;
     now_ns = 64'd6_000_000;
     for (int n = 1; n <= 6; n++) begin
       if (n != 3) begin
-        m = event_slot(MSG_ADD, 22, n, 72 + n % 2, now_ns);
+        m = event_slot(MSG_ADD, 22, n, 48 + n % 2, now_ns);
         m.port = 1'b0;
         send(m);
       end
       if (n >= 2) begin
-        m = event_slot(MSG_ADD, 22, n - 1, 72 + (n - 1) % 2, now_ns);
+        m = event_slot(MSG_ADD, 22, n - 1, 48 + (n - 1) % 2, now_ns);
         m.port = 1'b1;
         send(m);
       end
     end
     read_session(22);
-    read_symbol(72);
-    read_symbol(73);
+    read_symbol(48);
+    read_symbol(49);
     drain();
     expect_state(22, GAP, 7);
-    if (!m_quarantine[72] || !m_quarantine[73]) fail("dual feed loss did not quarantine");
+    if (!m_quarantine[48] || !m_quarantine[49]) fail("dual feed loss did not quarantine");
   endtask
 
-  // the protocol model's counterexamples against the rules as specified
-  task automatic phase_counterexamples();
+  // the session model's counterexample with a loss: a cancel lost just before
+  // the resync of a session in sequence leaves its order behind, so the resync
+  // must quarantine the row
+  task automatic phase_lose_resync();
     now_ns = 64'd5_000_000;
-    // a session resynchronized in sequence: its row is cleared, nothing is
-    // quarantined, and a message lost before the resync is never a gap
-    add(20, 1, 70, now_ns);
-    beat(20, 2, now_ns);
+    add(20, 1, 42, now_ns);
+    add(20, 2, 43, now_ns);
+    read_symbol(42);
+    // 3 is lost
     command(CMD_SESSION_RESYNC, TBL_SESSION, 20);
-    add(20, 3, 70, now_ns);
-    read_symbol(70);
+    read_symbol(42);
+    read_symbol(43);
     read_session(20);
-    // a replay that reaches a resynchronized session synchronizes it
-    add(21, 1, 71, now_ns);
-    send(event_slot(MSG_EXECUTE, 21, 2, 71, now_ns));
+    add(20, 4, 44, now_ns);
+    read_session(20);
+    read_symbol(44);
+    drain();
+    expect_state(20, IN_SEQ, 5);
+    if (!m_quarantine[42] || !m_quarantine[43] || m_quarantine[44])
+      fail("resync in sequence did not quarantine its row");
+    // a resync of a gap-open session leaves symbols resynchronized since the
+    // gap alone
+    add(23, 1, 45, now_ns);
+    add(23, 3, 46, now_ns);
+    command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 45);
+    command(CMD_SESSION_RESYNC, TBL_SESSION, 23);
+    read_symbol(45);
+    read_symbol(46);
+    drain();
+    if (m_quarantine[45] || !m_quarantine[46]) fail("gap-open resync quarantine off its plan");
+  endtask
+
+  // the session model's counterexample with a replay: an add retransmitted
+  // after its order ended reaches the session after a resync and must not
+  // synchronize it
+  task automatic phase_resync_replay();
+    int unsigned replays_before;
+    now_ns = 64'd5_500_000;
+    add(21, 1, 47, now_ns);
+    send(event_slot(MSG_EXECUTE, 21, 3, 47, now_ns));  // gap
     command(CMD_SESSION_RESYNC, TBL_SESSION, 21);
-    send(event_slot(MSG_ADD, 21, 1, 71, now_ns, 1'b1));
+    command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 47);
+    drain();
+    replays_before = cause_seen[CAUSE_REPLAY];
+    send(event_slot(MSG_ADD, 21, 1, 47, now_ns, 1'b1));
+    beat(21, 2, now_ns, 1'b1);
+    read_session(21);
+    read_symbol(47);
+    send(event_slot(MSG_ADD, 21, 4, 47, now_ns));  // first live message
+    send(event_slot(MSG_CANCEL, 21, 3, 47, now_ns, 1'b1));  // replay once in sequence
     read_session(21);
     drain();
-    expect_state(21, IN_SEQ, 2);
-    if (m_quarantine[70]) fail("counterexample setup quarantined");
+    expect_state(21, IN_SEQ, 5);
+    if (cause_seen[CAUSE_REPLAY] != replays_before + 3) fail("replays after a resync not rejected");
+    if (m_quarantine[47]) fail("replay case quarantined");
   endtask
 
   // random traffic over a few sessions and symbols
@@ -858,8 +896,10 @@ module tb_seq;
     phase_back_to_back();
     $display("phase dual_feed at %0d", cycle);
     phase_dual_feed();
-    $display("phase counterexamples at %0d", cycle);
-    phase_counterexamples();
+    $display("phase lose_resync at %0d", cycle);
+    phase_lose_resync();
+    $display("phase resync_replay at %0d", cycle);
+    phase_resync_replay();
     $display("phase skew at %0d", cycle);
     phase_skew();
     $display("phase panes at %0d", cycle);
