@@ -29,7 +29,7 @@ UNIT_TESTS = {
     "ingest": "test-ingest",
     "front": "test-front",
     "seq": "test-seq",
-    "otable": "test-otable",
+    "order": "test-order",
     "book": "test-book",
     "window": "test-window",
     "sketch": "test-sketch",
@@ -38,9 +38,17 @@ UNIT_TESTS = {
 }
 FILE_TESTS = {
     "rtl/window/vq_pdir.sv": "test-pdir",
-    "rtl/sketch/vq_heavy.sv": "test-heavy",
-    "rtl/sketch/vq_heavy_tree.sv": "test-heavy",
 }
+PREFIX_TESTS = {
+    "rtl/sketch/vq_heavy": "test-heavy",
+}
+
+
+def test_for(path):
+    for prefix, test in PREFIX_TESTS.items():
+        if path.startswith(prefix):
+            return test
+    return FILE_TESTS.get(path, UNIT_TESTS[path.split("/")[1]])
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -66,14 +74,15 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|enable|state|busy|full|empty|done|
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|end|begin|else\s*begin|\)|\(|always|assign\s+\w+\s*=\s*\w+;|genvar|for\b|default)")
 
 
-def candidate_lines():
+def candidate_lines(units):
     control, data = [], []
-    for unit in sorted(UNIT_TESTS):
+    for unit in sorted(units):
         folder = os.path.join(ROOT, "rtl", unit)
         if not os.path.isdir(folder):
             continue
         for name in sorted(os.listdir(folder)):
-            if not name.endswith(".sv"):
+            # checkers that run only in simulation are not design lines
+            if not name.endswith(".sv") or name.endswith("_check.sv"):
                 continue
             path = os.path.join("rtl", unit, name)
             with open(os.path.join(ROOT, path)) as handle:
@@ -139,7 +148,12 @@ def write_table(rows):
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    control, data = candidate_lines()
+    units = args.units.split(",") if args.units else list(UNIT_TESTS)
+    unknown = [unit for unit in units if unit not in UNIT_TESTS]
+    if unknown:
+        print(f"no unit test for {', '.join(unknown)}")
+        return 1
+    control, data = candidate_lines(units)
     control = [entry for entry in control if tuple(entry.split(":")) not in taken]
     data = [entry for entry in data if tuple(entry.split(":")) not in taken]
     half = args.count // 2
@@ -152,11 +166,22 @@ def draw(args):
             old = handle.readlines()[int(number) - 1].rstrip("\n")
         unit = path.split("/")[1]
         rows.append({"id": str(next_id), "unit": unit, "file": path, "line": number, "kind": kind,
-                     "old": old.strip(), "new": mutate(old).strip(), "test": FILE_TESTS.get(path, UNIT_TESTS[unit]),
+                     "old": old.strip(), "new": mutate(old).strip(), "test": test_for(path),
                      "status": "drawn"})
         next_id += 1
     write_table(rows)
     print(f"{len(picks)} mutants drawn, {len(rows)} in the table")
+    return 0
+
+
+def locate(lines, row):
+    # an edit above a drawn line moves it; the row follows its text to the
+    # nearest line that still holds it, and is gone only when none does
+    recorded = int(row["line"]) - 1
+    found = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not found:
+        return None
+    return min(found, key=lambda index: abs(index - recorded))
 
 
 def run_one(row, workdir):
@@ -165,10 +190,12 @@ def run_one(row, workdir):
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(copy, row["file"])
+    if not os.path.exists(target):
+        return "line gone"
     with open(target) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         return "line gone"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
@@ -212,10 +239,13 @@ def prove(args):
     work = os.path.join(ROOT, "build", "mutants", f"prove{row['id']}")
     os.makedirs(work, exist_ok=True)
     source = os.path.join(ROOT, row["file"])
+    if not os.path.exists(source):
+        print(f"mutant {row['id']}: line gone")
+        return 1
     with open(source) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if lines[index].strip() != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         print(f"mutant {row['id']}: line gone")
         return 1
     module = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
@@ -247,6 +277,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--units", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
@@ -256,8 +287,7 @@ def main():
     if args.command == "prove":
         return prove(args)
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args)
     return run(args)
 
 
