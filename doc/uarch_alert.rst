@@ -62,13 +62,16 @@ Stage  Work
        participant and the same sketch key, configuration load at an epoch,
        operands of the class tests registered
 2      8 x 8 digit products, threshold compares, stream time and ``TOKEN_NS`` of
-       the source event, ``t + TOKEN_NS``
+       the source event, lower 32 bits of ``t + TOKEN_NS``
 3      digit products summed per count digit, RAM data registered, distance in
-       stream time to the source event, ``tau - TOKEN_NS`` of the source event
-4      half products, distance saturated, stored schedule time less stream time
-5      whole products, offset and limits for both outcomes of the source event,
-       lag of the stored schedule time, state of a source event three or more
-       slots ahead
+       stream time to the source event, ``tau - TOKEN_NS`` of the source event,
+       upper 32 bits of ``t + TOKEN_NS``
+4      half products, distance saturated, stored schedule time less stream
+       time (lower 40 bits, and the upper 24 bits for both borrows)
+5      lower 32 bits of the products with the carry into the upper 16, and the
+       difference of the upper halves of each ratio test, offset and limits for
+       both outcomes of the source event, lag of the stored schedule time,
+       state of a source event three or more slots ahead
 6      ratio compares and class tests, state of a source event two or more
        slots ahead
 7      decision, with the previous slot's result forwarded
@@ -86,9 +89,14 @@ Class tests
 The ratio classes are compared by cross-multiplication, and no divide is used.
 Each 32 x 16 product is built from 8 x 8 digit products. The digits are
 multiplied in stage 2, the products of each count digit with the whole factor
-are summed in stage 3, those of each half of the count in stage 4 and the
-whole product in stage 5. The two 48-bit products of a test are compared in
-stage 6. The cancel and order products of the count side serve both the on
+are summed in stage 3, and those of each half of the count in stage 4. The
+48-bit product is never formed whole, because its 32-bit carry chain did not
+fit in a cycle ahead of the compare. Stage 5 forms the lower 32 bits of each product and the carry into its
+upper 16 bits, and for each ratio test the difference ``d`` of the two upper
+halves before those carries, as the flags ``d > 1``, ``d = 1``, ``d = 0``,
+``d = -1`` and ``d > -1``. Stage 6 compares the lower 32 bits and picks the
+flags that the two carries call for, so the left product is greater when its
+upper half is greater, or equal with a greater lower part. The cancel and order products of the count side serve both the on
 and the off test of their class, so six products are formed in all. Every
 operand is registered in stage 1 in a copy of its own for each product and
 each half of the count, so that no register drives more than two digit
@@ -124,20 +132,25 @@ alert at stream time ``t`` is allowed when ``t + tau >= T`` with
 
 The decision works on the lag ``r = max(T - t, 0)`` rather than on ``T``. The
 alert is allowed when ``r <= tau``, and after it the lag is ``r + TOKEN_NS``.
-The lag never exceeds ``TOKEN_DEPTH * TOKEN_NS``, which is below ``2^40``, so
-41 bits hold it and every sum stays within 45 signed bits. Distances in stream
-time are saturated at ``2^42 - 1``, which gives the exact result because any
-such distance empties the lag. The pipeline carries each lag as the signed sum
-before its floor at zero, and a negative value stands for zero, so that the
-floor stays out of the decision loop. ``T`` itself is rebuilt as
+The lag never exceeds ``TOKEN_DEPTH * TOKEN_NS``, which is below
+``2^40 - 2^32``, so 40 bits hold it. Distances in stream time are saturated at
+``2^40 - 1``, which gives the exact result because any such distance empties
+the lag, and every sum of a lag, a distance and ``TOKEN_NS`` then stays within
+42 signed bits. The stored schedule time less stream time is floored at zero
+and saturated at ``2^40 - 1`` in the same way. The pipeline carries each lag
+as the signed sum before its floor at zero, and a negative value stands for
+zero, so that the floor stays out of the decision loop. ``T`` itself is rebuilt as
 ``t + TOKEN_NS + r`` for the RAM and for table reads, with ``t + TOKEN_NS``
-formed in stage 2 and the lag added in stage 8.
+formed over stages 2 and 3, its carry between the two halves registered, and
+the lag added in stage 8.
 
 Back-to-back events of one participant are forwarded. Stage 1 finds the
 nearest older evaluated event of the same participant among the 8 slots ahead
 (the distance from the RAM read to the RAM write). For an event two or more
 slots ahead, stage 6 takes its result from the pipeline registers, and stage 5
-has already chosen among those three or more slots ahead. For the event
+has already chosen among those three or more slots ahead. Stage 6 applies the
+event two ahead and the one chosen in stage 5 side by side and selects
+afterwards, so that no multiplexer stands in front of the sums. For the event
 directly ahead, whose result is decided in the same cycle that the next event
 reaches stage 6, stage 5 precomputes the offset and the limits for both
 outcomes of that event, and stage 7 selects with its registered result. The
@@ -196,8 +209,10 @@ counters of accepted events other than heartbeats, indexed by the low 4 bits of
 the pane number, and the accepted and rejected counts since reset. The
 advancing slot first clears the panes that leave the window (all of them for a
 step of 16), and the window total in its record is the sum of the remaining
-counters, taken before its own event is counted and added by a four-stage
-adder tree. The accepted and rejected counts in the record are those before
+counters, taken before its own event is counted. The sum takes four cycles.
+The counters are reduced to a sum word and a carry word by 3:2 counters, the
+lower halves of the two words are added with the carry registered, then the
+upper halves, and the last cycle only delays the total. The accepted and rejected counts in the record are those before
 the slot. Every write to the statistics FIFO is registered once on its way,
 and the entries in use count a write in flight.
 
@@ -253,7 +268,8 @@ The unit testbench (``make test-alert``) drives slots directly and checks every
 output against a reference model written from the specification, with exact
 arithmetic for the products and the virtual schedule and a map of pair bits
 per key. It runs on both builds, and on the full build again from a random
-start state.
+start state. A second testbench drives the class tests alone, because the
+unit testbench's counts rarely reach products above 2^32.
 
 =====================================================  ==================================================
 Test                                                   Result
@@ -272,4 +288,32 @@ full statistics FIFO                                   16 queued, 4 dropped
 alert behind queued statistics                         taken at the first record boundary
 random traffic, 2 x 20,000 slots, with epochs          model match, 4,995 alerts, 1,150 rate-suppressed
 reset with records in flight                           ``dma_tvalid_o`` low, state cleared
+class tests alone (``vq_alert_eval``), 200,000 random  every on and off result matches exact 64-bit
+inputs, a third with the two products of a ratio       products
+test within a few units of each other
 =====================================================  ==================================================
+
+Synthesis
+---------
+
+The unit was synthesized alone at full size at the slow corner with the
+project's constraints (``make synth-vq_alert``).
+
+=========  =========  ===========  ======  =============  ===============
+Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between
+                                           paths (ps)     registers (ps)
+=========  =========  ===========  ======  =============  ===============
+126,128    28,600     401,436      1,664   -101.0         -92.3
+=========  =========  ===========  ======  =============  ===============
+
+The clock is not met. The worst path starts at ``dma_tready_i``, whose port
+budget takes 30% of the period, and ends at the count of the alert FIFO.
+Between registers 22 endpoints miss, by up to 92.3 ps. Each of them is one
+sum between two registers of the rate limit (``tau - TOKEN_NS``, the lower
+half of ``t + TOKEN_NS``, the distance in stream time, the stored schedule
+time less stream time, the offset and the limit of a taken source event) or
+a digit product of the tolerance, with no logic in front of it. The decision
+loop and the ratio tests meet the clock. Synthesis
+reports its own estimate of the layout met on this netlist and builds those
+sums as ripple chains to save area, so these paths miss in the netlist
+although none of them is deeper than a single add.

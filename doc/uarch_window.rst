@@ -87,8 +87,10 @@ Pipeline
 Cycle  Work
 =====  =======================================================================
 0      request, or the scrubber's next key
-1      address register, RAM read, copy of the write stage
-2      RAM read, copy of the write stage, key matches for cycle 3
+1      address register, RAM read, copy of the write stage, pane step from the
+       access ahead
+2      RAM read, copy of the write stage, key matches and expiry mask of the
+       access ahead for cycle 3
 3      newest copy of the word, current-pane base, expiry masks
 4      update: expire and count; the other 15 counters, the bias and the
        current counter reduced to a sum word and a carry word by 3:2 counters
@@ -108,13 +110,30 @@ two and three stages ahead, so cycle 3 only selects.
 The counter of the current pane must close its loop through ``inc_i`` in one
 cycle, because the sketch decides its increments from the counters. The bank
 therefore offers ``base_o`` and ``link_o`` one cycle before ``inc_i`` and
-registers the base, the base plus one and the base plus two. In cycle 4 it
-selects one of them with the increment of the access ahead (when linked) and
-its own. The sketch uses the same two outputs to compare rows for both
-outcomes of the access ahead. The current counter joins the sum of the
-others at the last 3:2 counter, so the loop gains one counter, and the only
-carry chain of a total is the one in cycle 5. A window total is below 2^28
-and the bias below the same bound, so that sum is 29 bits wide.
+registers the base and the base plus one. In cycle 4 it forms the base plus
+two from the register while ``inc_i`` settles, and selects one of the three
+with the increment of the access ahead (when linked) and its own. The
+sketch uses the same two outputs to compare rows for both outcomes of the
+access ahead. The current counter joins the sum of the others at the last
+3:2 counter, so the loop gains one counter, and the only carry chain of a
+total is the one in cycle 5. A window total is below 2^28 and the bias below
+the same bound, so that sum is 29 bits wide.
+
+When the access one ahead is on the same key, its pane is the word's tag, and
+the expiry mask comes from the difference of the two panes. That difference
+is a subtract over the whole tag, so it is formed in cycle 1 and registered,
+and cycle 2 only decodes it. Otherwise cycle 3 compares the tag, forms the
+expiry mask and picks the current-pane counter for each of the four sources
+of the word (update result, write stage, copy and RAM) side by side, and the
+source is selected after them. The select drives every bit of the word, so
+its buffer tree is kept out of those paths. The mask itself needs no
+subtract over the whole tag. The step is below 16 when
+the upper 16 bits of the pane, less the borrow out of the low 4 bits, equal
+those of the tag, which is an equality test against the upper pane bits or
+against those less one (formed in cycle 2), and the low 4 bits of the step
+then give the mask. Cycle 3 also registers, for each pane, whether its
+counter enters the sum of the other 15 in cycle 4, so that cycle 4 does not
+decode the current pane in front of the 3:2 counters.
 
 Scrubber and initialization
 ---------------------------
@@ -270,17 +289,24 @@ bounded and says nothing about longer traces.
 Synthesis
 ---------
 
-Both units were synthesized alone at full size on the slow corner with the
+Both units were synthesized alone at full size at the slow corner with the
 project's constraints (``make synth-vq_window_bank`` and
-``make synth-vq_pdir``).
+``make synth-vq_pdir``). The bank is timed at its default parameters, one
+lane of 4,096 words.
 
-====================  =======  =========  ===========  ======  ===========  ===================
-Unit                  Cells    Registers  Area (um2)   Macros  Slack (ps)   Layout estimate (ps)
-====================  =======  =========  ===========  ======  ===========  ===================
-window bank, 1 lane   14,632   2,810      63,915       224     -106         +5
-participant dir.      98,409   22,587     341,091      1,184   -140         +2
-====================  =======  =========  ===========  ======  ===========  ===================
+====================  =======  =========  ===========  ======  ==============  ===============
+Unit                  Cells    Registers  Area (um2)   Macros  Slack, all      Slack, between
+                                                               paths (ps)      registers (ps)
+====================  =======  =========  ===========  ======  ==============  ===============
+window bank, 1 lane   24,372   2,857      106,241      448     -173.8          -173.8
+participant dir.      160,971  22,529     566,346      2,368   -194.5          -194.5
+====================  =======  =========  ===========  ======  ==============  ===============
 
-The slack is that of the synthesized netlist, on the 29-bit carry chain of
-the running totals, and the layout estimate is synthesis's own estimate of
-the slack after layout. Layout of these units has not been run.
+Neither unit meets the clock. The bank's worst path runs from the pane
+register of cycle 3 through the current-pane counter select to the base plus
+one, and the directory's through the 29-bit sum of the running totals in
+cycle 5. Synthesis reports its own estimate of the layout met on both
+netlists and trades the rest of the period for area, building each sum as a
+ripple chain, so the worst slack of a netlist moves from one run to the next
+by more than 150 ps with small changes of the text. Layout of these units
+has not been run.

@@ -134,9 +134,23 @@ module vq_alert_dma
     end
   end
 
+  // The next beat is formed without dma_tready_i, which only enables the
+  // register, so the ready input reaches the data through one multiplexer.
+  logic [63:0] data_next;
+
+  always_comb begin
+    if (!have) begin
+      data_next = data_q;
+    end else if (from_alert) begin
+      data_next = alert_beat(alert_i, beat);
+    end else begin
+      data_next = stats_beat(stats_i, beat);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (advance && have) begin
-      data_q <= from_alert ? alert_beat(alert_i, beat) : stats_beat(stats_i, beat);
+    if (advance) begin
+      data_q <= data_next;
     end
   end
 

@@ -159,16 +159,74 @@ module vq_alert_eval
     end
   end
 
-  // stage 5: whole products
-  logic [PRODUCTS-1:0][PRODUCT_W-1:0] product_q;
+  // stage 5: the low 32 bits of each product and the carry into its upper
+  // 16, and for each ratio test the difference of the two upper halves before
+  // those carries. A product then never needs a carry chain over 32 bits.
+  localparam int unsigned LOW_W = PRODUCT_W - 16;
+  localparam int unsigned HIGH_W = PRODUCT_W - LOW_W;
 
-  always_ff @(posedge clk_i) begin
+  typedef enum logic [1:0] {
+    TEST_CANCEL_ON  = 2'd0,
+    TEST_CANCEL_OFF = 2'd1,
+    TEST_ORDER_ON   = 2'd2,
+    TEST_ORDER_OFF  = 2'd3
+  } test_e;
+
+  localparam int unsigned TESTS = 4;
+
+  // count side and threshold side of each test
+  function automatic product_e test_left(input int unsigned test);
+    return (test < 2) ? PRODUCT_CANCEL : PRODUCT_ORDER;
+  endfunction
+
+  function automatic product_e test_right(input int unsigned test);
+    return product_e'(test + 2);
+  endfunction
+
+  // the upper difference d against 1, 0 and -1
+  typedef struct packed {
+    logic above_one;
+    logic one;
+    logic zero;
+    logic minus_one;
+    logic above_minus_one;
+  } high_t;
+
+  logic  [PRODUCTS-1:0][LOW_W-16:0] middle;
+  logic  [   TESTS-1:0][  HIGH_W:0] high_diff;
+  high_t [   TESTS-1:0]             high;
+
+  logic  [PRODUCTS-1:0][ LOW_W-1:0] low_q;
+  logic  [PRODUCTS-1:0]             carry_q;
+  high_t [   TESTS-1:0]             high_q;
+
+  always_comb begin
     for (int p = 0; p < PRODUCTS; p++) begin
-      product_q[p] <= {half_q[p][1] + HALF_W'(half_q[p][0][HALF_W-1:16]), half_q[p][0][15:0]};
+      middle[p] = {1'b0, half_q[p][1][15:0]} + {1'b0, half_q[p][0][HALF_W-1:16]};
+    end
+    for (int t = 0; t < TESTS; t++) begin
+      high_diff[t] = {1'b0, half_q[test_left(t)][1][HALF_W-1:16]} -
+          {1'b0, half_q[test_right(t)][1][HALF_W-1:16]};
+      high[t].above_one = !high_diff[t][HIGH_W] && (high_diff[t] > (HIGH_W + 1)'(1));
+      high[t].one = high_diff[t] == (HIGH_W + 1)'(1);
+      high[t].zero = high_diff[t] == '0;
+      high[t].minus_one = high_diff[t] == '1;
+      high[t].above_minus_one = !high_diff[t][HIGH_W];
     end
   end
 
-  // stage 6: ratio compares and class tests
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < PRODUCTS; p++) begin
+      low_q[p]   <= {middle[p][LOW_W-16-1:0], half_q[p][0][15:0]};
+      carry_q[p] <= middle[p][LOW_W-16];
+    end
+    high_q <= high;
+  end
+
+  // stage 6: ratio compares and class tests. With carries a and b into the
+  // upper halves, the left product's upper half exceeds the right one's when
+  // d > b - a, and equals it when d == b - a.
+  logic [  TESTS-1:0] greater;
   logic               cancel_on;
   logic               cancel_off;
   logic               order_on;
@@ -182,10 +240,35 @@ module vq_alert_eval
   assign plain_greater = plain_greater_q[STAGE_DECIDE-1];
 
   always_comb begin
-    cancel_on = product_q[PRODUCT_CANCEL] > product_q[PRODUCT_CANCEL_ON];
-    cancel_off = product_q[PRODUCT_CANCEL] > product_q[PRODUCT_CANCEL_OFF];
-    order_on = product_q[PRODUCT_ORDER] > product_q[PRODUCT_ORDER_ON];
-    order_off = product_q[PRODUCT_ORDER] > product_q[PRODUCT_ORDER_OFF];
+    for (int t = 0; t < TESTS; t++) begin
+      logic left_carry;
+      logic right_carry;
+      logic high_above;
+      logic high_equal;
+      left_carry  = carry_q[test_left(t)];
+      right_carry = carry_q[test_right(t)];
+      unique case ({
+        left_carry, right_carry
+      })
+        2'b10: begin
+          high_above = high_q[t].above_minus_one;
+          high_equal = high_q[t].minus_one;
+        end
+        2'b01: begin
+          high_above = high_q[t].above_one;
+          high_equal = high_q[t].one;
+        end
+        default: begin
+          high_above = high_q[t].above_minus_one && !high_q[t].zero;
+          high_equal = high_q[t].zero;
+        end
+      endcase
+      greater[t] = high_above || (high_equal && (low_q[test_left(t)] > low_q[test_right(t)]));
+    end
+    cancel_on = greater[TEST_CANCEL_ON];
+    cancel_off = greater[TEST_CANCEL_OFF];
+    order_on = greater[TEST_ORDER_ON];
+    order_off = greater[TEST_ORDER_OFF];
     cancel_enough = !plain_greater[PLAIN_CANCEL_BELOW];
     order_enough = !plain_greater[PLAIN_ORDER_BELOW];
     on_d = '0;

@@ -16,10 +16,12 @@ package vq_alert_pkg;
   localparam int unsigned STATE_FWD = STAGE_STATE_WRITE - STAGE_READ;
   localparam int unsigned PAIR_FWD = STAGE_QUEUE - STAGE_READ;
 
-  // rate-limit arithmetic: lag below 2^LAG_W, distances saturated at DELTA_W bits
-  localparam int unsigned LAG_W = 41;
-  localparam int unsigned DELTA_W = 42;
-  localparam int unsigned RATE_W = 45;
+  // Rate-limit arithmetic. A lag is at most TOKEN_DEPTH x TOKEN_NS, below
+  // 2^40 - 2^32, so a distance saturated at 2^40 - 1 still empties any lag,
+  // and every signed sum of a lag, a distance and TOKEN_NS fits 42 bits.
+  localparam int unsigned LAG_W = 40;
+  localparam int unsigned DELTA_W = 40;
+  localparam int unsigned RATE_W = 42;
   localparam int unsigned TAU_W = 40;
 
   typedef logic signed [RATE_W-1:0] vq_rate_t;

@@ -133,12 +133,17 @@ module vq_alert_state
     end
   end
 
-  // stage 2: stream time and TOKEN_NS of the source event, and t + TOKEN_NS
-  logic [TIME_W-1:0] source_time;
-  logic [      31:0] source_token;
-  logic [TIME_W-1:0] source_time_q;
-  logic [      31:0] source_token_q[          3:5];
-  logic [TIME_W-1:0] due_q         [3:STAGE_QUEUE];
+  // stage 2: stream time and TOKEN_NS of the source event, and the lower
+  // half of t + TOKEN_NS, whose upper half follows in stage 3
+  localparam int unsigned DUE_LOW_W = 32;
+
+  logic [        TIME_W-1:0] source_time;
+  logic [              31:0] source_token;
+  logic [        TIME_W-1:0] source_time_q;
+  logic [              31:0] source_token_q[          3:5];
+  logic [       DUE_LOW_W:0] due_low_q;
+  logic [TIME_W-1:DUE_LOW_W] due_high_q;
+  logic [        TIME_W-1:0] due_q         [4:STAGE_QUEUE];
 
   always_comb begin
     source_time  = '0;
@@ -156,8 +161,12 @@ module vq_alert_state
     source_token_q[3] <= source_token;
     source_token_q[4] <= source_token_q[3];
     source_token_q[5] <= source_token_q[4];
-    due_q[3] <= time_q[STAGE_SOURCE] + TIME_W'(token_q[STAGE_SOURCE]);
-    for (int k = 4; k <= STAGE_QUEUE; k++) begin
+    due_low_q <= {1'b0, time_q[STAGE_SOURCE][DUE_LOW_W-1:0]} + {1'b0, token_q[STAGE_SOURCE]};
+    due_high_q <= time_q[STAGE_SOURCE][TIME_W-1:DUE_LOW_W];
+    due_q[4] <= {
+      due_high_q + (TIME_W - DUE_LOW_W)'(due_low_q[DUE_LOW_W]), due_low_q[DUE_LOW_W-1:0]
+    };
+    for (int k = 5; k <= STAGE_QUEUE; k++) begin
       due_q[k] <= due_q[k-1];
     end
   end
@@ -199,11 +208,14 @@ module vq_alert_state
     ram_word_q <= live_q[STAGE_DATA] ? read_word : '0;
   end
 
-  // stage 4: saturated distance, and the stored schedule time less stream time
-  logic [   DELTA_W-1:0] delta_q;
-  logic [    TIME_W-1:0] ram_diff_q;
-  logic [    TIME_W-1:0] ram_time_q [ 5:STAGE_QUEUE];
-  logic [STATE_BITS-1:0] ram_bits_q [5:STAGE_GATHER];
+  // stage 4: saturated distance, and the stored schedule time less stream
+  // time, its upper part formed for both borrows out of the lower LAG_W bits
+  logic [     DELTA_W-1:0] delta_q;
+  logic [         LAG_W:0] ram_diff_low_q;
+  logic [TIME_W-LAG_W-1:0] ram_diff_high_q;
+  logic [TIME_W-LAG_W-1:0] ram_diff_borrow_q;
+  logic [      TIME_W-1:0] ram_time_q        [ 5:STAGE_QUEUE];
+  logic [  STATE_BITS-1:0] ram_bits_q        [5:STAGE_GATHER];
 
   always_ff @(posedge clk_i) begin
     if (delta_full_q[TIME_W-1:DELTA_W] != '0) begin
@@ -211,7 +223,10 @@ module vq_alert_state
     end else begin
       delta_q <= delta_full_q[DELTA_W-1:0];
     end
-    ram_diff_q <= ram_word_q.time_ns - time_q[4];
+    ram_diff_low_q <= {1'b0, ram_word_q.time_ns[LAG_W-1:0]} - {1'b0, time_q[4][LAG_W-1:0]};
+    ram_diff_high_q <= ram_word_q.time_ns[TIME_W-1:LAG_W] - time_q[4][TIME_W-1:LAG_W];
+    ram_diff_borrow_q <= ram_word_q.time_ns[TIME_W-1:LAG_W] - time_q[4][TIME_W-1:LAG_W] -
+        (TIME_W - LAG_W)'(1);
     ram_time_q[5] <= ram_word_q.time_ns;
     ram_bits_q[5] <= ram_word_q.bits;
     ram_bits_q[STAGE_GATHER] <= ram_bits_q[5];
@@ -224,11 +239,14 @@ module vq_alert_state
   // the lag of the stored schedule time. A source event that took its alert
   // leaves offset TOKEN_NS - delta and limit tau + delta - TOKEN_NS, one that
   // did not leaves -delta and tau + delta.
-  vq_rate_t             offset_taken_q[STAGE_GATHER:STAGE_DECIDE];
-  vq_rate_t             delta_rate_q  [STAGE_GATHER:STAGE_DECIDE];
-  vq_rate_t             limit_taken_q [STAGE_GATHER:STAGE_DECIDE];
-  vq_rate_t             limit_idle_q  [STAGE_GATHER:STAGE_DECIDE];
-  logic     [LAG_W-1:0] ram_lag_q;
+  vq_rate_t                    offset_taken_q[STAGE_GATHER:STAGE_DECIDE];
+  vq_rate_t                    delta_rate_q  [STAGE_GATHER:STAGE_DECIDE];
+  vq_rate_t                    limit_taken_q [STAGE_GATHER:STAGE_DECIDE];
+  vq_rate_t                    limit_idle_q  [STAGE_GATHER:STAGE_DECIDE];
+  logic     [TIME_W-LAG_W-1:0] ram_diff_high;
+  logic     [       LAG_W-1:0] ram_lag_q;
+
+  assign ram_diff_high = ram_diff_low_q[LAG_W] ? ram_diff_borrow_q : ram_diff_high_q;
 
   always_ff @(posedge clk_i) begin
     offset_taken_q[STAGE_GATHER] <= vq_rate_t'(source_token_q[5]) - widen(delta_q);
@@ -239,12 +257,12 @@ module vq_alert_state
     delta_rate_q[STAGE_DECIDE]   <= delta_rate_q[STAGE_GATHER];
     limit_taken_q[STAGE_DECIDE]  <= limit_taken_q[STAGE_GATHER];
     limit_idle_q[STAGE_DECIDE]   <= limit_idle_q[STAGE_GATHER];
-    if (ram_diff_q[TIME_W-1]) begin
+    if (ram_diff_high[TIME_W-LAG_W-1]) begin
       ram_lag_q <= '0;
-    end else if (ram_diff_q[TIME_W-2:LAG_W] != '0) begin
+    end else if (ram_diff_high != '0) begin
       ram_lag_q <= '1;
     end else begin
-      ram_lag_q <= ram_diff_q[LAG_W-1:0];
+      ram_lag_q <= ram_diff_low_q[LAG_W-1:0];
     end
   end
 
@@ -286,17 +304,35 @@ module vq_alert_state
     rest_bits_q  <= rest_bits;
   end
 
-  // stage 6: state from an older event two or more slots ahead, or from the ram
+  // stage 6: state from an older event two or more slots ahead, or from the
+  // ram. The event two ahead and those further ahead are evaluated side by
+  // side and selected afterwards, so that the select is not in front of the
+  // sums.
+  typedef struct packed {
+    vq_rate_t lag;
+    logic     allowed;
+  } outcome_t;
+
+  function automatic outcome_t far_outcome(input vq_rate_t lag, input logic taken,
+                                           input vq_rate_t offset_taken, input vq_rate_t delta,
+                                           input vq_rate_t limit_taken, input vq_rate_t limit_idle);
+    outcome_t outcome;
+    if (lag < 0) begin
+      outcome.lag = taken ? offset_taken : '0;
+      outcome.allowed = !taken || limit_taken >= 0;
+    end else begin
+      outcome.lag = taken ? lag + offset_taken : lag - delta;
+      outcome.allowed = taken ? lag <= limit_taken : lag <= limit_idle;
+    end
+    return outcome;
+  endfunction
+
   logic                      far;
   logic                      near;
-  vq_rate_t                  far_lag;
-  logic                      far_taken;
   logic     [STATE_BITS-1:0] far_bits;
   logic                      far_pair;
-  vq_rate_t                  far_sum_taken;
-  vq_rate_t                  far_sum_idle;
-  logic                      far_allowed_taken;
-  logic                      far_allowed_idle;
+  outcome_t                  near_outcome;
+  outcome_t                  rest_outcome;
   logic                      ram_allowed;
   vq_rate_t                  lag_pre;
   logic                      allowed_pre;
@@ -311,29 +347,39 @@ module vq_alert_state
   assign near = source_q[STAGE_GATHER][2];
 
   always_comb begin
-    far_lag   = near ? lag_q[STAGE_GATHER+2] : rest_lag_q;
-    far_taken = near ? taken_q[STAGE_GATHER+2] : rest_taken_q;
-    far_bits  = near ? bits_q[STAGE_GATHER+2] : rest_bits_q;
-    far_pair  = 1'b0;
+    far_bits = near ? bits_q[STAGE_GATHER+2] : rest_bits_q;
+    far_pair = 1'b0;
     for (int d = 2; d <= PAIR_FWD; d++) begin
       if (pair_source_i[d]) begin
         far_pair = far_pair | pair_q[STAGE_GATHER+d];
       end
     end
-    far_sum_taken = far_lag + offset_taken_q[STAGE_GATHER];
-    far_sum_idle = far_lag - delta_rate_q[STAGE_GATHER];
-    far_allowed_taken = far_lag <= limit_taken_q[STAGE_GATHER];
-    far_allowed_idle = far_lag <= limit_idle_q[STAGE_GATHER];
+    near_outcome = far_outcome(
+      lag_q[STAGE_GATHER+2],
+      taken_q[STAGE_GATHER+2],
+      offset_taken_q[STAGE_GATHER],
+      delta_rate_q[STAGE_GATHER],
+      limit_taken_q[STAGE_GATHER],
+      limit_idle_q[STAGE_GATHER]
+    );
+    rest_outcome = far_outcome(
+      rest_lag_q,
+      rest_taken_q,
+      offset_taken_q[STAGE_GATHER],
+      delta_rate_q[STAGE_GATHER],
+      limit_taken_q[STAGE_GATHER],
+      limit_idle_q[STAGE_GATHER]
+    );
     ram_allowed = RATE_W'(ram_lag_q) <= RATE_W'(tau_q[STAGE_GATHER]);
     if (!far) begin
       lag_pre = vq_rate_t'(ram_lag_q);
       allowed_pre = ram_allowed;
-    end else if (far_lag < 0) begin
-      lag_pre = far_taken ? offset_taken_q[STAGE_GATHER] : '0;
-      allowed_pre = !far_taken || limit_taken_q[STAGE_GATHER] >= 0;
+    end else if (near) begin
+      lag_pre = near_outcome.lag;
+      allowed_pre = near_outcome.allowed;
     end else begin
-      lag_pre = far_taken ? far_sum_taken : far_sum_idle;
-      allowed_pre = far_taken ? far_allowed_taken : far_allowed_idle;
+      lag_pre = rest_outcome.lag;
+      allowed_pre = rest_outcome.allowed;
     end
   end
 

@@ -4,6 +4,7 @@ module vq_alert_stats
   import vq_cfg_pkg::*;
   import vq_pkg::*;
   import vq_alert_pkg::*;
+  import vq_window_pkg::carry_save, vq_window_pkg::redundant_t;
 #(
     localparam int unsigned COUNT_W = $clog2(STATS_DEPTH + 1)
 ) (
@@ -52,10 +53,19 @@ module vq_alert_stats
     end
   end
 
-  // pane counters and counts since reset
+  // Pane counters and counts since reset. Each counter's increment is formed
+  // beside the expiry decode and selected after it, which keeps the decode
+  // out of the carry chain.
   logic [PANES-1:0][PANE_COUNT_W-1:0] pane_count_q;
+  logic [PANES-1:0][PANE_COUNT_W-1:0] pane_count_plus1;
   logic [31:0] accepted_q;
   logic [31:0] rejected_q;
+
+  always_comb begin
+    for (int i = 0; i < PANES; i++) begin
+      pane_count_plus1[i] = pane_count_q[i] + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -65,7 +75,7 @@ module vq_alert_stats
     end else begin
       for (int i = 0; i < PANES; i++) begin
         if (counted && pane_index == PANE_IDX_W'(i)) begin
-          pane_count_q[i] <= (expire[i] ? '0 : pane_count_q[i]) + 1'b1;
+          pane_count_q[i] <= expire[i] ? PANE_COUNT_W'(1) : pane_count_plus1[i];
         end else if (expire[i]) begin
           pane_count_q[i] <= '0;
         end
@@ -79,10 +89,19 @@ module vq_alert_stats
     end
   end
 
-  // window total of the advancing slot, an adder tree over the surviving panes
-  logic         [PANE_SUM_LEVELS:0] tree_valid_q;
-  vq_pane_rec_t                     tree_rec_q   [PANE_SUM_LEVELS+1];
-  logic         [        SUM_W-1:0] tree_q       [PANE_SUM_LEVELS+1] [PANES];
+  // Window total of the advancing slot. The surviving panes are reduced to
+  // a sum and a carry word, whose halves are added in the next two levels with
+  // the carry between them registered; the last level only delays, so that
+  // the record keeps its place behind the slot.
+  localparam int unsigned HALF_W = SUM_W / 2;
+
+  logic [PANE_SUM_LEVELS:0] tree_valid_q;
+  vq_pane_rec_t tree_rec_q[PANE_SUM_LEVELS+1];
+  logic [PANES-1:0][SUM_W-1:0] tree_panes_q;
+  redundant_t tree_parts_q;
+  logic [HALF_W:0] tree_low_q;
+  logic [1:0][SUM_W-HALF_W-1:0] tree_high_q;
+  logic [SUM_W-1:0] tree_total_q[PANE_SUM_LEVELS-1:PANE_SUM_LEVELS];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,14 +118,25 @@ module vq_alert_stats
     tree_rec_q[0].accepted <= accepted_q;
     tree_rec_q[0].rejected <= rejected_q;
     for (int i = 0; i < PANES; i++) begin
-      tree_q[0][i] <= expire[i] ? '0 : SUM_W'(pane_count_q[i]);
+      tree_panes_q[i] <= expire[i] ? '0 : SUM_W'(pane_count_q[i]);
     end
     for (int level = 1; level <= PANE_SUM_LEVELS; level++) begin
       tree_rec_q[level] <= tree_rec_q[level-1];
-      for (int i = 0; i < (PANES >> level); i++) begin
-        tree_q[level][i] <= tree_q[level-1][2*i] + tree_q[level-1][2*i+1];
-      end
     end
+
+    // sum and carry words
+    tree_parts_q <= carry_save(tree_panes_q);
+
+    // lower halves and their carry
+    tree_low_q <= {1'b0, tree_parts_q[0][HALF_W-1:0]} + {1'b0, tree_parts_q[1][HALF_W-1:0]};
+    tree_high_q <= {tree_parts_q[1][SUM_W-1:HALF_W], tree_parts_q[0][SUM_W-1:HALF_W]};
+
+    // upper halves
+    tree_total_q[PANE_SUM_LEVELS-1] <= {
+      tree_high_q[0] + tree_high_q[1] + (SUM_W - HALF_W)'(tree_low_q[HALF_W]),
+      tree_low_q[HALF_W-1:0]
+    };
+    tree_total_q[PANE_SUM_LEVELS] <= tree_total_q[PANE_SUM_LEVELS-1];
   end
 
   // Statistics fifo write: a pane record first, heavy-hitter records when
@@ -130,7 +160,7 @@ module vq_alert_stats
   always_comb begin
     pane_entry = '0;
     pane_entry.payload.pane = tree_rec_q[PANE_SUM_LEVELS];
-    pane_entry.payload.pane.window_total = tree_q[PANE_SUM_LEVELS][0];
+    pane_entry.payload.pane.window_total = tree_total_q[PANE_SUM_LEVELS];
     heavy_entry = '0;
     heavy_entry.heavy = 1'b1;
     heavy_entry.payload.heavy.rec = hh_rec_i;

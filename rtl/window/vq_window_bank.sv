@@ -49,17 +49,34 @@ module vq_window_bank
 
   localparam int unsigned WORD_W = $bits(word_t);
 
-  // slots of the panes that leave the window when a word tagged tag is
-  // brought up to pane; a step of PANES or more empties the word
-  function automatic logic [PANES-1:0] expire_mask(input logic [TAG_W-1:0] tag,
-                                                   input logic [TAG_W-1:0] pane);
-    logic [TAG_W-1:0] step;
+  // slots of the panes that leave the window when a word tagged tag moves
+  // on by step panes, all of them for a step of PANES or more
+  function automatic logic [PANES-1:0] step_mask(input logic [PANE_IDX_W-1:0] tag_index,
+                                                 input logic [TAG_W-1:0] step);
     logic [PANE_IDX_W-1:0] offset;
-    step = pane - tag;
     for (int j = 0; j < PANES; j++) begin
-      offset = PANE_IDX_W'(j) - tag[PANE_IDX_W-1:0] - PANE_IDX_W'(1);
-      expire_mask[j] = (step >= TAG_W'(PANES)) || (TAG_W'(offset) < step);
+      offset = PANE_IDX_W'(j) - tag_index - PANE_IDX_W'(1);
+      step_mask[j] = (step >= TAG_W'(PANES)) || (TAG_W'(offset) < step);
     end
+  endfunction
+
+  // The same for a word tagged tag brought up to pane, without a subtract
+  // over the whole tag. The step is below PANES when the upper bits of pane,
+  // less the borrow out of the pane index, equal those of tag, and
+  // pane_high_less1 is the upper part of pane less one, formed a cycle early.
+  localparam int unsigned HIGH_W = TAG_W - PANE_IDX_W;
+
+  function automatic logic [PANES-1:0] expire_mask(input logic [TAG_W-1:0] tag,
+                                                   input logic [TAG_W-1:0] pane,
+                                                   input logic [HIGH_W-1:0] pane_high_less1);
+    logic [PANE_IDX_W-1:0] step_index;
+    logic                  borrow;
+    logic                  near;
+    step_index = pane[PANE_IDX_W-1:0] - tag[PANE_IDX_W-1:0];
+    borrow = pane[PANE_IDX_W-1:0] < tag[PANE_IDX_W-1:0];
+    near = borrow ? (pane_high_less1 == tag[TAG_W-1:PANE_IDX_W]) :
+                    (pane[TAG_W-1:PANE_IDX_W] == tag[TAG_W-1:PANE_IDX_W]);
+    return step_mask(tag[PANE_IDX_W-1:0], near ? TAG_W'(step_index) : TAG_W'(PANES));
   endfunction
 
   // initialization sweep
@@ -92,12 +109,14 @@ module vq_window_bank
   logic       [ KEY_W-1:0] s2_key_q;
   logic       [ TAG_W-1:0] s2_pane_q;
   logic                    s2_snoop_q;
+  logic       [ TAG_W-1:0] s2_step_ahead_q;
   word_t                   s2_word_q;
 
   logic                    s3_valid_q;
   logic                    s3_req_q;
   logic       [ KEY_W-1:0] s3_key_q;
   logic       [ TAG_W-1:0] s3_pane_q;
+  logic       [HIGH_W-1:0] s3_pane_high_less1_q;
   logic                    s3_snoop_q;
   word_t                   s3_word_q;
   logic                    s3_same_key_q;
@@ -115,9 +134,10 @@ module vq_window_bank
   logic                    s4_link_q;
   counts_t                 s4_base_q;
   counts_t                 s4_base_plus1_q;
-  counts_t                 s4_base_plus2_q;
   logic       [ PANES-1:0] s4_mask_ahead_q;
   logic       [ PANES-1:0] s4_mask_word_q;
+  logic       [ PANES-1:0] s4_keep_ahead_q;
+  logic       [ PANES-1:0] s4_keep_word_q;
   logic       [ LANES-1:0] inc_q;
 
   logic                    s5_valid_q;
@@ -171,10 +191,13 @@ module vq_window_bank
     end
   end
 
+  // the pane step from the access ahead is formed a cycle early, because a
+  // subtract of the whole tag and the mask after it do not fit in cycle 2
   always_ff @(posedge clk_i) begin
-    s2_key_q  <= s1_key_q;
-    s2_pane_q <= s1_pane_q;
-    s2_word_q <= s6_word_q;
+    s2_key_q        <= s1_key_q;
+    s2_pane_q       <= s1_pane_q;
+    s2_step_ahead_q <= s1_pane_q - s2_pane_q;
+    s2_word_q       <= s6_word_q;
   end
 
   // cycle 2: the same, and the key matches of cycle 3 against the accesses
@@ -204,46 +227,89 @@ module vq_window_bank
   end
 
   always_ff @(posedge clk_i) begin
-    s3_key_q        <= s2_key_q;
-    s3_pane_q       <= s2_pane_q;
-    s3_word_q       <= hit6_s2 ? s6_word_q : s2_word_q;
-    s3_mask_ahead_q <= expire_mask(s3_pane_q, s2_pane_q);
+    s3_key_q <= s2_key_q;
+    s3_pane_q <= s2_pane_q;
+    s3_pane_high_less1_q <= s2_pane_q[TAG_W-1:PANE_IDX_W] - HIGH_W'(1);
+    s3_word_q <= hit6_s2 ? s6_word_q : s2_word_q;
+    s3_mask_ahead_q <= step_mask(s3_pane_q[PANE_IDX_W-1:0], s2_step_ahead_q);
   end
 
-  // cycle 3: the newest copy of the word and its current-pane base
-  logic                link_s3;
-  word_t               word_s3;
-  logic                fresh_s3;
-  counts_t             prev_cur_s3;
-  counts_t             base_s3;
-  logic    [TAG_W-1:0] step_s3;
+  // cycle 3: the newest copy of the word and its current-pane base. The tag
+  // compare, the expiry mask and the base are formed for every source of the
+  // word and selected after, so that the selects, which drive the whole word,
+  // do not stand in front of them.
+  typedef enum logic [1:0] {
+    SOURCE_RAM    = 2'd0,
+    SOURCE_COPY   = 2'd1,
+    SOURCE_WRITE  = 2'd2,
+    SOURCE_UPDATE = 2'd3
+  } source_e;
+
+  localparam int unsigned SOURCES = 4;
+
+  source_e                          source_s3;
+  word_t   [SOURCES-1:0]            source_word_s3;
+  logic    [SOURCES-1:0]            source_fresh_s3;
+  logic    [SOURCES-1:0][PANES-1:0] source_mask_s3;
+  counts_t [SOURCES-1:0]            source_cur_s3;
+  counts_t [SOURCES-1:0]            source_cur_plus1_s3;
+  counts_t                          prev_cur_plus1_s3;
+  counts_t                          base_plus1_s3;
+  logic                             link_s3;
+  word_t                            word_s3;
+  logic                             fresh_s3;
+  logic    [  PANES-1:0]            mask_word_s3;
+  counts_t                          prev_cur_s3;
+  counts_t                          base_s3;
+  logic    [  TAG_W-1:0]            step_s3;
 
   assign link_s3 = s3_same_key_q && s3_same_pane_q;
 
   always_comb begin
-    word_s3 = ram_word;
-    if (s3_snoop_q) begin
-      word_s3 = s3_word_q;
-    end
-    if (s3_hit6_q) begin
-      word_s3 = s6_word_q;
-    end
-    if (s3_hit5_q) begin
-      word_s3.tag  = s5_pane_q;
-      word_s3.pane = s5_pane_count_q;
+    source_word_s3[SOURCE_RAM] = ram_word;
+    source_word_s3[SOURCE_COPY] = s3_word_q;
+    source_word_s3[SOURCE_WRITE] = s6_word_q;
+    source_word_s3[SOURCE_UPDATE].tag = s5_pane_q;
+    source_word_s3[SOURCE_UPDATE].pane = s5_pane_count_q;
+    for (int c = 0; c < SOURCES; c++) begin
+      source_fresh_s3[c] = (source_word_s3[c].tag == s3_pane_q);
+      source_mask_s3[c]  = expire_mask(source_word_s3[c].tag, s3_pane_q, s3_pane_high_less1_q);
+      for (int l = 0; l < LANES; l++) begin
+        source_cur_s3[c][l] = source_word_s3[c].pane[l][s3_pane_q[PANE_IDX_W-1:0]];
+        source_cur_plus1_s3[c][l] = source_cur_s3[c][l] + COUNT_W'(1);
+      end
     end
   end
 
-  assign fresh_s3 = (word_s3.tag == s3_pane_q);
-  assign step_s3  = s3_pane_q - word_s3.tag;
+  always_comb begin
+    if (s3_hit5_q) begin
+      source_s3 = SOURCE_UPDATE;
+    end else if (s3_hit6_q) begin
+      source_s3 = SOURCE_WRITE;
+    end else if (s3_snoop_q) begin
+      source_s3 = SOURCE_COPY;
+    end else begin
+      source_s3 = SOURCE_RAM;
+    end
+  end
 
+  assign word_s3      = source_word_s3[source_s3];
+  assign fresh_s3     = source_fresh_s3[source_s3];
+  assign mask_word_s3 = source_mask_s3[source_s3];
+  assign step_s3      = s3_pane_q - word_s3.tag;
+
+  // base and base plus one, each incremented before the selects
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       prev_cur_s3[l] = (s4_link_q && inc_q[l]) ? s4_base_plus1_q[l] : s4_base_q[l];
+      prev_cur_plus1_s3[l] = (s4_link_q && inc_q[l]) ? s4_base_q[l] + COUNT_W'(2) :
+                                                       s4_base_plus1_q[l];
       if (s3_same_key_q) begin
         base_s3[l] = s3_same_pane_q ? prev_cur_s3[l] : '0;
+        base_plus1_s3[l] = s3_same_pane_q ? prev_cur_plus1_s3[l] : COUNT_W'(1);
       end else begin
-        base_s3[l] = fresh_s3 ? word_s3.pane[l][s3_pane_q[PANE_IDX_W-1:0]] : '0;
+        base_s3[l] = fresh_s3 ? source_cur_s3[source_s3][l] : '0;
+        base_plus1_s3[l] = fresh_s3 ? source_cur_plus1_s3[source_s3][l] : COUNT_W'(1);
       end
     end
   end
@@ -270,18 +336,25 @@ module vq_window_bank
     s4_pane_q       <= s3_pane_q;
     s4_pane_count_q <= word_s3.pane;
     s4_mask_ahead_q <= s3_mask_ahead_q;
-    s4_mask_word_q  <= expire_mask(word_s3.tag, s3_pane_q);
+    s4_mask_word_q  <= mask_word_s3;
+    // panes that enter the sum of the other counters
+    for (int j = 0; j < PANES; j++) begin
+      s4_keep_ahead_q[j] <= !s3_mask_ahead_q[j] && (PANE_IDX_W'(j) != s3_pane_q[PANE_IDX_W-1:0]);
+      s4_keep_word_q[j]  <= !mask_word_s3[j] && (PANE_IDX_W'(j) != s3_pane_q[PANE_IDX_W-1:0]);
+    end
     for (int l = 0; l < LANES; l++) begin
       s4_base_q[l]       <= base_s3[l];
-      s4_base_plus1_q[l] <= base_s3[l] + COUNT_W'(1);
-      s4_base_plus2_q[l] <= base_s3[l] + COUNT_W'(2);
+      s4_base_plus1_q[l] <= base_plus1_s3[l];
     end
   end
 
-  // cycle 4: expire, then count; the increment of the access ahead is
-  // selected late so the loop through inc_i stays short
+  // cycle 4: expire, then count. The base plus two is formed here from the
+  // register while inc_i settles, and the increments select late among the
+  // base, plus one and plus two, so the loop through inc_i stays short.
+  counts_t                                  base_plus2_s4;
   logic       [     LANES-1:0]              inc_s4;
   logic       [     PANES-1:0]              mask_s4;
+  logic       [     PANES-1:0]              keep_s4;
   panes_t                                   source_s4;
   panes_t                                   aged_s4;
   counts_t                                  new_cur_s4;
@@ -291,21 +364,23 @@ module vq_window_bank
 
   assign inc_s4 = (s4_valid_q && s4_req_q) ? inc_i : '0;
   assign mask_s4 = s4_same_key_q ? s4_mask_ahead_q : s4_mask_word_q;
+  assign keep_s4 = s4_same_key_q ? s4_keep_ahead_q : s4_keep_word_q;
   assign source_s4 = s4_same_key_q ? s5_pane_count_q : s4_pane_count_q;
   assign cur_s4 = s4_pane_q[PANE_IDX_W-1:0];
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
+      base_plus2_s4[l] = s4_base_q[l] + COUNT_W'(2);
       unique case ({
         s4_link_q && inc_q[l], inc_s4[l]
       })
         2'b00:   new_cur_s4[l] = s4_base_q[l];
-        2'b11:   new_cur_s4[l] = s4_base_plus2_q[l];
+        2'b11:   new_cur_s4[l] = base_plus2_s4[l];
         default: new_cur_s4[l] = s4_base_plus1_q[l];
       endcase
       for (int j = 0; j < PANES; j++) begin
         aged_s4[l][j] = mask_s4[j] ? '0 : source_s4[l][j];
-        others_s4[j]  = (PANE_IDX_W'(j) == cur_s4) ? '0 : TOTAL_W'(aged_s4[l][j]);
+        others_s4[j]  = keep_s4[j] ? TOTAL_W'(source_s4[l][j]) : '0;
       end
       // the bias, then the late current counter, go in at the last counters
       part_s4[l] = carry_save_add(carry_save_add(carry_save(others_s4), TOTAL_W'(bias_i)),

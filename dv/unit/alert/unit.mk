@@ -1,7 +1,9 @@
 UNIT_TESTS += test-alert
 
-# both builds, and the full build again from a random start state
+# both builds, the full build again from a random start state, and the class
+# tests alone against exact products
 test-alert:
 	$(call sim_run,dv/unit/alert/alert_full.f,tb_alert,$(SEED))
 	$(call sim_run,dv/unit/alert/alert_reduced.f,tb_alert,$(SEED))
 	$(call sim_run_random,dv/unit/alert/alert_full.f,tb_alert,$(SEED),vq_alert)
+	$(call sim_run,dv/unit/alert/alert_eval.f,tb_alert_eval,$(SEED))
