@@ -42,8 +42,12 @@ foreach lib $libs {
 set_dont_use $dont_use
 
 # Trees of buffers on wide fan-out are built here rather than left to
-# layout, so the netlist's own timing counts their delay.
-set_layout_estimate -figures {pin_trees 4 hand_over 0}
+# layout, so the netlist's own timing counts their delay. Optimization
+# counts paths between registers 8% longer than they are, because without
+# a margin gatesyn sizes a block to its own layout estimate and trades the
+# rest of the period for area by undoing fast adders. The reports time the
+# netlist against the clock itself, without the margin.
+set_layout_estimate -figures {pin_trees 4 hand_over 0 derate 0.08}
 
 # registers keep their polarity, so the netlist pairs with the RTL
 set_design_rules -same_polarity
