@@ -1,10 +1,11 @@
 Code coverage
 =============
 
-Line and branch coverage of the RTL is measured with Verilator by ``make
-coverage``. The requirement is 90% of the lines and of the branches under
-``rtl/``. Testbench, checker and model files are compiled into the same runs
-but are left out of every figure.
+Line and branch coverage of the RTL and the cover points of the test plan are
+measured with Verilator by ``make coverage``. The requirement is 90% of the
+lines and of the branches under ``rtl/``, and a hit on every cover point that
+is not excluded with a reason. Testbench, checker and model files are
+compiled into the same runs but are left out of the line and branch figures.
 
 Measurement
 -----------
@@ -13,15 +14,15 @@ Every run of the unit tests is repeated under Verilator exactly as the unit's
 make target states it, with the same file list, top module, seed, parameters
 and plusargs. The list of runs is read from ``make -n`` of each unit's test
 target, so a run added to a ``unit.mk`` is measured without any change to the
-coverage scripts. Two top-level tests on the reduced build (``smoke`` and
-``errors``) are run the same way, and their results must also pass the model
-check.
+coverage scripts. The top-level tests listed under Cover points are run the
+same way, and their results must also pass the model check.
 
 Each distinct file list and parameter set is built once with ``--binary
---timing --assert --coverage-line --x-initial unique``. A run that the unit
-test starts from a random state gets ``+verilator+rand+reset+2``, which
-randomizes the initial value of every variable in the build and not only those
-of the module that the test names. Every run writes its own ``coverage.dat``.
+--timing --assert --coverage-line --coverage-user --x-initial unique``, so the
+top-level testbench is compiled once and every top-level test runs on that
+model. A run that the unit test starts from a random state gets
+``+verilator+rand+reset+2``, which randomizes the initial value of every
+variable in the build and not only those of the module that the test names. Every run writes its own ``coverage.dat``.
 The files are merged with ``verilator_coverage --write`` into
 ``build/coverage/coverage.dat``, and annotated sources are written to
 ``build/coverage/annotated``.
@@ -38,6 +39,36 @@ reported but does not fail the target. The summary is printed and kept in
 ``build/coverage/summary.txt``, and the figures of every file are in
 ``build/coverage/files.txt``.
 
+Cover points
+------------
+
+The cover points are SVA cover properties in the checker ``vq_top_cover``
+(``dv/cover``), which is bound into ``vq_top`` and compiled only into the
+top-level testbench. They sample the wires between units (slot streams after
+the sequencer, the book and the alert engine, port counter increments, the
+pulses that feed the interrupt causes, APB and the MAC handshakes), because
+unit internals change when a unit is retimed. Eight inputs are unit internals
+taken by hierarchical reference in the bind: the payload strobe, VLAN flag,
+header length, UDP checksum flag and payload offset of each port's header
+parser, the book's re-centering strobe and its crossing test within the
+grace.
+
+Verilator's ``get_coverage()`` returns 0, so hits are counted from the
+coverage data files. Each run writes the hit count of every cover property,
+the counts are summed over the runs, and the report in
+``build/coverage/cover.txt`` lists every point with its hits. The target
+fails when a point has no hit and is not listed with its reason in
+``dv/cover/exclusions.txt``. A name in that file with no cover property is
+reported as not measured. A top-level test listed as a known failure still
+runs, but its lines, branches and hits are left out, because a hit counts
+only when the test passes.
+
+The top-level tests run under this target are ``smoke``, ``errors``,
+``dual_loss``, ``silence``, ``port_reset``, ``core_reset``,
+``core_reset_frame``, ``line_rate``, ``backpressure``, ``reconfig``,
+``seed_switch``, ``crossed``, ``replace_window``, ``stash`` and
+``pane_expiry``, all on the reduced build.
+
 Results
 -------
 
@@ -51,11 +82,11 @@ The figures below were measured with ``make coverage``.
      - Lines
      - Branches
    * - ``alert``
-     - 402 of 403 (99.8%)
-     - 136 of 136 (100%)
+     - 633 of 635 (99.7%)
+     - 207 of 210 (98.6%)
    * - ``book``
-     - 504 of 506 (99.6%)
-     - 203 of 210 (96.7%)
+     - 540 of 542 (99.6%)
+     - 215 of 222 (96.8%)
    * - ``csr``
      - 128 of 131 (97.7%)
      - 74 of 74 (100%)
@@ -68,24 +99,30 @@ The figures below were measured with ``make coverage``.
    * - ``lib``
      - 8 of 8 (100%)
      - 12 of 12 (100%)
-   * - ``otable``
-     - 195 of 200 (97.5%)
-     - 116 of 118 (98.3%)
+   * - ``order``
+     - 510 of 511 (99.8%)
+     - 236 of 246 (95.9%)
    * - ``seq``
-     - 121 of 121 (100%)
-     - 76 of 76 (100%)
+     - 123 of 123 (100%)
+     - 78 of 78 (100%)
    * - ``sketch``
-     - 199 of 199 (100%)
-     - 110 of 110 (100%)
+     - 381 of 390 (97.7%)
+     - 206 of 206 (100%)
    * - ``top``
      - 5 of 5 (100%)
      - none
    * - ``window``
-     - 161 of 161 (100%)
-     - 100 of 100 (100%)
+     - 258 of 258 (100%)
+     - 170 of 170 (100%)
    * - Total
-     - 1,939 of 1,951 (99.4%)
-     - 1,026 of 1,036 (99.0%)
+     - 2,802 of 2,820 (99.4%)
+     - 1,397 of 1,418 (98.5%)
+
+Every one of the 64 cover properties was hit (the test plan lists the counts),
+and the three points in the exclusions file are not measured. The run took 27
+minutes on 8 cores that were shared with other work (a load average of about
+24), against a goal of about 12 minutes on an idle machine. It was not timed
+on an idle machine.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the
@@ -96,5 +133,4 @@ Exclusions
 
 No line or branch of the RTL is excluded.
 
-Every unit testbench builds under Verilator. The test plan's cover points are
-not measured by this target.
+Every unit testbench builds under Verilator.

@@ -14,12 +14,16 @@ import time
 # exactly as its make target states it
 SIM_MARK = "vq-coverage-sim"
 
+TOP_BENCH = "tb"
+COVER_SCOPE = ".u_cover."
+
 VERILATOR_FLAGS = [
     "--main",
     "--exe",
     "--timing",
     "--assert",
     "--coverage-line",
+    "--coverage-user",
     "--x-initial",
     "unique",
     "-Wno-fatal",
@@ -118,10 +122,16 @@ def run_logged(command, log, timeout=None):
             return 124
 
 
-def compile_one(sim, root, threads):
+def compile_one(sim, root, threads, checkers):
     directory = os.path.join(root, "obj", sim["build"])
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(threads), "--top-module", sim["top"]]
     command += sim["params"] + ["-f", sim["filelist"], "-Mdir", directory, "-o", "sim"]
+
+    # the cover checker binds into the design top, so only the top-level
+    # testbench compiles it
+    if sim["top"] == TOP_BENCH:
+        for checker in checkers:
+            command += ["-f", checker]
     os.makedirs(directory, exist_ok=True)
     log = directory + ".log"
     code = run_logged(shlex.join(command), log)
@@ -284,6 +294,53 @@ def report(merged, units, not_built, root, target):
     return total[1] > 0
 
 
+def read_exclusions(path):
+    # one point a line: its name, then the reason it may show no hit
+    exclusions = {}
+    if not path:
+        return exclusions
+    with open(path) as text:
+        for line in text:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}: exclusion of {name} gives no reason")
+            exclusions[name] = reason.strip()
+    return exclusions
+
+
+def cover_report(merged, exclusions, root):
+    counts = collections.OrderedDict()
+    for fields, count in read_points(merged):
+        hierarchy = fields.get("h", "")
+        if fields.get("t") != "user" or COVER_SCOPE not in hierarchy:
+            continue
+        name = hierarchy.split(COVER_SCOPE, 1)[1]
+        counts[name] = counts.get(name, 0) + count
+
+    out = [f"{'cover point':<32} {'hits':>10}"]
+    unhit = []
+    for name, count in counts.items():
+        note = ""
+        if count == 0 and name in exclusions:
+            note = f"  excluded: {exclusions[name]}"
+        elif count == 0:
+            unhit.append(name)
+            note = "  NOT HIT"
+        out.append(f"{name:<32} {count:>10}{note}")
+    for name, reason in exclusions.items():
+        if name not in counts:
+            out.append(f"{name:<32} {'-':>10}  not measured: {reason}")
+    hit = sum(1 for count in counts.values() if count)
+    out.append(f"cover points hit: {hit} of {len(counts)}, {len(unhit)} without a hit or an exclusion")
+    with open(os.path.join(root, "cover.txt"), "w") as summary:
+        summary.write("\n".join(out) + "\n")
+    print("\n".join(out))
+    return counts, unhit
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
@@ -291,6 +348,9 @@ def main():
     parser.add_argument("--top-tests", default="")
     parser.add_argument("--not-built", default="")
     parser.add_argument("--target", type=float, default=0.90)
+    parser.add_argument("--checkers", default="")
+    parser.add_argument("--exclusions", default="")
+    parser.add_argument("--known-fail", default="")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
 
@@ -299,6 +359,9 @@ def main():
     not_built = args.not_built.split()
     units = [unit for unit in args.units if unit not in not_built]
     builds, jobs = plan(units, args.top_tests.split(), root)
+    checkers = args.checkers.split()
+    exclusions = read_exclusions(args.exclusions)
+    known_fail = set(args.known_fail.split())
     os.makedirs(os.path.join(root, "obj"), exist_ok=True)
     os.makedirs(os.path.join(root, "run"), exist_ok=True)
 
@@ -309,8 +372,10 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs // threads)) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(len(jobs) or 1) as run_pool:
         built = {}
-        for name, sim in builds.items():
-            future = build_pool.submit(compile_one, sim, root, threads)
+        # the top-level model is the longest build and most runs wait for it
+        order = sorted(builds.items(), key=lambda item: item[1]["top"] != TOP_BENCH)
+        for name, sim in order:
+            future = build_pool.submit(compile_one, sim, root, threads, checkers)
             future.add_done_callback(lambda done, name=name: announce_build(name, done.result(), failed))
             built[name] = concurrent.futures.Future()
             future.add_done_callback(lambda done, name=name: built[name].set_result(done.result()[0]))
@@ -322,6 +387,9 @@ def main():
             if code == 0:
                 data += job_data
                 print(f"ran {job['name']}", flush=True)
+            elif job["name"] in known_fail:
+                # a known failure counts no hits, and its lines are not taken either
+                print(f"KNOWN FAIL {job['name']}, its coverage is left out, see {log}", flush=True)
             else:
                 failed.append(f"run {job['name']}")
                 print(f"RUN FAILED {job['name']}, see {log}", flush=True)
@@ -341,6 +409,12 @@ def main():
         )
     if not os.path.exists(merged) or not report(merged, args.units, not_built, root, args.target):
         failed.append("no coverage data under rtl/")
+    if checkers and os.path.exists(merged):
+        counts, unhit = cover_report(merged, exclusions, root)
+        if not counts:
+            failed.append("no cover point data")
+        if unhit:
+            failed.append("cover points without a hit: " + " ".join(unhit))
     print(f"coverage done in {time.time() - start:.0f} s")
 
     if failed:

@@ -1,0 +1,2 @@
+dv/cover/vq_top_cover.sv
+dv/cover/vq_top_cover_bind.sv

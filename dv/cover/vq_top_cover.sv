@@ -1,0 +1,241 @@
+`include "vq_assert.svh"
+
+module vq_top_cover
+  import vq_cfg_pkg::*;
+  import vq_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_rst_ni,
+
+    input logic mac0_clk_i,
+    input logic mac0_rst_ni,
+    input logic mac0_tvalid_i,
+    input logic mac0_tready_i,
+    input logic mac1_clk_i,
+    input logic mac1_rst_ni,
+    input logic mac1_tvalid_i,
+    input logic mac1_tready_i,
+
+    input logic        psel_i,
+    input logic        penable_i,
+    input logic        pwrite_i,
+    input logic [11:0] paddr_i,
+    input logic [31:0] pwdata_i,
+
+    input logic [PORT_COUNTS-1:0][15:0] port0_count_inc_i,
+    input logic [PORT_COUNTS-1:0][15:0] port1_count_inc_i,
+
+    input vq_slot_t seq_slot_i,
+    input vq_slot_t book_slot_i,
+    input vq_slot_t end_slot_i,
+
+    input logic gap_i,
+    input logic stash_full_i,
+    input logic overflow_full_i,
+    input logic crossed_i,
+    input logic alert_dropped_i,
+    input logic stats_dropped_i,
+    input logic init_done_i,
+
+    // unit internals, by hierarchical reference in the bind
+    input logic [1:0] payload_i,
+    input logic [1:0] vlan_i,
+    input logic [1:0] ip_options_i,
+    input logic [1:0] udp_checksum_set_i,
+    input logic [1:0] payload_lane2_i,
+    input logic [1:0] payload_lane6_i,
+    input logic       stash_full_level_i,
+    input logic       commit_busy_i,
+    input logic       recenter_i,
+    input logic       cross_healed_i
+);
+
+  localparam logic [11:0] REG_COMMIT = 12'h010;
+
+  // frame drops and end-of-frame counts, either port
+  logic [PORT_COUNTS-1:0] port_count;
+
+  always_comb begin
+    for (int i = 0; i < PORT_COUNTS; i++) begin
+      port_count[i] = (port0_count_inc_i[i] != '0) || (port1_count_inc_i[i] != '0);
+    end
+  end
+
+  `VQ_COVER(c_drop_disabled, clk_i, core_rst_ni, port_count[PORT_DISABLED])
+  `VQ_COVER(c_drop_runt, clk_i, core_rst_ni, port_count[PORT_RUNT])
+  `VQ_COVER(c_drop_not_ip_udp, clk_i, core_rst_ni, port_count[PORT_NOT_IP_UDP])
+  `VQ_COVER(c_drop_ip_checksum, clk_i, core_rst_ni, port_count[PORT_IP_CHECKSUM])
+  `VQ_COVER(c_drop_fragment, clk_i, core_rst_ni, port_count[PORT_FRAGMENT])
+  `VQ_COVER(c_drop_oversize, clk_i, core_rst_ni, port_count[PORT_OVERSIZE])
+  `VQ_COVER(c_drop_filtered, clk_i, core_rst_ni, port_count[PORT_FILTERED])
+  `VQ_COVER(c_drop_not_ready, clk_i, core_rst_ni, port_count[PORT_NOT_READY])
+  `VQ_COVER(c_frame_udp_checksum, clk_i, core_rst_ni, port_count[PORT_UDP_CHECKSUM])
+  `VQ_COVER(c_frame_error, clk_i, core_rst_ni, port_count[PORT_FRAME_ERROR])
+  `VQ_COVER(c_frame_length, clk_i, core_rst_ni, port_count[PORT_LENGTH])
+  `VQ_COVER(c_frame_partial, clk_i, core_rst_ni, port_count[PORT_PARTIAL])
+  `VQ_COVER(c_drop_fifo_full, clk_i, core_rst_ni, port_count[PORT_FIFO_FULL])
+  `VQ_COVER(c_drop_port_reset, clk_i, core_rst_ni, port_count[PORT_RESET])
+
+  // accepted frame variants, seen as payload leaves the header parser
+  `VQ_COVER(c_frame_vlan, mac0_clk_i, mac0_rst_ni, payload_i[0] && vlan_i[0])
+  `VQ_COVER(c_frame_ip_options, mac0_clk_i, mac0_rst_ni, payload_i[0] && ip_options_i[0])
+  `VQ_COVER(c_frame_udp_checksum_zero, mac0_clk_i, mac0_rst_ni,
+            payload_i[0] && !udp_checksum_set_i[0])
+  `VQ_COVER(c_payload_lane2_port0, mac0_clk_i, mac0_rst_ni, payload_i[0] && payload_lane2_i[0])
+  `VQ_COVER(c_payload_lane6_port0, mac0_clk_i, mac0_rst_ni, payload_i[0] && payload_lane6_i[0])
+  `VQ_COVER(c_payload_lane2_port1, mac1_clk_i, mac1_rst_ni, payload_i[1] && payload_lane2_i[1])
+  `VQ_COVER(c_payload_lane6_port1, mac1_clk_i, mac1_rst_ni, payload_i[1] && payload_lane6_i[1])
+
+  // message rejects at the end of the pipeline
+  logic end_event;
+
+  assign end_event = end_slot_i.kind == SLOT_EVENT;
+
+  `VQ_COVER(c_reject_crc, clk_i, core_rst_ni, end_event && end_slot_i.cause == CAUSE_CRC)
+  `VQ_COVER(c_reject_unknown_type, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_UNKNOWN_TYPE)
+  `VQ_COVER(c_reject_session_range, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_SESSION_RANGE)
+  `VQ_COVER(c_reject_symbol_range, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_SYMBOL_RANGE)
+  `VQ_COVER(c_reject_participant_range, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_PARTICIPANT_RANGE)
+  `VQ_COVER(c_reject_price_range, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_PRICE_RANGE)
+  `VQ_COVER(c_reject_qty_range, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_QTY_RANGE)
+  `VQ_COVER(c_reject_time_skew, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_TIME_SKEW)
+  `VQ_COVER(c_reject_dup_order, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_DUP_ORDER)
+  `VQ_COVER(c_reject_unknown_order, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_UNKNOWN_ORDER)
+  `VQ_COVER(c_reject_field_mismatch, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_FIELD_MISMATCH)
+  `VQ_COVER(c_reject_stale_order, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_STALE_ORDER)
+  `VQ_COVER(c_reject_table_full, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_TABLE_FULL)
+  `VQ_COVER(c_reject_over_resting, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_OVER_RESTING)
+
+  // sequence
+  `VQ_COVER(c_gap, clk_i, core_rst_ni, gap_i)
+  `VQ_COVER(c_duplicate_port0, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_DUPLICATE && !end_slot_i.port)
+  `VQ_COVER(c_duplicate_port1, clk_i, core_rst_ni,
+            end_event && end_slot_i.cause == CAUSE_DUPLICATE && end_slot_i.port)
+  `VQ_COVER(c_replay, clk_i, core_rst_ni, end_event && end_slot_i.cause == CAUSE_REPLAY)
+
+  // panes and epochs, on the sequencer's output
+  logic seq_accepted;
+
+  assign seq_accepted = seq_slot_i.kind == SLOT_EVENT && seq_slot_i.cause == CAUSE_NONE;
+
+  `VQ_COVER(c_pane_step_1, clk_i, core_rst_ni, seq_accepted && seq_slot_i.pane_step == 5'd1)
+  `VQ_COVER(c_pane_step_13, clk_i, core_rst_ni, seq_accepted && seq_slot_i.pane_step == 5'd13)
+  `VQ_COVER(c_pane_restart_16, clk_i, core_rst_ni, seq_accepted && seq_slot_i.pane_step == 5'd16)
+  `VQ_COVER(c_epoch_thresholds, clk_i, core_rst_ni,
+            seq_slot_i.epoch && !seq_slot_i.restart_all && !seq_slot_i.restart_sketch)
+  `VQ_COVER(c_epoch_window, clk_i, core_rst_ni, seq_slot_i.epoch && seq_slot_i.restart_all)
+  `VQ_COVER(c_epoch_seeds, clk_i, core_rst_ni, seq_slot_i.epoch && seq_slot_i.restart_sketch)
+  `VQ_COVER(c_seed_switch_mid_stream, clk_i, core_rst_ni,
+            (seq_slot_i.epoch && seq_slot_i.restart_sketch) ##[1:64] seq_accepted)
+
+  // a cancel whose own slot advances the pane, so its counter's oldest pane
+  // expires in the access that counts the cancel
+  logic book_accepted;
+
+  assign book_accepted = book_slot_i.kind == SLOT_EVENT && book_slot_i.cause == CAUSE_NONE;
+
+  `VQ_COVER(c_event_expires_own_pane, clk_i, core_rst_ni,
+            book_accepted && book_slot_i.pane_step != '0)
+
+  logic book_cancel;
+
+  assign book_cancel = book_slot_i.msg.msg_type == MSG_CANCEL
+      || book_slot_i.msg.msg_type == MSG_PARTIAL;
+
+  `VQ_COVER(c_cancel_expires_own_pane, clk_i, core_rst_ni,
+            book_accepted && book_cancel && book_slot_i.pane_step != '0)
+
+  // configuration
+  logic commit_write;
+
+  assign commit_write = psel_i && penable_i && pwrite_i && paddr_i == REG_COMMIT && pwdata_i[0];
+
+  `VQ_COVER(c_commit_while_pending, clk_i, core_rst_ni, commit_write && commit_busy_i)
+
+  // records out
+  `VQ_COVER(c_alert_dropped, clk_i, core_rst_ni, alert_dropped_i)
+  `VQ_COVER(c_stats_dropped, clk_i, core_rst_ni, stats_dropped_i)
+
+  // order table
+  `VQ_COVER(c_stash_full, clk_i, core_rst_ni, stash_full_i)
+  `VQ_COVER(c_insert_stash_full, clk_i, core_rst_ni,
+            seq_accepted && seq_slot_i.msg.msg_type == MSG_ADD && stash_full_level_i)
+
+  // book
+  logic               book_crossed;
+  logic               replace_add;
+  logic [PRICE_W-1:0] best;
+  logic               best_valid;
+  logic [  PRICE_W:0] distance;
+
+  assign book_crossed = book_slot_i.bbo_after.bid_valid && book_slot_i.bbo_after.ask_valid
+      && book_slot_i.bbo_after.bid >= book_slot_i.bbo_after.ask;
+  assign replace_add = book_accepted && book_slot_i.msg.msg_type == MSG_REPLACE;
+  assign best = (book_slot_i.op.side == SIDE_BID) ? book_slot_i.bbo_before.bid
+      : book_slot_i.bbo_before.ask;
+  assign best_valid = (book_slot_i.op.side == SIDE_BID) ? book_slot_i.bbo_before.bid_valid
+      : book_slot_i.bbo_before.ask_valid;
+  assign distance = (book_slot_i.msg.price >= best) ? {1'b0, book_slot_i.msg.price - best}
+      : {1'b0, best - book_slot_i.msg.price};
+
+  `VQ_COVER(c_overflow_full, clk_i, core_rst_ni, overflow_full_i)
+  `VQ_COVER(c_recenter, clk_i, core_rst_ni, recenter_i)
+  `VQ_COVER(c_crossed_beyond_grace, clk_i, core_rst_ni, crossed_i)
+  `VQ_COVER(c_crossed_healed_within_grace, clk_i, core_rst_ni, cross_healed_i)
+  `VQ_COVER(c_crossed_by_gap, clk_i, core_rst_ni,
+            book_accepted && book_crossed && book_slot_i.quarantined)
+  `VQ_COVER(c_replace_beyond_window, clk_i, core_rst_ni,
+            replace_add && best_valid && distance >= (PRICE_W + 1)'(WINDOW_TICKS))
+
+  // resets: frames and accesses at their edges
+  logic port0_was_reset;
+  logic port1_was_reset;
+
+  always_ff @(posedge mac0_clk_i or negedge mac0_rst_ni) begin
+    if (!mac0_rst_ni) begin
+      port0_was_reset <= 1'b1;
+    end else if (mac0_tready_i) begin
+      port0_was_reset <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge mac1_clk_i or negedge mac1_rst_ni) begin
+    if (!mac1_rst_ni) begin
+      port1_was_reset <= 1'b1;
+    end else if (mac1_tready_i) begin
+      port1_was_reset <= 1'b0;
+    end
+  end
+
+  `VQ_COVER(c_port0_frame_after_reset, mac0_clk_i, mac0_rst_ni,
+            port0_was_reset && mac0_tready_i && mac0_tvalid_i)
+  `VQ_COVER(c_port1_frame_after_reset, mac1_clk_i, mac1_rst_ni,
+            port1_was_reset && mac1_tready_i && mac1_tvalid_i)
+  `VQ_COVER(c_frame_at_core_reset, mac0_clk_i, mac0_rst_ni, !core_rst_ni && mac0_tvalid_i)
+
+  // the first cycle after a core reset, seen at the port, and the sweep
+  logic rst_q;
+
+  always_ff @(posedge clk_i) begin
+    rst_q <= rst_ni;
+  end
+
+  `VQ_COVER(c_apb_after_core_reset, clk_i, rst_ni, !rst_q && psel_i)
+  `VQ_COVER(c_apb_during_sweep, clk_i, core_rst_ni, psel_i && penable_i && !init_done_i)
+
+endmodule
