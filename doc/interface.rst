@@ -209,7 +209,8 @@ Order  Cause                     Condition
 2      ``SESSION_RANGE``         session is 64 or more
 3      ``DUPLICATE``             sequence below the session's expected number, retransmission
                                  flag clear
-4      ``REPLAY``                sequence below expected, retransmission flag set
+4      ``REPLAY``                retransmission flag set, and sequence below expected or the
+                                 session unsynchronized
 5      ``UNKNOWN_TYPE``          the type code is not 1 to 6
 6      ``SYMBOL_RANGE``          symbol not below the symbol count (not for heartbeats)
 7      ``PARTICIPANT_RANGE``     participant not below the participant count (not for
@@ -222,11 +223,12 @@ Order  Cause                     Condition
                                  ``time_ns_i`` sampled in the cycle the message leaves the merge
 11     ``DUP_ORDER``             add of a key that is live in the order table
 12     ``UNKNOWN_ORDER``         cancel, partial cancel, replace or execute of a key that is not
-                                 in the table
-13     ``STALE_ORDER``           as 12, where the key is held with an older symbol generation
+                                 live in the order table, on any symbol but the stale symbol
+13     ``STALE_ORDER``           as 12, on the stale symbol
 14     ``FIELD_MISMATCH``        participant, symbol or side differs from the stored order
 15     ``OVER_RESTING``          partial cancel or execute quantity above the resting quantity
-16     ``TABLE_FULL``            add that finds no free entry and the stash full
+16     ``TABLE_FULL``            add whose 16 candidate entries and 64 stash entries all hold
+                                 live orders
 =====  ========================  ==========================================================
 
 Sequence rules
@@ -240,27 +242,35 @@ message never opens a false gap.
 ======================================  ==================================================
 Case                                    Action
 ======================================  ==================================================
-unsynchronized                          expected becomes sequence + 1 (sequence for a
-                                        heartbeat), state in sequence
+unsynchronized, retransmission flag     expected becomes sequence + 1 (sequence for a
+clear                                   heartbeat), state in sequence
+unsynchronized, retransmission flag     rejected as replay, no change
+set
 sequence equals expected                expected becomes sequence + 1 (unchanged for a
                                         heartbeat)
 sequence above expected                 gap: ``GAPS`` counted, state gap-open, expected
                                         becomes sequence + 1 (sequence for a heartbeat)
-sequence below expected                 rejected as duplicate or replay, no change
+sequence below expected                 rejected as duplicate (retransmission flag clear)
+                                        or replay (flag set), no change
 ======================================  ==================================================
 
-Comparisons are unsigned on 32 bits. A gap-open session stays gap-open until
-software resynchronizes it, which makes it unsynchronized, sets its expected
-number to zero and clears its row of the session-symbol map. A symbol
-resynchronization leaves the map unchanged.
+Comparisons are unsigned on 32 bits. A retransmitted message never
+synchronizes a session, because its number may be older than messages that
+the session has already applied.
 
-Software should resynchronize a session only while it is gap-open, or else
-resynchronize every symbol in the session's row afterwards. A message lost
-just before the resynchronization of a session in sequence opens no gap,
-because the next message synchronizes the session, so its order could stay in
-the book of a symbol that is neither quarantined nor suspect. Note that a
-retransmitted message that reaches a session before any live message after its
-resynchronization synchronizes it on an old number.
+A gap-open session stays gap-open until software resynchronizes it. A session
+resynchronization makes the session unsynchronized, sets its expected number
+to zero and clears its row of the session-symbol map. When the session is in
+sequence at the resynchronization, every symbol in its row is quarantined
+first, because a message lost just before the resynchronization would
+otherwise never open a gap. A gap-open session has quarantined its row
+already, and a resynchronization of it or of an unsynchronized session
+quarantines nothing. A symbol resynchronization leaves the map unchanged.
+
+A copy of a message that is still on its way through the other port when its
+session is resynchronized is not a retransmission, so it synchronizes the
+session on its own number. The next live message then opens a gap, which
+quarantines the symbols of that copy.
 
 The block does no A/B feed arbitration. A session
 carried on both ports is deduplicated by sequence number, so a message lost on
@@ -316,17 +326,47 @@ The entries are held in 4 ways, each of 8,192 buckets of 4 entries, and a
     h_w(k) = ((k * A_w) mod 2^32) >> (32 - B)      (B = 13 full, 8 reduced)
 
 with ``A_0 = 0x9E3779B1``, ``A_1 = 0x85EBCA77``, ``A_2 = 0xC2B2AE3D`` and
-``A_3 = 0x27D4EB2F``. An add takes a free entry of its four buckets if there
-is one, otherwise the stash. Background relocation moves stash entries into
-the ways. The table sustains adds with no ``TABLE_FULL`` up to 90% load
-(117,964 live orders at full size).
+``A_3 = 0x27D4EB2F``. The four buckets of a key are its candidate buckets, and
+their 16 entries its candidate entries. An entry is live when it holds an
+order whose generation equals the current generation of the order's own
+stored symbol, and stale when it holds an order of any other generation.
+Every entry that is not live is free, and a key is found only in a live
+entry. An add takes a free candidate entry if there is one, otherwise a free
+stash entry. Background relocation moves stash entries into the ways.
+
+An add is refused with ``TABLE_FULL`` only when, as it is decided, all 16 of
+its candidate entries and all 64 stash entries hold live orders. Which entries
+are taken depends on where relocation has placed the orders, which is not
+specified, so the outcome is fixed only by these bounds:
+
+* The add is refused when at least 80 live orders have the same four
+  candidate buckets as the new order. None of them can be placed anywhere
+  else, so the candidate entries and the whole stash are taken.
+* The add can be refused only when at least 16 live orders have a candidate
+  bucket equal to one of the new order's four (same way and bucket) and at
+  least 80 orders are live in all. Otherwise it is accepted.
+
+The ``STASH_FULL`` interrupt is raised when every stash entry has come to
+hold a live order. It has been raised at least once by the time 80 live orders share
+one set of four candidate buckets, and it can be raised only while at least
+64 orders are live. ``RELOCATIONS`` counts the moves of a stash entry into a
+free way entry. An exchange of a stash entry with a live way entry, and the
+removal of a stale stash entry, are not counted.
+
+Below 90% load with random keys (117,964 live orders at full size) the table
+is to refuse no add. This is a target, not a rule, and ``make test-order``
+measures it at both sizes.
 
 Symbol resynchronization increments the symbol's 4-bit generation, so its
-orders become stale: they read as absent, with cause ``STALE_ORDER`` where
-the key is still held, and their entries are free. A background scrubber
-removes stale entries. A symbol resynchronization command waits in the
-command register until the scrubber has finished one pass after the previous
-symbol resynchronization.
+orders are no longer live. The symbol of the latest symbol resynchronization
+since reset is the stale symbol, and there is none before the first. A
+cancel, partial cancel, replace or execute whose key is not live is rejected
+with ``STALE_ORDER`` when its message carries the stale symbol, and with
+``UNKNOWN_ORDER`` otherwise. The cause does not depend on whether an old entry
+of the key is still in the table. A background scrubber removes the entries
+that are not live. A symbol resynchronization command waits in the command
+register until the scrubber has finished one pass after the previous symbol
+resynchronization.
 
 Book
 ~~~~
@@ -335,8 +375,7 @@ The book holds, per symbol and side, the aggregate quantity at each price
 with live orders. The best bid is the highest bid price with a non-zero
 aggregate and the best ask the lowest ask price. Each side keeps a window of
 256 consecutive ticks and an overflow of 32 levels for prices outside it. The
-window follows the best price in the background. A level can fail to be placed
-only when its side already holds 32 occupied levels outside the window.
+window follows the best price in the background.
 
 A symbol becomes suspect when any of these happens on it:
 
@@ -355,16 +394,81 @@ The crossing time is recorded by the first operation that crosses the symbol
 and cleared by any operation that leaves it uncrossed. The crossing state is
 updated after every book operation except the first half of a replace, whose
 second half uses the replace slot's stream time, and ``CROSSED`` counts
-operations. The window of a side is placed around a target anchor of best
-price - 191 for bids and best price - 64 for asks, within 0 to 2^32 - 256, and
-is moved when its anchor is more than 32 ticks from the target, so a level
-fails to be placed only when an add makes a new price outside the window
-while the side already holds 32 levels outside it. The grace covers the
-skew between ports, so a cancel and a crossing order on different ports do
-not make a healthy symbol suspect. A suspect symbol is still updated. Suspect
-and quarantined symbols raise no alerts and count no quotes away from the
-touch. Symbol resynchronization clears both sides of the book, the crossing
-time, the suspect flag and the quarantine bit.
+operations. The grace covers the skew between ports, so a cancel and a
+crossing order on different ports do not make a healthy symbol suspect. A
+suspect symbol is still updated. Suspect and quarantined symbols raise no
+alerts and count no quotes away from the touch. Symbol resynchronization
+clears both sides of the book, the crossing time, the suspect flag and the
+quarantine bit.
+
+Window placement. The window of a side covers the prices from its anchor to
+the anchor + 255. The anchor is 0 after reset and after a symbol
+resynchronization, and it always lies within 0 to 2^32 - 256. The target of a
+side with a best price is the best price - 191 for bids and the best price -
+64 for asks, limited to that range. A side without a best price has no target,
+and its window stays where it is.
+
+Every level of a side is held either at its tick in the window or in the
+overflow, never in both. An add places a new level in the window when its
+price lies in the window as the add is applied, and in the overflow otherwise.
+An add of a new price outside the window while the side already holds 32
+levels outside the window is not placed: the symbol becomes suspect and
+``OVERFLOW_FULL`` is counted. No other operation and no move of the window
+ever fails to place a level.
+
+A move starts after a book operation (add or subtract, either half of a
+replace included) that leaves the side with a best price and its anchor more
+than 32 ticks from the target. The window then moves as if one tick at a time
+until the anchor equals the target of the side's current state. Moving the
+anchor up by one tick takes the price at the old anchor out of the window and
+brings the price at the new anchor + 255 in. Moving it down takes the old
+anchor + 255 out and brings the new anchor in. A level whose price leaves the
+window goes to the overflow, and a level in the overflow whose price enters
+goes to its tick. A one-tick move that would take a level out and bring none
+in while the side already holds 32 levels outside the window is never made,
+and the move stops short at the anchor before it. The settled anchor is
+therefore the target, or else the first such stop on the way from the old
+anchor to the target, whatever the timing. A move also ends when its side
+loses its best price or its symbol is resynchronized.
+
+A settled window stays where it is until an operation on the side leaves the
+anchor more than 32 ticks from the target, which starts a new move. Room that
+appears in the overflow therefore restarts a move that stopped short only
+through such an operation, which may be the one that made the room. While a
+move is under way and the target stays the same, the anchor moves
+monotonically from the old anchor toward the target and never passes it, and
+an operation on the side meets the window wherever the move has taken it. When
+an operation changes or removes the target during a move, at most one more
+step, of one tick, is made toward the old target, and the move then runs to
+the new target or ends.
+
+Moves are made in steps, in slots that are free for the book. A slot is free
+when it carries no book operation, no symbol resynchronization and no level
+or overflow read. Each step moves the anchor to the nearest of the target,
+the first anchor at which a level leaves the window and the first at which a
+level in the overflow enters it, and a step takes one level out and brings
+one in when both fall on the same anchor. A step that ends at a stop short
+moves no level. A move of ``S`` steps that takes ``L`` levels out and brings
+``E`` in has ``S <= L + E + 1``, and since a side holds at most 32 levels
+outside the window, ``S <= 65``. When no other side is moving or waiting to
+move and no further operation reaches the side:
+
+* the first step enters the book no later than the first free slot at least
+  8 cycles after the operation that started the move,
+* every later step enters no later than the first free slot at least 8 cycles
+  after the step before it,
+* with every slot free, the move is complete within ``8 * S`` cycles of that
+  operation (520 for 65 steps), and every slot that enters the book later
+  meets the settled window.
+
+The longest move, 65 steps, was complete 516 cycles after its last operation
+in ``make test-book``. An operation on the side that reaches the book between
+the plan of a step and the step cuts that step to one tick, so a side that
+takes operations while it moves can need one step per tick. The book moves
+one side at a time. A side whose move starts while another side is moving
+waits, and the book takes waiting sides in turn, at most 16 steps each before
+it serves the next waiting side, so the bound grows by the steps made for the
+sides served before it.
 
 Participant counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -414,7 +518,10 @@ Heavy hitters
 ~~~~~~~~~~~~~
 
 The heavy-hitter tracker is specified in the heavy-hitter chapter of the
-microarchitecture description.
+microarchitecture description. The rank that a ``TBL_HEAVY`` read returns is
+the value the tracker's replacement uses. After a pane advance it keeps the
+counts of the panes that left the window until a background re-rank reaches
+the slot, at a point in the event stream that the chapter defines.
 
 Alerts
 ~~~~~~
@@ -616,7 +723,7 @@ Bit  Name                 Set when
 0    ``SUSPECT``          a symbol becomes suspect
 1    ``GAP``              a session counts a gap, gap-open or not
 2    ``RECORD_DROPPED``   an alert or statistics record is dropped
-3    ``STASH_FULL``       the order-table stash becomes full
+3    ``STASH_FULL``       every order-table stash entry holds a live order
 4    ``FIFO_OVERFLOW``    a port drops a message on a full message FIFO
 5    ``INIT_DONE``        the core finishes its initialization sweep
 6    ``CMD_DONE``         a table command completes
@@ -646,7 +753,7 @@ Address    Counter
 0x49C      ``AGG_OVERFLOW``
 0x4A0      ``CROSSED``
 0x4A4      ``SUSPECT_SYMBOLS``, symbols that became suspect
-0x4A8      ``RELOCATIONS``, entries moved out of the stash
+0x4A8      ``RELOCATIONS``, stash entries moved into free way entries
 0x500 +    port 0, at 0x500 + 4 x index: 0 ``MESSAGES`` (read by the core), 1 ``FRAMES``,
            2 ``NOT_IP_UDP``, 3 ``FILTERED``, 4 ``FRAGMENT``, 5 ``OVERSIZE``,
            6 ``IP_CHECKSUM``, 7 ``RUNT``, 8 ``NOT_READY``, 9 ``DISABLED``,
