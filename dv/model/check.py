@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import bisect
 import os
 import sys
 
@@ -8,18 +9,20 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vq_ingest_model as ingest  # noqa: E402
 from vq_exact import ExactCounts  # noqa: E402
 from vq_model import (  # noqa: E402
-    CAUSES, IRQ_FIFO_OVERFLOW, MASK32, PORT_COUNTERS, REC_ALERT, REC_HEAVY,
-    REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_SYMBOL, register_name,
+    CAUSES, IRQ_FIFO_OVERFLOW, IRQ_STASH_FULL, MASK32, PORT_COUNTERS, REC_ALERT, REC_HEAVY,
+    REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_OVERFLOW, TBL_SYMBOL,
+    register_name,
 )
 
 READ_LAG = 400
+STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 4
 MAX_LISTED = 25
 DETECTION_BEAT = 4
 RELOCATIONS = 0x4A8
-UNKNOWN_ORDER_ADDR = 0x400 + 4 * CAUSES["UNKNOWN_ORDER"]
-STALE_ORDER_ADDR = 0x400 + 4 * CAUSES["STALE_ORDER"]
+TABLE_FULL_ADDR = 0x400 + 4 * CAUSES["TABLE_FULL"]
+OVERFLOW_FULL_ADDR = 0x498
 IDENTITY_ADDRS = [0x400 + 4 * code for code in range(17)] + [0x500, 0x540]
 
 
@@ -350,11 +353,97 @@ class Checker:
                 taken += 1
             return taken
 
+        model.table_full_free = self.decide_table_full
+        model.step_schedule = self.schedule_steps
+        model.overflow_full_free = self.decide_overflow_full
         model.alert_fifo_takes = alert_takes
         model.stats_fifo_takes = stats_takes
         model.heavy_round_takes = round_takes
         model.heavy_carry_takes = take_stats
         return model
+
+    # adds that the TABLE_FULL bounds leave free
+    def plan_table_full(self):
+        """Indexes the TABLE_FULL reads, the adds and the counter clears of the run."""
+        self.free_decided = {"refused": 0, "accepted": 0, "undecided": 0}
+        self.relocation_reads = []
+        self.full_reads = [(cycle, data) for kind, cycle, addr, data, error in self.apb
+                           if kind == "R" and addr == TABLE_FULL_ADDR and not error]
+        self.slot_cycles = []
+        self.slot_positions = []
+        self.adds_before = [0]
+        self.barriers = sorted(position for position, entry in enumerate(self.entries)
+                               if entry[0] == "R" or (entry[0] == "A" and entry[2] == 0x01C and entry[3] & 1))
+        for position, entry in enumerate(self.entries):
+            add = entry[0] == "E" and entry[5][0] >> 4 == 1
+            self.adds_before.append(self.adds_before[-1] + int(add))
+            if entry[0] == "E":
+                self.slot_cycles.append(entry[1])
+                self.slot_positions.append(position)
+
+    def decide_table_full(self, key, msg):
+        """The design's outcome of an add that the bounds leave free, from the next
+        TABLE_FULL read: no refusal since the model's count means accepted, and as
+        many refusals as adds left before the read means refused."""
+        position = self.position
+        cycle = self.entries[position][1]
+        read = next(((read_cycle, data) for read_cycle, data in self.full_reads
+                     if read_cycle - READ_LAG >= cycle), None)
+        outcome = None
+        if read is not None:
+            last = bisect.bisect_right(self.slot_cycles, read[0] - READ_LAG) - 1
+            limit = self.slot_positions[last]
+            crossing = bisect.bisect_right(self.barriers, position)
+            if crossing == len(self.barriers) or self.barriers[crossing] > limit:
+                refusals = read[1] - self.model.cause_counts[CAUSES["TABLE_FULL"]]
+                adds = self.adds_before[limit + 1] - self.adds_before[position]
+                if refusals <= 0:
+                    outcome = False
+                elif refusals >= adds:
+                    outcome = True
+        if outcome is None:
+            self.free_decided["undecided"] += 1
+            return False
+        self.free_decided["refused" if outcome else "accepted"] += 1
+        return outcome
+
+    def report_table(self):
+        model = self.model
+        certain = model.table_outcomes.get("refused", 0)
+        decided = self.free_decided
+        free = decided["refused"] + decided["accepted"] + decided["undecided"]
+        line = f"TABLE_FULL: {certain} adds refused by the bounds, {free} left free"
+        if free:
+            line += (f" ({decided['refused']} refused and {decided['accepted']} accepted as the TABLE_FULL "
+                     f"reads show, {decided['undecided']} taken as accepted)")
+        self.report.append(line)
+        entries = 16 * model.sizes.buckets
+        self.report.append(f"order table: up to {model.peak_orders} live orders of {entries} "
+                           f"({100 * model.peak_orders / entries:.1f}%)")
+        previous = (0, 0)
+        fractions = []
+        for cycle, moved, adds in self.relocation_reads:
+            if moved < previous[0] or adds < previous[1]:
+                previous = (0, 0)
+            moves, added = moved - previous[0], adds - previous[1]
+            fraction = moves / added if added else 0.0
+            fractions.append(fraction)
+            self.report.append(f"RELOCATIONS read at cycle {cycle}: {moves} for {added} adds accepted "
+                               f"since the last read ({100 * fraction:.1f}%)")
+            previous = (moved, adds)
+
+        targets = stimulus_targets(self.directory)
+        if "table_full" in targets:
+            refused = certain + decided["refused"]
+            if refused > int(targets["table_full"]):
+                self.fail(f"target: {refused} adds refused with TABLE_FULL at up to {model.peak_orders} "
+                          f"live orders, at most {targets['table_full']} allowed")
+        if "relocating_percent" in targets:
+            if not fractions:
+                self.fail("target: the relocating share is not measured, no RELOCATIONS read")
+            elif 100 * fractions[-1] < float(targets["relocating_percent"]):
+                self.fail(f"target: {100 * fractions[-1]:.1f}% of adds relocating in the last interval, "
+                          f"the test needs {targets['relocating_percent']}%")
 
     def start_exact(self):
         exact = ExactCounts(self.model.sizes.sketch_bits)
@@ -362,6 +451,7 @@ class Checker:
         self.exact.append(exact)
 
     def run(self):
+        self.plan_table_full()
         self.heavy_enabled = False
         self.exact = []
         self.model = self.new_model()
@@ -428,6 +518,7 @@ class Checker:
         if position in self.resets:
             self.apply_reset(position)
         kind = entry[0]
+        self.model.slot_cycle = entry[1]
         if kind == "E":
             _, cycle, port, index, time_ns, wire, crc_ok = entry
             cut = self.cut_of_entry.get(position)
@@ -480,18 +571,13 @@ class Checker:
             return
         mask = MASK32
         if addr == 0x014:
-            mask &= ~(1 << 3)
+            # STASH_FULL is certain only where a closed group has filled the stash
+            if not (expected >> IRQ_STASH_FULL) & 1 and model.stash_full_free:
+                mask &= ~(1 << IRQ_STASH_FULL)
             if any(any(port) for port in self.slack):
                 mask &= ~(1 << IRQ_FIFO_OVERFLOW)
         if addr == RELOCATIONS:
-            self.note("RELOCATIONS is not modeled: the order table's placement is not part of the model")
-            return
-        if addr in (UNKNOWN_ORDER_ADDR, STALE_ORDER_ADDR):
-            either = model.stale_either
-            low = expected - either if addr == STALE_ORDER_ADDR else expected
-            high = expected if addr == STALE_ORDER_ADDR else expected + either
-            if not low <= data <= high:
-                self.fail(f"{where}: {data}, model {low} to {high}", "read")
+            self.relocation_reads.append((cycle, data, model.adds_accepted))
             return
         if 0x500 <= addr <= 0x57C:
             port, index = divmod((addr - 0x500) // 4, 16)
@@ -509,6 +595,9 @@ class Checker:
                     return
                 if word == 2 and not (valid >> 9) & 1:
                     return
+            if op == 3 and table == TBL_OVERFLOW:
+                self.compare_overflow_read(where, word, data)
+                return
         if (data & mask) != (expected & mask):
             self.fail(f"{where}: {data:08x}, model {expected:08x}", "read")
 
@@ -618,6 +707,95 @@ class Checker:
                           for line in report]
             self.report.extend(report)
 
+    # window placement
+    def book_busy(self):
+        """Merge cycles that may carry a book operation: every message and
+        command slot, and the slot after a replace."""
+        if not hasattr(self, "busy_cycles"):
+            busy = set()
+            for entry in self.entries:
+                if entry[0] in "EC":
+                    busy.add(entry[1])
+                if entry[0] == "E" and entry[5][0] >> 4 == 4:
+                    busy.add(entry[1] + 1)
+            self.busy_cycles = busy
+        return self.busy_cycles
+
+    def schedule_steps(self, cycle, steps):
+        """Cycle by which a move of so many steps has run when the operation that
+        started it left the merge at cycle: each step in the first free slot at
+        least 8 cycles after the one before."""
+        busy = self.book_busy()
+        for _ in range(steps):
+            cycle += STEP_CYCLES
+            while cycle in busy:
+                cycle += 1
+        return cycle
+
+    def decide_overflow_full(self, symbol, side, price):
+        """The design's outcome of an add that the window's timing leaves free,
+        from the next OVERFLOW_FULL read: no new count means placed, and as many
+        as the adds and replaces before the read means refused."""
+        if not hasattr(self, "overflow_reads"):
+            self.overflow_reads = [(cycle, data) for kind, cycle, addr, data, error in self.apb
+                                   if kind == "R" and addr == OVERFLOW_FULL_ADDR and not error]
+        position = self.position
+        cycle = self.entries[position][1]
+        read = next(((read_cycle, data) for read_cycle, data in self.overflow_reads
+                     if read_cycle - READ_LAG >= cycle), None)
+        if read is None:
+            return None
+        adds = 0
+        for entry in self.entries[position:]:
+            if entry[0] == "E" and entry[1] > read[0] - READ_LAG:
+                break
+            if entry[0] == "R" or (entry[0] == "A" and entry[2] == 0x01C):
+                return None
+            if entry[0] == "E" and entry[5][0] >> 4 in (1, 4):
+                adds += 1
+        refusals = read[1] - self.model.counters["OVERFLOW_FULL"]
+        if refusals <= 0:
+            return False
+        if refusals >= adds:
+            return True
+        return None
+
+    def compare_overflow_read(self, where, word, data):
+        """An overflow read of a window whose place is fixed is exact; one whose
+        place the timing leaves open is followed through the anchors that match."""
+        choices = self.model.overflow_read_choices
+        expected = self.model.rdata[word]
+        if choices is None:
+            valid = self.model.rdata[2] & 1
+            # an empty entry holds whatever the row last held there
+            if (word < 2 and not valid) or data == expected:
+                return
+            self.fail(f"{where}: {data:08x}, model {expected:08x}", "read")
+            return
+        side, responses = choices
+        matching = {anchor: value for anchor, value in responses.items()
+                    if (value >> (32 * word)) & MASK32 == data or (word < 2 and not (value >> 64) & 1)}
+        if not matching:
+            self.fail(f"{where}: {data:08x}, no anchor the window can have gives it", "read")
+            return
+        self.model.overflow_read_choices = (side, matching)
+        if word == 3:
+            side.rest = [(anchor, anchor) for anchor in sorted(matching)]
+            side.moving = []
+            side.finals = set()
+            self.note("an overflow read met a window whose place the timing leaves open; "
+                      "the model follows the anchor read")
+
+    def report_window(self):
+        tally = self.model.__dict__.get("overflow_free")
+        if not tally:
+            return
+        self.report.append(f"OVERFLOW_FULL: {tally['refused']} refused and {tally['placed']} placed of the "
+                           f"adds that the window's timing leaves free, as the OVERFLOW_FULL reads show")
+        if tally["undecided"]:
+            self.fail(f"{tally['undecided']} adds that the window's timing leaves free are not decided by "
+                      f"an OVERFLOW_FULL read")
+
     def check(self):
         try:
             self.load()
@@ -634,10 +812,21 @@ class Checker:
         self.check_records()
         self.check_latency()
         self.check_sketch()
-        limit = self.model.sizes.table_load_limit
-        if self.model.peak_orders > limit:
-            self.note(f"the order table held up to {self.model.peak_orders} live orders, past the "
-                      f"{limit} at which TABLE_FULL is ruled out; the model never predicts TABLE_FULL")
+        self.report_table()
+        self.report_window()
+
+
+def stimulus_targets(directory):
+    """Targets that the generator names in gen.log, one 'target NAME VALUE' line each."""
+    path = os.path.join(directory, "gen.log")
+    targets = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 3 and words[0] == "target":
+                    targets[words[1]] = words[2]
+    return targets
 
 
 def stimulus_build(directory):

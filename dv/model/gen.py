@@ -108,9 +108,10 @@ TABLE_PARTICIPANT = 5
 TABLE_SKETCH = 6
 TABLE_HEAVY = 7
 TABLE_ALERT = 8
+TABLE_OVERFLOW = 9
 
 # response words that carry data, per table
-TABLE_WORDS = {TABLE_LIMITS: 3, TABLE_SESSION: 2, TABLE_SYMBOL: 4, TABLE_ORDER: 5,
+TABLE_WORDS = {TABLE_OVERFLOW: 4, TABLE_LIMITS: 3, TABLE_SESSION: 2, TABLE_SYMBOL: 4, TABLE_ORDER: 5,
                TABLE_LEVEL: 1, TABLE_PARTICIPANT: 6, TABLE_SKETCH: 2, TABLE_HEAVY: 4,
                TABLE_ALERT: 4}
 
@@ -1216,7 +1217,7 @@ def test_reconfig(g):
     traffic(400)
     g.script.applied()
     g.read_active()
-    g.read_state(participants=participants, alerts=participants, levels=False)
+    g.read_state(participants=participants, alerts=participants, levels=False, heavy=True)
 
     # window length, key mode and seeds
     g.configure(PANE_NS=25_000, KEY_MODE=1, **g.seeds())
@@ -1226,7 +1227,7 @@ def test_reconfig(g):
     g.read_active()
     keys = [(participant << 16) | session for participant in (1, 9, 17) for session in (0, 5)]
     g.read_state(sessions=range(8), symbols=range(16), participants=participants,
-                 alerts=participants, sketch_keys=keys)
+                 alerts=participants, sketch_keys=keys, heavy=True)
 
 
 @test
@@ -1301,12 +1302,18 @@ def test_crossed(g):
                  alerts=range(1, 6))
 
 
+def read_overflow(g, symbol, side, count):
+    """Overflow entries of one side, and the first empty one."""
+    for entry in range(min(count + 1, 32)):
+        g.script.table_read(TABLE_OVERFLOW, symbol, (side, entry))
+
+
 @test
 def test_replace_window(g):
     clean_setup(g)
     feed = g.feed
     port = g.ports[0]
-    session = feed.session(40, (50, 51), (1, 2, 3, 4))
+    session = feed.session(40, (50, 51, 52, 53, 54, 55), (1, 2, 3, 4))
     asks = [feed.add(session, 1, 50, ASK, 20_000 + tick, 10) for tick in range(4)]
     bids = [feed.add(session, 2, 50, BID, 10_000 + tick, 10) for tick in range(10)]
     port.frame(asks + bids)
@@ -1316,6 +1323,8 @@ def test_replace_window(g):
     port.frame([feed.replace(session, bids[0].order_id, 10_300, 10),
                 feed.replace(session, asks[0].order_id, 20_400, 10)])
     g.drain()
+    read_overflow(g, 50, BID, 9)
+    read_overflow(g, 50, ASK, 1)
     port.frame([feed.replace(session, bids[1].order_id, 9_600, 10)])
     g.drain()
 
@@ -1324,26 +1333,275 @@ def test_replace_window(g):
     port.frame(far[:15])
     port.frame(far[15:])
     g.drain()
+    read_overflow(g, 50, BID, 32)
 
     # a moving touch: the window follows the best bid up and back down
     climb = [feed.add(session, 4, 51, BID, 5_000 + 60 * step, 5) for step in range(12)]
     port.frame(climb[:6], gap=50)
     port.frame(climb[6:], gap=50)
     g.drain()
+    read_overflow(g, 51, BID, 8)
     port.frame([feed.cancel(session, msg.order_id) for msg in climb[-5:]])
     g.drain()
+    read_overflow(g, 51, BID, 4)
+
+    # replaces fill the bid overflow of symbol 52 to 32 levels, one more finds
+    # it full, and a far order comes back into the window
+    touch = feed.add(session, 2, 52, BID, 30_000, 10)
+    offers = [feed.add(session, 1, 52, ASK, 30_100 + tick, 10) for tick in range(2)]
+    port.frame([touch] + offers)
+    g.drain()
+    near = [feed.add(session, 2, 52, BID, 29_990 - tick, 10) for tick in range(34)]
+    port.frame(near)
+    g.drain()
+    port.frame([feed.replace(session, near[step].order_id, 20_000 - 10 * step, 10)
+                for step in range(32)])
+    g.drain()
+    read_overflow(g, 52, BID, 32)
+    port.frame([feed.replace(session, near[32].order_id, 19_000, 10)])
+    g.drain()
+    g.script.counters()
+    port.frame([feed.replace(session, near[0].order_id, 29_995, 10),
+                feed.replace(session, offers[0].order_id, 31_000, 10)])
+    g.drain()
+    read_overflow(g, 52, BID, 31)
+    read_overflow(g, 52, ASK, 1)
+    port.frame([feed.replace(session, offers[0].order_id, 30_105, 10)])
+    g.drain()
+    read_overflow(g, 52, ASK, 0)
+
+    # a far add that meets a move of the window: placed only while the move has
+    # brought the new touch in and not yet taken 59,850 out, so the outcome is
+    # read back before anything else happens on the side
+    base = [feed.add(session, 2, 53, BID, 60_000, 10), feed.add(session, 2, 53, BID, 59_850, 10)]
+    port.frame(base)
+    g.drain()
+    port.frame([feed.add(session, 3, 53, BID, 50_000 - step, 1) for step in range(31)])
+    g.drain()
+    port.frame([feed.add(session, 2, 53, BID, 60_100, 10), feed.add(session, 3, 53, BID, 49_000, 1)])
+    g.drain()
+    g.script.counters()
+    read_overflow(g, 53, BID, 32)
+
+    # a touch 32 ticks up leaves the window, 33 ticks moves it
+    port.frame([feed.add(session, 2, 54, BID, 70_000, 10), feed.add(session, 1, 54, ASK, 70_200, 10)])
+    g.drain()
+    for price in (70_032, 70_033):
+        port.frame([feed.add(session, 2, 54, BID, price, 10)])
+        g.drain()
+        read_overflow(g, 54, BID, 0)
+
+    # with the overflow full, a move stops short at a level it cannot take out,
+    # and starts again once a cancel makes room
+    port.frame([feed.add(session, 2, 55, BID, 80_000, 10), feed.add(session, 2, 55, BID, 79_820, 10)])
+    g.drain()
+    far = [feed.add(session, 3, 55, BID, 70_000 - step, 1) for step in range(32)]
+    port.frame(far)
+    g.drain()
+    port.frame([feed.add(session, 2, 55, BID, 80_050, 10)])
+    g.drain()
+    read_overflow(g, 55, BID, 0)
+    port.frame([feed.cancel(session, far[0].order_id)])
+    g.drain()
+    read_overflow(g, 55, BID, 1)
 
     levels = sorted({(order.symbol, order.side, order.price)
                      for order in session.orders.values()})
-    levels += [(50, BID, 10_000), (50, BID, 10_001), (51, BID, 5_000 + 60 * 11)]
+    levels += [(50, BID, 10_000), (50, BID, 10_001), (51, BID, 5_000 + 60 * 11),
+               (52, BID, 29_958), (52, BID, 20_000)]
     for symbol, side, price in levels:
         g.script.table_read(TABLE_LEVEL, symbol, (side, price))
-    g.read_state(sessions=(40,), symbols=(50, 51), participants=range(1, 5), orders=64,
+    g.read_state(sessions=(40,), symbols=(50, 51, 52, 53, 54, 55), participants=range(1, 5), orders=64,
                  levels=False)
+
+
+def pair_alert_setup(g):
+    """Pair alerts alone: every pair key alerts on its third counted event and
+    stays set, and the rate limit never holds an alert back."""
+    g.setup(PANE_NS=1_000_000, SKEW_NS=50_000_000, CROSS_GRACE_NS=2000, CLASS_ENABLE=CLASS_PAIR,
+            PAIR_ON=2, PAIR_OFF=0, TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
+
+
+@test
+def test_suspect(g):
+    pair_alert_setup(g)
+    feed = g.feed
+    port = g.ports[0]
+    script = g.script
+    watcher, other = 9, 10
+    causes = ("dup_order", "field_mismatch", "over_resting", "table_full", "overflow_full",
+              "agg_overflow", "crossed")
+    suspect = {cause: 20 + number for number, cause in enumerate(causes)}
+    clean = {cause: 30 + number for number, cause in enumerate(causes)}
+    healed = 27
+    live = feed.session(1, range(20, 41), (watcher, other))
+    sessions = [live if number == 1 else feed.session(number, (40,), (other,))
+                for number in range(SESSIONS)]
+
+    # table full while no other order is live: 80 orders of one closed bucket
+    # group, then one more of the group, which is certain to be refused
+    first, second = twin_keys(g.rng, g.size["bucket_bits"])
+    group = [feed.add(sessions[number], other, 40, BID, 4_000, 1, order_id=first ^ (number << 26))
+             for number in range(SESSIONS)]
+    group += [feed.add(sessions[number], other, 40, BID, 4_000, 1, order_id=second ^ (number << 26))
+              for number in range(16)]
+    port.frame(group[:40])
+    port.frame(group[40:])
+    g.drain()
+    refused = feed.add(sessions[16], watcher, suspect["table_full"], BID, 4_000, 1,
+                       order_id=second ^ (16 << 26))
+    del sessions[16].orders[refused.order_id]
+    port.frame([refused])
+    g.drain()
+    script.counters()
+    cancels = [feed.cancel(sessions[msg.session], msg.order_id) for msg in group]
+    port.frame(cancels[:40])
+    port.frame(cancels[40:])
+    g.drain()
+
+    # the other causes, each on a symbol of its own
+    symbol = suspect["dup_order"]
+    held = feed.add(live, other, symbol, BID, 5_000, 10)
+    twice = feed.sequence(live, Msg(ADD, 1, 0, other, symbol, BID, held.order_id, 5_001, 10))
+    symbol = suspect["field_mismatch"]
+    kept = feed.add(live, other, symbol, BID, 5_000, 10)
+    wrong = feed.sequence(live, Msg(CANCEL, 1, 0, other, symbol, ASK, kept.order_id))
+    symbol = suspect["over_resting"]
+    resting = feed.add(live, other, symbol, ASK, 5_100, 10)
+    over = feed.sequence(live, Msg(EXECUTE, 1, 0, other, symbol, ASK, resting.order_id, qty=11))
+    symbol = suspect["agg_overflow"]
+    heavy = [feed.add(live, other, symbol, BID, 7_000, qty) for qty in (0xFFFF0000, 0x20000)]
+    symbol = suspect["overflow_full"]
+    touch = feed.add(live, other, symbol, BID, 50_000, 10)
+    symbol = suspect["crossed"]
+    crossing = [feed.add(live, other, symbol, BID, 1_000, 10), feed.add(live, other, symbol, ASK, 1_010, 10)]
+    crossing += [feed.add(live, other, healed, BID, 1_000, 10), feed.add(live, other, healed, ASK, 1_010, 10)]
+    port.frame([held, twice, kept, wrong, resting, over] + heavy + [touch] + crossing, gap=200)
+    g.drain()
+    symbol = suspect["overflow_full"]
+    port.frame([feed.add(live, other, symbol, BID, 40_000 - 2 * step, 1) for step in range(33)])
+    crossing = feed.add(live, other, suspect["crossed"], ASK, 995, 10)
+    late = feed.add(live, other, healed, ASK, 995, 10)
+    port.frame([crossing, late], gap=3000)
+    g.drain()
+    script.counters()
+
+    # a crossing past the grace that the next operation heals leaves its symbol healthy
+    port.frame([feed.cancel(live, late.order_id)])
+    g.drain()
+
+    # the watcher reaches the pair threshold on every suspect symbol and on a
+    # clean one for each: only the clean ones alert
+    price = {"overflow_full": 49_990, "crossed": 990}
+    watched = []
+    for cause in causes:
+        watched += [feed.add(live, watcher, suspect[cause], BID, price.get(cause, 3_000) - step, 1)
+                    for step in range(3)]
+        watched += [feed.add(live, watcher, clean[cause], BID, 3_000 - step, 1) for step in range(3)]
+    port.frame(watched)
+    g.drain()
+    script.counters()
+    for cause in causes:
+        script.table_read(TABLE_SYMBOL, suspect[cause])
+
+    watched = [feed.add(live, watcher, healed, BID, 990 - step, 1) for step in range(3)]
+    port.frame(watched)
+    g.drain()
+
+    # resynchronized, each symbol alerts on the watcher's next event
+    for cause in causes:
+        script.symbol_resync(suspect[cause])
+        feed.forget_symbol(suspect[cause])
+    port.frame([feed.add(live, watcher, suspect[cause], BID, 3_000, 1) for cause in causes])
+    g.drain()
+    symbols = sorted(suspect.values()) + [healed] + sorted(clean.values())
+    g.read_state(sessions=(1, 16), symbols=symbols, participants=(watcher, other),
+                 alerts=[(watcher, symbol) for symbol in symbols])
+
+
+@test
+def test_resync_replay(g):
+    pair_alert_setup(g)
+    feed = g.feed
+    port = g.ports[0]
+    script = g.script
+    trader = 3
+    session = feed.session(5, (10, 11), (trader,))
+    opening = [feed.add(session, trader, symbol, BID, 2_000 + step, 5)
+               for symbol in (10, 11) for step in range(2)]
+    port.frame(opening)
+    g.drain()
+    script.session_resync(5)
+    for symbol in (10, 11):
+        script.symbol_resync(symbol)
+        feed.forget_symbol(symbol)
+    script.table_read(TABLE_SESSION, 5)
+
+    # a retransmission of the first add reaches the session before any live message
+    port.frame([opening[0].copy(retrans=True)], gap=100)
+    g.drain()
+    script.table_read(TABLE_SESSION, 5)
+    port.frame([feed.add(session, trader, symbol, BID, 2_010 + step, 5)
+                for symbol in (10, 11) for step in range(2)])
+    g.drain()
+    g.read_state(sessions=(5,), symbols=(10, 11), participants=(trader,),
+                 alerts=[(trader, 10), (trader, 11)])
+
+
+@test
+def test_resync_loss(g):
+    pair_alert_setup(g)
+    feed = g.feed
+    port = g.ports[0]
+    script = g.script
+    trader = 4
+    session = feed.session(6, (12, 13), (trader,))
+    port.frame([feed.add(session, trader, symbol, BID, 2_000, 5) for symbol in (12, 13)], gap=100)
+    port.frame([feed.add(session, trader, 12, BID, 2_001, 5)], fault="ip_checksum", gap=100)
+    g.drain()
+
+    # resynchronized in sequence, with the loss unseen: its symbols stay quarantined
+    script.session_resync(6)
+    for symbol in (12, 13):
+        script.table_read(TABLE_SYMBOL, symbol)
+    port.frame([feed.add(session, trader, symbol, BID, 2_002 + step, 5)
+                for symbol in (12, 13) for step in range(3)])
+    g.drain()
+    script.counters()
+    script.symbol_resync(12)
+    feed.forget_symbol(12)
+    port.frame([feed.add(session, trader, symbol, BID, 2_010, 5) for symbol in (12, 13)])
+    g.drain()
+    g.read_state(sessions=(6,), symbols=(12, 13), participants=(trader,),
+                 alerts=[(trader, 12), (trader, 13)])
 
 
 def bucket_tuple(key, bits):
     return tuple(((key * WAY_MULTIPLIERS[way]) & MASK32) >> (32 - bits) for way in range(WAYS))
+
+
+def twin_keys(rng, bits):
+    """Two 32-bit order keys with the same bucket in every way. Keys k and k + d
+    share a bucket in way w when d * A_w mod 2^32 is small, so d is searched among
+    the values that way 0 moves by less than a bucket."""
+    span = 1 << (32 - bits)
+    inverse = pow(WAY_MULTIPLIERS[0], -1, 1 << 32)
+    small = np.arange(-span + 1, span, dtype=np.int64).astype(np.uint64)
+    steps = (small * np.uint64(inverse)) & np.uint64(MASK32)
+    usable = steps != 0
+    for multiplier in WAY_MULTIPLIERS[1:]:
+        moved = ((steps * np.uint64(multiplier)) & np.uint64(MASK32)).astype(np.int64)
+        moved = np.where(moved >= 1 << 31, moved - (1 << 32), moved)
+        usable &= np.abs(moved) < span
+    candidates = sorted(int(step) for step in steps[usable])
+    if not candidates:
+        raise SystemExit(f"no two keys share all four buckets at {bits} bucket bits")
+    while True:
+        first = rng.getrandbits(32)
+        for step in candidates:
+            second = (first + step) & MASK32
+            if bucket_tuple(first, bits) == bucket_tuple(second, bits):
+                return first, second
 
 
 @test
@@ -1351,47 +1609,68 @@ def test_stash(g):
     clean_setup(g)
     bits = g.size["bucket_bits"]
     feed = g.feed
+    script = g.script
 
-    # every session's order (s, k XOR s << 26) has the same 32-bit key, so the
-    # 64 orders share their four buckets
-    first = g.rng.getrandbits(32)
-    second = g.rng.getrandbits(32)
-    while any(a == b for a, b in zip(bucket_tuple(first, bits), bucket_tuple(second, bits))):
-        second = g.rng.getrandbits(32)
-    sessions = [feed.session(number, (10, 11), range(1, 9)) for number in range(SESSIONS)]
+    # order (s, k XOR s << 26) has key k in every session, and the two keys share
+    # their four buckets, so up to 128 orders form one closed group
+    first, second = twin_keys(g.rng, bits)
+    group = bucket_tuple(first, bits)
+    other = g.rng.getrandbits(32)
+    while any(a == b for a, b in zip(bucket_tuple(other, bits), group)):
+        other = g.rng.getrandbits(32)
+    sessions = [feed.session(number, (10, 11, 12), range(1, 9)) for number in range(SESSIONS)]
+    g.notes.append(f"keys {first:08x} and {second:08x} share buckets {group}, key {other:08x} none")
 
     def adds(key, symbol, numbers):
-        return [feed.add(sessions[number], symbol=symbol, side=BID,
-                         order_id=key ^ (number << 26)) for number in numbers]
+        return [feed.add(sessions[number], symbol=symbol, side=BID, order_id=key ^ (number << 26))
+                for number in numbers]
 
+    def settle():
+        g.drain()
+        script.counters()
+
+    # 80 orders fill the group's 16 entries and the stash; the next 8 are refused
+    # and an order of other buckets is still placed
     g.ports[0].frame(adds(first, 10, range(32)))
     g.ports[0].frame(adds(first, 10, range(32, 64)))
     g.drain()
+    placed = adds(second, 11, range(16))
+    refused = adds(second, 11, range(16, 19))
+    lone = feed.add(sessions[0], symbol=12, side=ASK, order_id=other)
+    refused += adds(second, 11, range(19, 24))
+    g.ports[1].frame(placed + refused[:3] + [lone] + refused[3:])
+    for msg in refused:
+        del sessions[msg.session].orders[msg.order_id]
+    settle()
 
-    # the second key fills its buckets and the rest of the stash, then overflows
-    taken = set(bucket_tuple(first, bits)) | set(bucket_tuple(second, bits))
-    other = g.rng.getrandbits(32)
-    while set(bucket_tuple(other, bits)) & taken:
-        other = g.rng.getrandbits(32)
-    g.ports[1].frame(adds(second, 11, range(40)))
-    late = adds(second, 11, range(40, 64))
-    lone = feed.add(sessions[0], symbol=10, side=ASK, order_id=other)
-    g.ports[1].frame(late[:12] + [lone] + late[12:])
-    g.drain()
-    g.script.counters()
+    # 8 cancels make room for 8 adds; the last of them meets 80 live orders in
+    # all, where the design may refuse it, so it is read alone, and the add after
+    # it closes the group again
+    script.write(IRQ_STATUS, 0x09)
+    g.ports[0].frame([feed.cancel(sessions[number], first ^ (number << 26)) for number in range(8)])
+    settle()
+    g.ports[1].frame(adds(second, 11, range(16, 23)))
+    settle()
+    for number in (23, 24):
+        g.ports[1].frame(adds(second, 11, (number,)))
+        settle()
 
-    # freed entries take stash entries, and as many new adds fit again
-    cancels = [feed.cancel(sessions[number], first ^ (number << 26)) for number in range(8)]
-    g.ports[0].frame(cancels)
-    g.drain()
-    g.ports[1].frame([feed.add(sessions[number], symbol=11, side=BID,
-                               order_id=second ^ (number << 26)) for number in range(40, 49)])
-    g.drain()
+    # a symbol resynchronization leaves the group's orders on symbol 10 stale and
+    # their entries free, so 17 adds fit again, a cancel of a stale order is
+    # refused as stale, and stale keys can be added anew
+    script.symbol_resync(10)
+    g.ports[1].frame(adds(second, 11, range(25, 42)))
+    settle()
+    stale = feed.cancel(sessions[8], first ^ (8 << 26))
+    feed.forget_symbol(10)
+    g.ports[0].frame([stale] + adds(first, 10, range(8, 12)))
+    settle()
+
     for number in range(SESSIONS):
-        g.script.table_read(TABLE_ORDER, 0, (first ^ (number << 26), number))
-        g.script.table_read(TABLE_ORDER, 0, (second ^ (number << 26), number))
-    g.script.table_read(TABLE_ORDER, 0, (other, 0))
-    g.read_state(sessions=range(0, SESSIONS, 9), symbols=(10, 11), participants=range(1, 9),
+        script.table_read(TABLE_ORDER, 0, (first ^ (number << 26), number))
+        script.table_read(TABLE_ORDER, 0, (second ^ (number << 26), number))
+    script.table_read(TABLE_ORDER, 0, (other, 0))
+    g.read_state(sessions=range(0, SESSIONS, 9), symbols=(10, 11, 12), participants=range(1, 9),
                  orders=0)
 
 
@@ -1446,7 +1725,7 @@ def test_pane_expiry(g):
     one(feed.cancel(session, orders.pop()), base + pane + 1, gap=0)
     g.drain()
     g.read_state(sessions=(2, 3), symbols=(1, 2, 3), participants=(hot, 6, 7, 8),
-                 alerts=(hot,), sketch_keys=((hot << 16) | 1, (hot << 16) | 2))
+                 alerts=(hot,), sketch_keys=((hot << 16) | 1, (hot << 16) | 2), heavy=True)
 
 
 class TableEstimate:
@@ -1522,6 +1801,7 @@ def test_throughput(g, preload_fraction=0.9, frames=100):
             g.ports[port].frame([add(port) for _ in range(count)])
             share -= count
     g.drain()
+    g.script.counters()
     preload_full = estimate.full_adds
 
     # steady load: every frame holds as many adds as cancels
@@ -1536,6 +1816,8 @@ def test_throughput(g, preload_fraction=0.9, frames=100):
     g.notes.append(f"load {target} of {entries} entries; adds finding their buckets full: "
                    f"{preload_full} of {target} in the preload, "
                    f"{estimate.full_adds - preload_full} of {steady_adds} at steady load")
+    g.notes.append("target table_full 0")
+    g.notes.append("target relocating_percent 10")
     g.read_state(sessions=range(16), symbols=range(0, g.size["symbols"], 4), participants=(),
                  orders=6, levels=False)
 

@@ -9,7 +9,7 @@ import vq_exact  # noqa: E402
 import vq_ingest_model as ingest  # noqa: E402
 from vq_model import (  # noqa: E402
     ADD, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, CAUSES, Model, crc16, crc16_fast,
-    encode_message, order_bucket, sketch_column,
+    encode_message, order_bucket, order_buckets, sketch_column,
 )
 
 NOW = 10_000_000_000
@@ -455,27 +455,55 @@ def test_heavy_hitter_promotion_by_hand():
         return feed.send(ADD, order_id=next(order), participant=1, symbol=symbol, price=1, qty=1, timestamp=time)
 
     # A takes free slot 0; B is refused while slot 0 holds a recent promotion, and
-    # the snapshot four counted events back then offers free slot 1
+    # the snapshot three counted events back then offers free slot 1
     first = add(2)
     assert first.estimate == 1
     estimates = [add(3).estimate for _ in range(5)]
     assert estimates[-1] == 5
     add(2)
     assert feed.table(7, 0) == 1 | (key_a << 32) | (2 << 64) | (2 << 96)
-    assert feed.table(7, 1) == 1 | (key_b << 32) | (1 << 64) | (5 << 96)
+    assert feed.table(7, 1) == 1 | (key_b << 32) | (2 << 64) | (5 << 96)
     assert feed.table(7, 2) == 0
     assert feed.table(7, 32) == 0
 
-    # C is refused because slot 1 was promoted within the last four counted events;
+    # C is refused because slot 1 was promoted within the last three counted events;
     # the pane advance sends a round of records
     add(4, 100 + PANE)
-    assert feed.model.stats == [heavy_record(0, 1, key_a, 2), heavy_record(1, 1, key_b, 1)]
+    assert feed.model.stats == [heavy_record(0, 1, key_a, 2), heavy_record(1, 1, key_b, 2)]
     assert all(feed.table(7, slot) >> 32 & 0xFFFFFFFF != key_c for slot in range(32))
 
-    # after 16 panes the inherited estimates leave the ranks
+    # a jump of 15 panes empties the windows, but the ranks keep their old counts
+    # until the sweep reaches them
     add(2, 100 + 16 * PANE)
-    assert feed.table(7, 0) == 1 | (key_a << 32) | (1 << 64) | (1 << 96)
-    assert feed.table(7, 1) == 1 | (key_b << 32)
+    assert feed.table(7, 0) == 1 | (key_a << 32) | (1 << 64) | (3 << 96)
+    assert feed.table(7, 1) == 1 | (key_b << 32) | (5 << 96)
+
+
+def test_heavy_hitter_sweep_reranks_after_eight_events_in_one_pane():
+    feed = Feed("reduced")
+    key = (1 << 16) | 2
+    order = iter(range(1, 200))
+
+    def add(pane):
+        feed.send(ADD, order_id=next(order), participant=1, symbol=2, price=1, qty=1,
+                  timestamp=100 + pane * PANE)
+
+    # slot 0 comes up at counted events 8, 40 and 72; only the last follows 8
+    # events in its own pane
+    for pane, events in ((0, 8), (15, 32), (16, 32)):
+        for _ in range(events):
+            add(pane)
+    assert feed.table(7, 0) == 1 | (key << 32) | (64 << 64) | (72 << 96)
+    add(16)
+    assert feed.table(7, 0) == 1 | (key << 32) | (65 << 64) | (65 << 96)
+
+
+def test_heavy_hitter_jump_of_sixteen_clears_ranks():
+    feed = Feed("reduced")
+    feed.send(ADD, order_id=1, participant=1, symbol=2, price=1, qty=1, timestamp=100)
+    feed.send(ADD, order_id=2, participant=1, symbol=2, price=1, qty=1, timestamp=100)
+    feed.send(HEARTBEAT, seq=3, timestamp=100 + 20 * PANE)
+    assert feed.table(7, 0) == 1 | (((1 << 16) | 2) << 32)
 
 
 def test_heavy_hitter_round_cut_short_counts_drops():
@@ -862,3 +890,300 @@ def test_core_reset_after_a_frame_ends():
     send.start = 100 - 9 * 2560 // 1739
     ingest.place_core_resets([send], [(100, 20, 1)])
     assert send.verdict.drop == "NOT_READY" and send.uncertain
+
+
+# order-table bounds, reduced build: keys 5 and 0x6424664A share all four buckets
+TWIN_KEYS = (0x5, 0x6424664A)
+
+
+def group_add(feed, key, session, symbol=10):
+    return feed.send(ADD, session=session, order_id=key ^ (session << 26), symbol=symbol, price=100, qty=1,
+                     timestamp=1)
+
+
+def closed_group(feed):
+    for session in range(64):
+        assert feed.cause(group_add(feed, TWIN_KEYS[0], session)) == "ACCEPTED"
+    for session in range(16):
+        assert feed.cause(group_add(feed, TWIN_KEYS[1], session)) == "ACCEPTED"
+
+
+def test_twin_keys_share_their_buckets():
+    assert order_buckets(0, TWIN_KEYS[0], 8) == order_buckets(0, TWIN_KEYS[1], 8) == (23, 157, 205, 199)
+    assert order_buckets(3, TWIN_KEYS[0] ^ (3 << 26), 8) == order_buckets(0, TWIN_KEYS[0], 8)
+
+
+def test_table_full_closed_group():
+    feed = Feed("reduced")
+    closed_group(feed)
+    assert feed.read(0x014) >> 3 & 1
+    assert feed.cause(group_add(feed, TWIN_KEYS[1], 16, symbol=11)) == "TABLE_FULL"
+    assert feed.model.symbols[11].suspect and not feed.model.symbols[10].suspect
+    # a key with none of the group's buckets is still placed
+    assert feed.cause(feed.send(ADD, session=0, order_id=1, symbol=12, price=5, qty=1)) == "ACCEPTED"
+    assert feed.cause(feed.send(CANCEL, session=0, order_id=TWIN_KEYS[0], symbol=10)) == "ACCEPTED"
+    assert feed.cause(group_add(feed, TWIN_KEYS[1], 17)) == "ACCEPTED"
+    assert feed.cause(group_add(feed, TWIN_KEYS[1], 18)) == "TABLE_FULL"
+    assert feed.read(0x43C) == 2
+
+
+def test_table_full_free_outcome_follows_the_decision():
+    feed = Feed("reduced")
+    closed_group(feed)
+    feed.send(CANCEL, session=0, order_id=TWIN_KEYS[0], symbol=10)
+    feed.send(ADD, session=0, order_id=1, symbol=12, price=5, qty=1)
+    asked = []
+    feed.model.table_full_free = lambda key, msg: asked.append(key) or True
+    # 79 of the group and one other order are live: the bound leaves the add free
+    assert feed.cause(group_add(feed, TWIN_KEYS[1], 16)) == "TABLE_FULL"
+    assert asked == [(16, TWIN_KEYS[1] ^ (16 << 26))]
+    feed.model.table_full_free = None
+    assert feed.cause(group_add(feed, TWIN_KEYS[1], 17)) == "ACCEPTED"
+    assert feed.model.table_outcomes == {"refused": 0, "free refused": 1, "free accepted": 1, "accepted": 81}
+
+
+def test_stash_full_bounds_after_a_clear():
+    feed = Feed("reduced")
+    for session in range(63):
+        group_add(feed, TWIN_KEYS[0], session)
+    assert not feed.model.stash_full_free and not feed.read(0x014) >> 3 & 1
+    group_add(feed, TWIN_KEYS[0], 63)
+    assert feed.model.stash_full_free and not feed.read(0x014) >> 3 & 1
+    for session in range(16):
+        group_add(feed, TWIN_KEYS[1], session)
+    assert feed.read(0x014) >> 3 & 1
+    feed.write(0x014, 1 << 3)
+    assert not feed.read(0x014) >> 3 & 1 and feed.model.stash_full_free
+    for session in range(17):
+        feed.send(CANCEL, session=session, order_id=TWIN_KEYS[0] ^ (session << 26), symbol=10)
+    feed.write(0x014, 1 << 3)
+    assert not feed.model.stash_full_free
+    # reaching the closed group again fills the stash again
+    for session in range(17):
+        group_add(feed, TWIN_KEYS[0], session)
+    assert feed.read(0x014) >> 3 & 1
+
+
+def test_stale_cause_by_the_last_resynchronized_symbol():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=6, price=10, qty=5)
+    feed.send(ADD, order_id=2, symbol=7, price=10, qty=5)
+    feed.model.command(2, 0, 6, 0)
+    # a key never added still reads as stale on the stale symbol
+    assert feed.cause(feed.send(CANCEL, order_id=99, symbol=6)) == "STALE_ORDER"
+    feed.model.command(2, 0, 7, 0)
+    assert feed.cause(feed.send(CANCEL, order_id=1, symbol=6)) == "UNKNOWN_ORDER"
+    assert feed.cause(feed.send(CANCEL, order_id=2, symbol=7)) == "STALE_ORDER"
+
+
+# window placement and overflow
+
+def overflow_entry(feed, symbol, side, entry):
+    value = feed.table(9, symbol, side | (entry << 32))
+    return value & 0xFFFFFFFF, (value >> 32) & 0xFFFFFFFF, (value >> 64) & 1, value >> 96
+
+
+def test_window_settles_on_its_target():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=2, side=0, price=10_000, qty=5)
+    feed.send(ADD, order_id=2, symbol=2, side=1, price=20_000, qty=5)
+    assert overflow_entry(feed, 2, 0, 0) == (0, 0, 0, 10_000 - 191)
+    assert overflow_entry(feed, 2, 1, 0) == (0, 0, 0, 20_000 - 64)
+    # within 32 ticks of the target the window stays, past them it moves
+    feed.send(ADD, order_id=3, symbol=2, side=0, price=10_032, qty=5)
+    assert overflow_entry(feed, 2, 0, 0)[3] == 10_000 - 191
+    feed.send(ADD, order_id=4, symbol=2, side=0, price=10_033, qty=5)
+    assert overflow_entry(feed, 2, 0, 0)[3] == 10_033 - 191
+    # a low best clamps the anchor at zero
+    feed.send(ADD, order_id=5, symbol=3, side=1, price=40, qty=5)
+    assert overflow_entry(feed, 3, 1, 0)[3] == 0
+
+
+def test_overflow_full_refuses_a_new_far_level():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=5, side=0, price=50_000, qty=5)
+    for step in range(32):
+        assert feed.cause(feed.send(ADD, order_id=10 + step, symbol=5, side=0, price=40_000 - step, qty=1)) \
+            == "ACCEPTED"
+    assert overflow_entry(feed, 5, 0, 0) == (1, 40_000, 1, 50_000 - 191)
+    assert overflow_entry(feed, 5, 0, 31)[:3] == (1, 40_000 - 31, 1)
+    assert feed.read(0x498) == 0
+    # a new far price is refused, an existing far level and the window still take orders
+    assert feed.cause(feed.send(ADD, order_id=50, symbol=5, side=0, price=30_000, qty=1)) == "ACCEPTED"
+    assert feed.read(0x498) == 1 and feed.read(0x4A4) == 1
+    assert feed.table(4, 5, 30_000 << 32) == 0
+    feed.send(ADD, order_id=51, symbol=5, side=0, price=40_000, qty=2)
+    feed.send(ADD, order_id=52, symbol=5, side=0, price=49_900, qty=2)
+    assert feed.table(4, 5, 40_000 << 32) == 3
+    assert feed.read(0x498) == 1
+    # a far order replaced into the window makes room for one far level
+    feed.send(REPLACE, order_id=11, symbol=5, side=0, price=49_901, qty=1)
+    feed.send(ADD, order_id=53, symbol=5, side=0, price=30_001, qty=1)
+    assert feed.read(0x498) == 1
+    assert feed.table(4, 5, 30_001 << 32) == 1
+    assert feed.table(4, 5, 39_999 << 32) == 0
+
+
+def test_recentering_waits_for_overflow_room():
+    feed = Feed()
+    feed.send(ADD, order_id=1, symbol=6, side=0, price=50_000, qty=5)
+    feed.send(ADD, order_id=2, symbol=6, side=0, price=49_820, qty=5)
+    for step in range(32):
+        feed.send(ADD, order_id=10 + step, symbol=6, side=0, price=40_000 - step, qty=1)
+    # the new touch needs the level at 49,820 moved out, and the row is full,
+    # so the move stops short with that level at the anchor
+    feed.send(ADD, order_id=3, symbol=6, side=0, price=50_050, qty=5)
+    assert overflow_entry(feed, 6, 0, 0)[3] == 49_820
+    # a cancel frees a far entry and, being 39 ticks off, starts the move again
+    feed.send(CANCEL, order_id=10, symbol=6, side=0)
+    assert overflow_entry(feed, 6, 0, 0) == (5, 49_820, 1, 50_050 - 191)
+    assert feed.read(0x498) == 0
+    # a stop short within 32 ticks of the target is where the window stays
+    feed.send(ADD, order_id=101, symbol=8, side=0, price=50_000, qty=5)
+    feed.send(ADD, order_id=102, symbol=8, side=0, price=49_840, qty=5)
+    for step in range(32):
+        feed.send(ADD, order_id=110 + step, symbol=8, side=0, price=40_000 - step, qty=1)
+    feed.send(ADD, order_id=103, symbol=8, side=0, price=50_050, qty=5)
+    feed.send(CANCEL, order_id=110, symbol=8, side=0)
+    assert overflow_entry(feed, 8, 0, 0) == (1, 40_000 - 1, 1, 49_840)
+
+
+def test_window_jumps_and_brings_far_levels_back():
+    feed = Feed()
+    for step in range(12):
+        feed.send(ADD, order_id=1 + step, symbol=7, side=0, price=5_000 + 60 * step, qty=5)
+    feed.send(HEARTBEAT, timestamp=1)
+    assert overflow_entry(feed, 7, 0, 0)[3] == 5_660 - 191
+    assert [overflow_entry(feed, 7, 0, entry)[1] for entry in range(9)] == \
+        [5_000 + 60 * step for step in range(7, -1, -1)] + [0]
+    for step in range(7, 12):
+        feed.send(CANCEL, order_id=1 + step, symbol=7, side=0)
+    assert overflow_entry(feed, 7, 0, 0)[3] == 5_360 - 191
+    assert [overflow_entry(feed, 7, 0, entry)[2] for entry in range(4)] == [1, 1, 1, 0]
+
+
+# session rules
+
+def test_retransmission_never_synchronizes():
+    feed = Feed()
+    session = feed.model.sessions[4]
+    result = feed.send(ADD, session=4, seq=50, retrans=1, order_id=1, symbol=3, price=10, qty=1)
+    assert feed.cause(result) == "REPLAY"
+    assert (session.state, session.expected) == (0, 0)
+    assert not feed.model.orders and not session.symbols
+    assert feed.cause(feed.send(HEARTBEAT, session=4, seq=40, retrans=1)) == "REPLAY"
+    assert feed.cause(feed.send(ADD, session=4, seq=60, order_id=2, symbol=3, price=10, qty=1)) == "ACCEPTED"
+    assert (session.state, session.expected) == (1, 61)
+    assert feed.read(0x480) == 0
+
+
+def test_session_resync_in_sequence_quarantines_its_row():
+    feed = Feed()
+    feed.send(ADD, session=1, seq=1, order_id=1, symbol=3, price=10, qty=1)
+    feed.send(ADD, session=1, seq=2, order_id=2, symbol=4, price=10, qty=1)
+    feed.send(ADD, session=2, seq=1, order_id=1, symbol=5, price=10, qty=1)
+    feed.model.command(1, 0, 1, 0)
+    symbols = feed.model.symbols
+    assert [symbols[number].quarantined for number in (3, 4, 5)] == [True, True, False]
+    assert not feed.model.sessions[1].symbols
+    # an unsynchronized session has no row to quarantine, and a gap-open one has done it
+    feed.model.command(2, 0, 3, 0)
+    feed.model.command(1, 0, 1, 0)
+    assert not symbols[3].quarantined
+    feed.send(ADD, session=2, seq=5, order_id=2, symbol=6, price=10, qty=1)
+    assert feed.model.sessions[2].state == 2
+    for number in (5, 6):
+        feed.model.command(2, 0, number, 0)
+    feed.model.command(1, 0, 2, 0)
+    assert not symbols[5].quarantined and not symbols[6].quarantined
+
+
+def test_far_add_during_a_move_follows_the_design():
+    feed = Feed()
+    model = feed.model
+    model.step_schedule = lambda cycle, steps: cycle + 8 * steps
+    asked = []
+    model.overflow_full_free = lambda symbol, side, price: asked.append(price) or True
+    model.slot_cycle = 0
+    feed.send(ADD, order_id=1, symbol=9, side=0, price=60_000, qty=5)
+    feed.send(ADD, order_id=2, symbol=9, side=0, price=59_850, qty=5)
+    for step in range(31):
+        model.slot_cycle = 1_000 + step
+        feed.send(ADD, order_id=10 + step, symbol=9, side=0, price=50_000 - step, qty=1)
+    # the new touch starts a move, and the far add meets it one cycle later
+    model.slot_cycle = 2_000
+    feed.send(ADD, order_id=3, symbol=9, side=0, price=60_100, qty=5)
+    model.slot_cycle = 2_001
+    feed.send(ADD, order_id=4, symbol=9, side=0, price=49_000, qty=1)
+    assert asked == [49_000]
+    assert feed.read(0x498) == 1
+    side = model.symbols[9].bid
+    assert not side.fixed() and side.finals == {60_100 - 191}
+    # once the bound has passed the side rests on its target, and a far add is refused outright
+    model.slot_cycle = 3_000
+    feed.send(ADD, order_id=5, symbol=9, side=0, price=48_000, qty=1)
+    assert asked == [49_000] and feed.read(0x498) == 2
+    assert side.fixed() and side.anchor == 60_100 - 191
+
+
+def test_crossing_judged_after_the_operation():
+    feed = Feed()
+    feed.write(0x110, 100)
+    feed.write(0x010, 1)
+    feed.send(ADD, order_id=1, symbol=11, side=0, price=1_000, qty=5, timestamp=1_000)
+    feed.send(ADD, order_id=2, symbol=11, side=1, price=995, qty=5, timestamp=1_010)
+    # past the grace, a cancel that uncrosses the book is no crossing
+    feed.send(CANCEL, order_id=2, symbol=11, side=1, timestamp=2_000)
+    assert feed.read(0x4A0) == 0 and not feed.model.symbols[11].suspect
+    # a replace is judged by the book it leaves, from the crossing time before it
+    feed.send(ADD, order_id=3, symbol=11, side=1, price=990, qty=5, timestamp=3_000)
+    feed.send(REPLACE, order_id=1, symbol=11, side=0, price=991, qty=5, timestamp=3_200)
+    assert feed.read(0x4A0) == 1 and feed.model.symbols[11].suspect
+
+
+def free_add_case(directory, others=16):
+    """64 orders of one key, one per session, 16 others, then an add that shares a
+    way-0 bucket with the 64, which the TABLE_FULL bounds leave free."""
+    base = 0x1234
+    near = next(key for key in range(base + 1, base + 1_000_000)
+                if order_bucket(0, 0, key, 13) == order_bucket(0, 0, base, 13))
+    time = 10 ** 12 - 1000
+
+    def add(session, seq, order_id):
+        return encode_message(ADD, session=session, seq=seq, order_id=order_id, symbol=1, price=10, qty=1,
+                              timestamp=time)
+
+    messages = [add(session, 1, base ^ (session << 26)) for session in range(64)]
+    messages += [add(0, 2 + number, 0x10000 + number) for number in range(others)]
+    messages.append(add(0, 2 + others, near))
+    writes = [(0x04C, 5000), (0x048, 0x0A000001), (0x008, 0x1)]
+    reads = list(range(0x400, 0x444, 4)) + [0x500, 0x540]
+    return write_loopback_test(directory, messages, writes, reads)
+
+
+def test_checker_takes_a_free_add_from_the_table_full_read(tmp_path):
+    model = free_add_case(tmp_path)
+    assert model.table_outcomes["free accepted"] == 1
+    checker = run_checker(tmp_path)
+    assert checker.problems == [], checker.problems
+    assert checker.free_decided == {"refused": 0, "accepted": 1, "undecided": 0}
+
+    # the same logs with the add refused
+    apb = (tmp_path / "apb.log").read_text()
+    apb = apb.replace(" 400 00000051 0", " 400 00000050 0").replace(" 43c 00000000 0", " 43c 00000001 0")
+    (tmp_path / "apb.log").write_text(apb)
+    checker = run_checker(tmp_path)
+    assert checker.problems == [], checker.problems
+    assert checker.free_decided == {"refused": 1, "accepted": 0, "undecided": 0}
+    assert checker.model.symbols[1].suspect
+
+
+def test_checker_flags_a_refusal_that_the_bounds_rule_out(tmp_path):
+    # with 79 orders live the add is certain to be placed
+    free_add_case(tmp_path, others=15)
+    apb = (tmp_path / "apb.log").read_text()
+    apb = apb.replace(" 400 00000050 0", " 400 0000004f 0").replace(" 43c 00000000 0", " 43c 00000001 0")
+    (tmp_path / "apb.log").write_text(apb)
+    checker = run_checker(tmp_path)
+    assert any("TABLE_FULL" in problem for problem in checker.problems)
+    assert checker.free_decided == {"refused": 0, "accepted": 0, "undecided": 0}

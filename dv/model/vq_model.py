@@ -24,16 +24,12 @@ class Sizes:
     def buckets(self):
         return 1 << self.bucket_bits
 
-    @property
-    def table_load_limit(self):
-        return (4 * 4 * self.buckets * 9) // 10
-
 
 BUILDS = {
     "full": Sizes(symbols=1024, participants=4096, sessions=64, bucket_bits=13, sketch_bits=12, heavy_slots=256,
-                  heavy_delay=5),
+                  heavy_delay=4),
     "reduced": Sizes(symbols=64, participants=256, sessions=64, bucket_bits=8, sketch_bits=8, heavy_slots=32,
-                     heavy_delay=4),
+                     heavy_delay=3),
 }
 
 # message types
@@ -80,6 +76,14 @@ ALERT_BEATS, PANE_BEATS, HEAVY_BEATS = 9, 5, 4
 PANE_TAG_BITS = 20
 
 ORDER_HASH = (0x9E3779B1, 0x85EBCA77, 0xC2B2AE3D, 0x27D4EB2F)
+
+# book window
+WINDOW_TICKS = 256
+OVERFLOW_LEVELS = 32
+ANCHOR_MAX = (1 << 32) - WINDOW_TICKS
+BID_GUARD, ASK_GUARD = 191, 64
+RECENTER_SLACK = 32
+TBL_OVERFLOW = 9
 
 
 # shadow configuration: address, name, field mask, reset value
@@ -210,6 +214,64 @@ def order_bucket(way, session, order_id, bucket_bits):
     return ((key * ORDER_HASH[way]) & MASK32) >> (32 - bucket_bits)
 
 
+def order_buckets(session, order_id, bucket_bits):
+    return tuple(order_bucket(way, session, order_id, bucket_bits) for way in range(len(ORDER_HASH)))
+
+
+# order-table capacity seen by one key: its candidate entries, then the stash
+CANDIDATE_ENTRIES = 16
+STASH_ENTRIES = 64
+CLOSED_GROUP = CANDIDATE_ENTRIES + STASH_ENTRIES
+
+
+class TableOccupancy:
+    """Live orders by their candidate buckets, for the TABLE_FULL and STASH_FULL bounds."""
+
+    def __init__(self, bucket_bits):
+        self.bucket_bits = bucket_bits
+        self.keys = {}
+        self.groups = {}
+        self.buckets = [{} for _ in ORDER_HASH]
+
+    def __len__(self):
+        return len(self.keys)
+
+    def insert(self, key):
+        buckets = order_buckets(key[0], key[1], self.bucket_bits)
+        self.keys[key] = buckets
+        self.groups[buckets] = self.groups.get(buckets, 0) + 1
+        for way, bucket in enumerate(buckets):
+            self.buckets[way].setdefault(bucket, set()).add(key)
+        return self.groups[buckets]
+
+    def remove(self, key):
+        buckets = self.keys.pop(key, None)
+        if buckets is None:
+            return
+        self.groups[buckets] -= 1
+        if not self.groups[buckets]:
+            del self.groups[buckets]
+        for way, bucket in enumerate(buckets):
+            members = self.buckets[way][bucket]
+            members.discard(key)
+            if not members:
+                del self.buckets[way][bucket]
+
+    def outcome(self, key):
+        """'refused', 'free' or 'accepted' for an add of key, by the specification's bounds."""
+        buckets = order_buckets(key[0], key[1], self.bucket_bits)
+        if self.groups.get(buckets, 0) >= CLOSED_GROUP:
+            return "refused"
+        if len(self.keys) < CLOSED_GROUP:
+            return "accepted"
+        sharing = set()
+        for way, bucket in enumerate(buckets):
+            sharing |= self.buckets[way].get(bucket, set())
+            if len(sharing) >= CANDIDATE_ENTRIES:
+                return "free"
+        return "accepted"
+
+
 def sketch_column(key, seed, column_bits):
     return ((key * (seed | 1)) & MASK32) >> (32 - column_bits)
 
@@ -279,13 +341,42 @@ class Order:
         self.generation = generation
 
 
+def clip(interval, low, high):
+    low, high = max(interval[0], low), min(interval[1], high)
+    return (low, high) if low <= high else None
+
+
+def merge_intervals(intervals):
+    merged = []
+    for low, high in sorted(intervals):
+        if merged and low <= merged[-1][1] + 1:
+            merged[-1] = (merged[-1][0], max(merged[-1][1], high))
+        else:
+            merged.append((low, high))
+    return merged
+
+
 class BookSide:
-    __slots__ = ("levels", "best", "is_bid")
+    """One side of a symbol's book and the anchors its window can have.
+
+    The anchor is known as intervals: anchors at which the side may be at rest,
+    and anchors at which a move may still be under way until settle_at, after
+    which it rests at one of finals. Where the timing fixes the placement there
+    is one anchor at rest and no move.
+    """
+    __slots__ = ("levels", "best", "is_bid", "rest", "moving", "finals", "settle_at", "move_steps",
+                 "last_slot")
 
     def __init__(self, is_bid):
         self.levels = {}
         self.best = None
         self.is_bid = is_bid
+        self.rest = [(0, 0)]
+        self.moving = []
+        self.finals = set()
+        self.settle_at = None
+        self.move_steps = 0
+        self.last_slot = None
 
     def better(self, a, b):
         return a > b if self.is_bid else a < b
@@ -311,6 +402,148 @@ class BookSide:
                 self.best = max(self.levels) if self.is_bid else min(self.levels)
             else:
                 self.best = None
+
+    # window placement
+    def places(self):
+        return self.rest + self.moving
+
+    def fixed(self):
+        return not self.moving and len(self.rest) == 1 and self.rest[0][0] == self.rest[0][1]
+
+    @property
+    def anchor(self):
+        """The anchor where it is fixed, else the lowest it can be."""
+        return min(low for low, _ in self.places())
+
+    @staticmethod
+    def inside(price, anchor):
+        return anchor <= price < anchor + WINDOW_TICKS
+
+    def outside_count(self, anchor):
+        return sum(1 for price in self.levels if not self.inside(price, anchor))
+
+    def target(self):
+        if self.best is None:
+            return None
+        target = self.best - (BID_GUARD if self.is_bid else ASK_GUARD)
+        return min(max(target, 0), ANCHOR_MAX)
+
+    def step_from(self, anchor, target):
+        """One step toward the target: the anchor it reaches, and whether the move
+        stops short there for want of overflow room."""
+        top = anchor + WINDOW_TICKS - 1
+        if target > anchor:
+            stops = [price + 1 for price in self.levels if anchor <= price <= min(top, target - 1)]
+            stops += [price - (WINDOW_TICKS - 1) for price in self.levels
+                      if top < price <= target + WINDOW_TICKS - 1]
+            stop = min(stops + [target])
+            leaving = stop - 1 in self.levels and anchor <= stop - 1
+            entering = stop + WINDOW_TICKS - 1 in self.levels and stop + WINDOW_TICKS - 1 > top
+            short = stop - 1
+        else:
+            stops = [price - WINDOW_TICKS for price in self.levels
+                     if max(anchor, target + WINDOW_TICKS) <= price <= top]
+            stops += [price for price in self.levels if target <= price < anchor]
+            stop = max(stops + [target])
+            leaving = stop + WINDOW_TICKS in self.levels and stop + WINDOW_TICKS <= top
+            entering = stop in self.levels and stop < anchor
+            short = stop + 1
+        if leaving and not entering and self.outside_count(anchor) >= OVERFLOW_LEVELS:
+            return short, True
+        return stop, False
+
+    def walk(self, start, target):
+        """Anchor at which a move from start comes to rest, and its steps."""
+        anchor, steps = start, 0
+        while anchor != target:
+            anchor, short = self.step_from(anchor, target)
+            steps += 1
+            if short:
+                break
+        return anchor, steps
+
+    def settle(self):
+        """Every move has run: the side rests where its moves end."""
+        if self.moving:
+            self.rest = merge_intervals(self.rest + [(final, final) for final in self.finals])
+            self.moving = []
+            self.finals = set()
+
+    def plan(self, under_way):
+        """Places after a book operation; returns the steps of the longest move."""
+        target = self.target()
+        rest, moving, finals, steps = [], [], set(), 0
+
+        def start(low, high):
+            nonlocal steps
+            moving.append((min(low, target), max(high, target)))
+            for end in (low, high):
+                final, count = self.walk(end, target)
+                finals.add(final)
+                steps = max(steps, count)
+
+        for interval in self.rest:
+            if target is None:
+                rest.append(interval)
+                continue
+            near = clip(interval, target - RECENTER_SLACK, target + RECENTER_SLACK)
+            if near:
+                rest.append(near)
+            for part in (clip(interval, interval[0], target - RECENTER_SLACK - 1),
+                         clip(interval, target + RECENTER_SLACK + 1, interval[1])):
+                if part:
+                    start(*part)
+        if under_way:
+            # a move that meets an operation may make one more tick toward its old target
+            for low, high in self.moving:
+                low, high = max(low - 1, 0), min(high + 1, ANCHOR_MAX)
+                if target is None:
+                    rest.append((low, high))
+                else:
+                    start(low, high)
+        self.rest = merge_intervals(rest)
+        self.moving = merge_intervals(moving)
+        self.finals = finals
+        return steps + 1 if moving else 0
+
+    def refuses(self, price, anchor):
+        return (price not in self.levels and not self.inside(price, anchor)
+                and self.outside_count(anchor) >= OVERFLOW_LEVELS)
+
+    def probe_points(self, interval, price):
+        """Anchors in an interval that between them give every outcome of an add."""
+        low, high = interval
+        points = {low, high}
+        for level in list(self.levels) + [price]:
+            for edge in (level - WINDOW_TICKS + 1, level + 1):
+                for point in (edge - 1, edge):
+                    if low <= point <= high:
+                        points.add(point)
+        return sorted(points)
+
+    def add_outcomes(self, price):
+        """Whether an add at price can be refused, and whether it can be placed."""
+        outcomes = {self.refuses(price, point) for interval in self.places()
+                    for point in self.probe_points(interval, price)}
+        return True in outcomes, False in outcomes
+
+    def keep(self, price, refused):
+        """Keeps the anchors that give the outcome seen."""
+        def narrow(intervals):
+            kept = []
+            for interval in intervals:
+                points = [point for point in self.probe_points(interval, price)
+                          if self.refuses(price, point) == refused]
+                if points:
+                    kept.append((points[0], points[-1]))
+            return kept
+        self.rest = narrow(self.rest)
+        self.moving = narrow(self.moving)
+
+    def overflow_row(self, anchor):
+        """Levels outside the window, best first."""
+        far = [price for price in self.levels if not self.inside(price, anchor)]
+        return sorted(far, reverse=self.is_bid)
 
 
 class Symbol:
@@ -345,81 +578,98 @@ class Session:
 
 
 class HeavySlot:
-    __slots__ = ("key", "counts", "promoted", "estimate")
+    __slots__ = ("key", "counts", "promoted", "estimate", "rank")
 
     def __init__(self, key, pane, estimate):
         self.key = key
         self.counts = {pane: 1}
         self.promoted = pane
         self.estimate = estimate
+        self.rank = estimate & MASK32
 
 
 class HeavyTracker:
-    """Space-saving heavy hitters over sketch keys, with exact windowed counts."""
+    """Space-saving heavy hitters over sketch keys, with exact windowed counts and
+    stored ranks that a sweep re-ranks one slot per counted event."""
+
+    RERANK_LAG = 8
 
     def __init__(self, slots, delay):
         self.slots = [None] * slots
         self.delay = delay
         self.pane = 0
+        self.counted = 0
+        # candidates of the last D snapshots, and the pane after ageing and the
+        # slot promoted by each of the last 8 counted events
         self.snapshots = []
-        self.promotions = []
+        self.history = []
 
-    def count(self, number, pane=None):
+    def count(self, number):
         slot = self.slots[number]
         if slot is None:
             return 0
-        pane = self.pane if pane is None else pane
-        total = sum(amount for counted, amount in slot.counts.items() if (pane - counted) & MASK32 < PANES)
-        return total & MASK32
+        return sum(amount for pane, amount in slot.counts.items()
+                   if (self.pane - pane) & MASK32 < PANES) & MASK32
 
-    def rank(self, number, pane=None):
-        slot = self.slots[number]
-        if slot is None:
-            return 0
-        pane = self.pane if pane is None else pane
-        count = self.count(number, pane)
-        if (pane - slot.promoted) & MASK32 < PANES:
-            return (count + slot.estimate - 1) & MASK32
-        return count
+    def bonus(self, slot):
+        return (slot.estimate - 1) & MASK32 if (self.pane - slot.promoted) & MASK32 < PANES else 0
 
     def candidate(self):
-        ranks = [(int(slot is not None), self.rank(number), number) for number, slot in enumerate(self.slots)]
-        occupied, rank, number = min(ranks)
+        occupied, rank, number = min((0, 0, number) if slot is None else (1, slot.rank, number)
+                                     for number, slot in enumerate(self.slots))
         return number, occupied, rank
 
     def step(self, pane, counted=False, key=0, estimate=0, free=False):
         """Applies one event or command slot; returns True when it moved the pane."""
         if counted:
             snapshot = self.candidate()
-        moved = pane != self.pane
-        self.pane = pane
-        for slot in self.slots:
-            if slot is not None:
+
+        # ageing
+        advance = (pane - self.pane) & MASK32
+        if advance:
+            self.pane = pane
+            for slot in self.slots:
+                if slot is None:
+                    continue
                 slot.counts = {counted_pane: amount for counted_pane, amount in slot.counts.items()
                                if (pane - counted_pane) & MASK32 < PANES}
+                if advance >= PANES:
+                    slot.rank = 0
+
         if free:
             self.slots = [None] * len(self.slots)
-        if counted:
-            self.apply(key, estimate)
-            self.snapshots.append(snapshot)
-            self.snapshots = self.snapshots[-self.delay:]
-        return moved
+        if not counted:
+            return advance != 0
 
-    def apply(self, key, estimate):
+        # re-rank of the sweep, with the count as it stands before this event
+        if self.counted >= self.RERANK_LAG:
+            number = (self.counted - self.RERANK_LAG) % len(self.slots)
+            earlier_pane = self.history[0][0]
+            slot = self.slots[number]
+            if (earlier_pane == self.pane and slot is not None
+                    and all(promoted != number for _, promoted in self.history)):
+                slot.rank = (self.count(number) + self.bonus(slot)) & MASK32
+
+        # count or promotion
         promoted = None
         hit = next((slot for slot in self.slots if slot is not None and slot.key == key), None)
         if hit is not None:
             hit.counts[self.pane] = hit.counts.get(self.pane, 0) + 1
+            hit.rank = (hit.rank + 1) & MASK32
         else:
             if len(self.snapshots) < self.delay:
                 number, occupied, rank = 0, 0, 0
             else:
                 number, occupied, rank = self.snapshots[0]
-            if number not in self.promotions and (not occupied or estimate > rank):
+            recent = [earlier for _, earlier in self.history[-self.delay:]]
+            if number not in recent and (not occupied or estimate > rank):
                 self.slots[number] = HeavySlot(key, self.pane, estimate)
                 promoted = number
-        self.promotions.append(promoted)
-        self.promotions = self.promotions[-self.delay:]
+
+        self.snapshots = (self.snapshots + [snapshot])[-self.delay:]
+        self.history = (self.history + [(self.pane, promoted)])[-self.RERANK_LAG:]
+        self.counted += 1
+        return advance != 0
 
     def records(self):
         return [(
@@ -432,8 +682,8 @@ class HeavyTracker:
     def read(self, number):
         if number >= len(self.slots) or self.slots[number] is None:
             return 0
-        return (1 | ((self.slots[number].key & MASK32) << 32) | (self.count(number) << 64)
-                | (self.rank(number) << 96))
+        slot = self.slots[number]
+        return 1 | ((slot.key & MASK32) << 32) | (self.count(number) << 64) | (slot.rank << 96)
 
 
 class Result:
@@ -468,6 +718,9 @@ class Model:
         self.on_sketch_event = None
         self.on_pane_advance = None
         self.on_sketch_restart = None
+        # decides an add that the TABLE_FULL bounds leave free (True refuses it);
+        # without it such an add is accepted
+        self.table_full_free = None
         self.alerts = []
         self.stats = []
         self.reset_core()
@@ -491,13 +744,17 @@ class Model:
         self.port_counts = [[0] * len(PORT_COUNTERS) for _ in range(2)]
         self.accepted_since_reset = 0
         self.rejected_since_reset = 0
-        self.stale_either = 0
 
         self.sessions = [Session() for _ in range(sizes.sessions)]
         self.symbols = [Symbol() for _ in range(sizes.symbols)]
         self.orders = {}
         self.live_orders = 0
         self.peak_orders = 0
+        self.table = TableOccupancy(sizes.bucket_bits)
+        self.table_outcomes = {"refused": 0, "free refused": 0, "free accepted": 0}
+        self.stash_full_free = False
+        self.stale_symbol = None
+        self.adds_accepted = 0
 
         self.started = False
         self.phased = False
@@ -578,6 +835,9 @@ class Model:
         heartbeat = msg.type == HEARTBEAT
         next_expected = msg.seq if heartbeat else (msg.seq + 1) & MASK32
         if session.state == UNSYNCED:
+            # a retransmission may be older than what the session has applied
+            if msg.retrans:
+                return self.finish(self.reject(result, "REPLAY"))
             session.state = IN_SEQUENCE
             session.expected = next_expected
         elif msg.seq == session.expected:
@@ -721,13 +981,12 @@ class Model:
             if stored is not None and not stale:
                 self.make_suspect(msg.symbol)
                 return self.reject(result, "DUP_ORDER")
+            if self.table_refuses(key, msg):
+                self.make_suspect(msg.symbol)
+                return self.reject(result, "TABLE_FULL")
         else:
-            if stored is None:
-                return self.reject(result, "UNKNOWN_ORDER")
-            if stale:
-                # the scrubber may already have removed the entry
-                self.stale_either += 1
-                return self.reject(result, "STALE_ORDER")
+            if stored is None or stale:
+                return self.reject(result, "STALE_ORDER" if msg.symbol == self.stale_symbol else "UNKNOWN_ORDER")
             if (stored.participant != msg.participant or stored.symbol != msg.symbol
                     or stored.side != msg.side):
                 self.make_suspect(msg.symbol)
@@ -736,24 +995,20 @@ class Model:
                 self.make_suspect(msg.symbol)
                 return self.reject(result, "OVER_RESTING")
 
-        # crossed-book grace, tested before the event's own operations
-        if (symbol.cross_time is not None and symbol.crossed()
-                and self.stream_time - symbol.cross_time > self.cfg("CROSS_GRACE_NS")):
-            self.count("CROSSED")
-            self.make_suspect(msg.symbol)
-
         side = symbol.side(msg.side)
         best_before = side.best
         lanes = [1, 0, 0, 0, 0, 0]
         if msg.type == ADD:
             self.orders[key] = Order(msg.symbol, msg.participant, msg.side, msg.price, msg.qty,
                                      msg.timestamp & MASK32, symbol.generation)
+            self.table_insert(key)
             self.live_orders += 1
             self.peak_orders = max(self.peak_orders, self.live_orders)
             self.book_add(msg.symbol, side, msg.price, msg.qty)
             lanes[1] = 1
         elif msg.type == CANCEL:
             del self.orders[key]
+            self.table.remove(key)
             self.live_orders -= 1
             self.book_sub(msg.symbol, side, stored.price, stored.qty)
             lanes[2] = 1
@@ -763,11 +1018,12 @@ class Model:
             stored.qty -= msg.qty
             if stored.qty == 0:
                 del self.orders[key]
+                self.table.remove(key)
                 self.live_orders -= 1
             self.book_sub(msg.symbol, side, stored.price, msg.qty)
             lanes[2 if msg.type == PARTIAL else 3] = 1
         else:
-            self.book_sub(msg.symbol, side, stored.price, stored.qty)
+            self.book_sub(msg.symbol, side, stored.price, stored.qty, judged=False)
             stored.price = msg.price
             stored.qty = msg.qty
             self.book_add(msg.symbol, side, msg.price, msg.qty)
@@ -788,23 +1044,127 @@ class Model:
         self.alert(msg, result, counts, estimate, excluded, time_ns)
         return result
 
+    def table_refuses(self, key, msg):
+        outcome = self.table.outcome(key)
+        if outcome == "free":
+            refused = bool(self.table_full_free(key, msg)) if self.table_full_free else False
+            outcome = "free refused" if refused else "free accepted"
+        self.table_outcomes[outcome] = self.table_outcomes.get(outcome, 0) + 1
+        return outcome in ("refused", "free refused")
+
+    def table_insert(self, key):
+        # the add that closes a group of candidate buckets fills the stash
+        if self.table.insert(key) == CLOSED_GROUP:
+            self.raise_irq(IRQ_STASH_FULL)
+        if len(self.table) >= STASH_ENTRIES:
+            self.stash_full_free = True
+        self.adds_accepted += 1
+
+    # window placement hooks, set by the checker: the merge cycle of the slot,
+    # the cycle by which a move of so many steps from a cycle has run, and the
+    # design's outcome of an add that the timing leaves free
+    slot_cycle = None
+    step_schedule = None
+    overflow_full_free = None
+
     def book_add(self, symbol_index, side, price, qty):
-        if not side.add(price, qty):
+        self.place_window(side)
+        refusable, placeable = side.add_outcomes(price)
+        refused = refusable
+        if refusable and placeable:
+            refused = self.free_overflow_outcome(symbol_index, side, price)
+            side.keep(price, refused)
+        if refused:
+            self.count("OVERFLOW_FULL")
+            self.make_suspect(symbol_index)
+        elif not side.add(price, qty):
             self.count("AGG_OVERFLOW")
             self.make_suspect(symbol_index)
+        self.plan_window(side)
         self.track_cross(symbol_index)
 
-    def book_sub(self, symbol_index, side, price, qty):
+    def book_sub(self, symbol_index, side, price, qty, judged=True):
+        self.place_window(side)
         side.sub(price, qty)
-        self.track_cross(symbol_index)
+        self.plan_window(side)
+        # the first half of a replace leaves the crossing state alone
+        if judged:
+            self.track_cross(symbol_index)
+
+    def free_overflow_outcome(self, symbol_index, side, price):
+        tally = self.__dict__.setdefault("overflow_free", {"refused": 0, "placed": 0, "undecided": 0})
+        refused = None
+        if self.overflow_full_free is not None:
+            refused = self.overflow_full_free(symbol_index, side, price)
+        tally["undecided" if refused is None else "refused" if refused else "placed"] += 1
+        return bool(refused)
+
+    def window_timed(self):
+        return self.step_schedule is not None and self.slot_cycle is not None
+
+    def settle_window(self, side):
+        if side.moving and (not self.window_timed() or self.slot_cycle > side.settle_at):
+            side.settle()
+
+    def place_window(self, side):
+        """Brings a side's window to where its moves can have taken it by this slot.
+
+        Every message slot moves the count of messages since reset on, so the two
+        operations of one replace meet the same window.
+        """
+        slot = self.accepted_since_reset + self.rejected_since_reset
+        if side.last_slot != slot:
+            self.settle_window(side)
+        side.last_slot = slot
+
+    def plan_window(self, side):
+        steps = side.plan(bool(side.moving))
+        if not side.moving or not self.window_timed():
+            return
+        # the book moves one side at a time, so every move that may still run
+        # is taken as done before this one ends
+        cycle = self.slot_cycle
+        others = [other for other in self.__dict__.get("moving_sides", [])
+                  if other is not side and other.moving and other.settle_at > cycle]
+        done = self.step_schedule(cycle, steps + sum(other.move_steps for other in others))
+        side.settle_at = done
+        side.move_steps = steps
+        for other in others:
+            other.settle_at = max(other.settle_at, done)
+        self.moving_sides = others + [side]
+
+    def overflow_read(self, index, data):
+        self.overflow_read_choices = None
+        if index >= self.sizes.symbols:
+            return 0
+        side = self.symbols[index].side(data & 1)
+        self.settle_window(side)
+        side.last_slot = None
+        entry = (data >> 32) & (OVERFLOW_LEVELS - 1)
+        responses = {}
+        for low, high in side.places():
+            for anchor in range(low, min(high, low + 64) + 1):
+                row = side.overflow_row(anchor)
+                value = (anchor & MASK32) << 96
+                if entry < len(row):
+                    price = row[entry]
+                    value |= side.levels[price] | (price << 32) | (1 << 64)
+                responses[anchor] = value
+        # an unfixed window is followed through the anchor the design reads back
+        self.overflow_read_choices = (side, responses) if not side.fixed() else None
+        return responses[side.anchor]
 
     def track_cross(self, symbol_index):
+        """Crossing state and grace test after a book operation."""
         symbol = self.symbols[symbol_index]
-        if symbol.crossed():
-            if symbol.cross_time is None:
-                symbol.cross_time = self.stream_time
-        else:
+        if not symbol.crossed():
             symbol.cross_time = None
+            return
+        if symbol.cross_time is None:
+            symbol.cross_time = self.stream_time
+        elif self.stream_time - symbol.cross_time > self.cfg("CROSS_GRACE_NS"):
+            self.count("CROSSED")
+            self.make_suspect(symbol_index)
 
     def sketch_key(self, msg):
         low = msg.session if self.cfg("KEY_MODE") else msg.symbol
@@ -936,6 +1296,9 @@ class Model:
         if op == CMD_SESSION_RESYNC:
             if index < self.sizes.sessions:
                 session = self.sessions[index]
+                if session.state == IN_SEQUENCE:
+                    for symbol in session.symbols:
+                        self.symbols[symbol].quarantined = True
                 session.state = UNSYNCED
                 session.expected = 0
                 session.symbols = set()
@@ -967,8 +1330,10 @@ class Model:
             del self.orders[key]
         for key, order in self.orders.items():
             if order.symbol == index:
+                self.table.remove(key)
                 self.live_orders -= 1
         symbol.generation = (symbol.generation + 1) & 0xF
+        self.stale_symbol = index
         symbol.bid = BookSide(True)
         symbol.ask = BookSide(False)
         symbol.cross_time = None
@@ -1036,6 +1401,8 @@ class Model:
             if low < sizes.symbols and ((index << 16) | low) in self.pair_bits:
                 value |= 1 << PAIR
             return value
+        if table == TBL_OVERFLOW:
+            return self.overflow_read(index, data)
         return 0
 
     # apb
@@ -1058,6 +1425,8 @@ class Model:
             return 0
         if addr == 0x014:
             self.irq_status &= ~data
+            if (data >> IRQ_STASH_FULL) & 1:
+                self.stash_full_free = len(self.table) >= STASH_ENTRIES
             return 0
         if addr == 0x01C:
             if data & 1:
@@ -1065,7 +1434,7 @@ class Model:
                 self.cause_counts = [0] * 17
                 self.accepted_count = 0
                 self.port_counts = [[0] * len(PORT_COUNTERS) for _ in range(2)]
-                self.stale_either = 0
+                self.adds_accepted = 0
             return 0
         if 0x040 <= addr <= 0x05C and addr in PLAIN_RW:
             port = (addr - 0x040) // 0x10

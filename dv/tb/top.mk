@@ -2,9 +2,14 @@ TOP_BUILD := $(BUILD)/top
 TB_REDUCED_F := dv/tb/tb.f
 TB_FULL_F := dv/tb/tb_full.f
 
-# $(call top_test,NAME,STIMULUS,SIZE,SEED,PLUSARGS) defines test-top-NAME
+# $(call top_test,NAME,STIMULUS,SIZE,SEED,PLUSARGS) defines test-top-NAME in the suite
 define top_test
 TOP_TESTS += test-top-$(1)
+$(call top_target,$(1),$(2),$(3),$(4),$(5))
+endef
+
+# $(call top_target,NAME,STIMULUS,SIZE,SEED,PLUSARGS) defines test-top-NAME alone
+define top_target
 .PHONY: test-top-$(1)
 test-top-$(1):
 	rm -rf $(TOP_BUILD)/$(1)
@@ -35,3 +40,9 @@ $(eval $(call top_test,pane_expiry,pane_expiry,reduced,25,))
 $(eval $(call top_test,throughput,throughput,reduced,26,+lossless))
 $(eval $(call top_test,smoke_full,smoke,full,27,))
 $(eval $(call top_test,line_rate_full,line_rate,full,28,+lossless))
+$(eval $(call top_test,suspect,suspect,reduced,31,))
+$(eval $(call top_test,resync_replay,resync_replay,reduced,32,))
+$(eval $(call top_test,resync_loss,resync_loss,reduced,33,))
+
+# full-size throughput, run outside the suite for its length
+$(eval $(call top_target,throughput_full,throughput,full,30,+lossless))
