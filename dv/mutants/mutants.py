@@ -21,6 +21,8 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+# wall-clock limit of one test run; a time-out is never a kill
+RUN_TIMEOUT = 1800
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 
 # rtl directory -> unit test that must catch its mutants; files named in
@@ -201,11 +203,17 @@ def run_one(row, workdir):
     lines[index] = indent + row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
-    build = subprocess.run(["make", "-s", "lint-slang"], cwd=copy, capture_output=True, text=True)
-    if build.returncode != 0:
-        return "no build"
-    test = subprocess.run(["make", "-s", row["test"]], cwd=copy, capture_output=True, text=True,
-                          timeout=1800)
+    # a mutant builds when lint and the elaboration check accept it, which
+    # refuses a loop that never ends as synthesis would
+    for step in (["lint-slang"], ["elab", "BUILDS=reduced"]):
+        build = subprocess.run(["make", "-s"] + step, cwd=copy, capture_output=True, text=True)
+        if build.returncode != 0:
+            return "no build"
+    try:
+        test = subprocess.run(["make", "-s", row["test"]], cwd=copy, capture_output=True, text=True,
+                              timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "timed out"
     with open(os.path.join(copy, "mutant.log"), "w") as handle:
         handle.write(test.stdout + test.stderr)
     return "killed" if test.returncode != 0 else "survived"
