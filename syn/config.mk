@@ -8,7 +8,7 @@ export DESIGN_NICKNAME = $(DESIGN_NAME)
 export SDC_FILE = $(VQ_SYN_DIR)/vq_top.sdc
 
 # register-file macros, the same Liberty at both corners
-VQ_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+VQ_MACROS = fakeregfile_32x46 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(VQ_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(VQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -10,7 +10,7 @@ SLOW_LIBS := $(ASAP7_LIBS)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(ASAP7_LIBS)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(ASAP7_LIBS)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
 FAST_LIBS := $(subst _SS_,_FF_,$(SLOW_LIBS))
-MACRO_NAMES := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_NAMES := fakeregfile_32x46 fakeregfile_64x64
 MACRO_LIBS := $(addprefix $(ASAP7_LIBS)/,$(addsuffix .lib,$(MACRO_NAMES)))
 SYN_LIBS := $(SLOW_LIBS) $(MACRO_LIBS)
 PNR_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
@@ -94,13 +94,21 @@ PNR_KEEP := $(if $(filter vq_top,$(PNR_TOP)),vq_front)
 # cell models for the netlist from unknown values, without delays
 GATE_MODELS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)) \
   $(PLATFORM_DIR)/verilog/stdcell/empty.v
-PNR_CLOCKS = $(shell sed -n 's/^ *input \([a-z0-9_]*clk_i\);/\1/p' $(PNR_SYN)/$(PNR_TOP).v)
+PNR_CLOCKS = $(sort $(shell sed -n 's/^ *input \([a-z0-9_]*clk_i\);/\1/p' $(PNR_SYN)/$(PNR_TOP).v))
 
 .PHONY: pnr-synth pnr-layout pnr-check pnr-equiv pnr-gates pnr-reset
 
-# layout at both corners, the checks of the routed netlist, and the
-# synthesized netlist in simulation
-pnr: pnr-check pnr-equiv pnr-gates pnr-reset
+PNR_NETLIST := $(PNR_SYN)/$(PNR_TOP).v
+
+# layout at both corners, the checks of the routed netlist, and for vq_top
+# the synthesized netlist in simulation. make pnr synthesizes afresh and runs
+# every check even after one fails; the other targets reuse the netlist, and
+# the flow redoes only the stages that are out of date.
+pnr: pnr-synth
+	@$(MAKE) -k --no-print-directory pnr-check pnr-equiv $(if $(filter vq_top,$(PNR_TOP)),pnr-gates pnr-reset)
+
+$(PNR_NETLIST):
+	@$(MAKE) --no-print-directory pnr-synth
 
 pnr-synth:
 	@mkdir -p $(PNR_BUILD)/synth
@@ -108,9 +116,15 @@ pnr-synth:
 	@echo "synthesis, reduced build: $(PNR_TOP)"
 	@$(call synth_run,$(PNR_TOP),$(PNR_SYN).f,$(PNR_SYN),$(SYN_SDC),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS),$(PNR_KEEP))
 
-pnr-layout: pnr-synth
+# The flow's make would redo every stage from its copy of the netlist, so
+# that copy is marked old while it matches the netlist and constraints.
+PNR_COPIES := $(addprefix $(PNR_FLOW)/results/asap7/$(PNR_TOP)/base/1_2_yosys.,v sdc)
+
+pnr-layout: $(PNR_NETLIST)
 	@mkdir -p $(PNR_FLOW)
-	$(call pnr_run,$(PNR_FLOW),$(abspath syn/config.mk),$(PNR_SYN)/$(PNR_TOP).v,$(PNR_VARIABLES),finish)
+	keep=; if cmp -s $(PNR_NETLIST) $(word 1,$(PNR_COPIES)) && cmp -s syn/vq_top.sdc $(word 2,$(PNR_COPIES)); then \
+	  keep="$(addprefix -o ,$(PNR_COPIES:$(PNR_FLOW)/%=%))"; fi; \
+	$(call pnr_run,$(PNR_FLOW),$(abspath syn/config.mk),$(PNR_NETLIST),$(PNR_VARIABLES) $$keep,finish)
 
 pnr-check: pnr-layout
 	@echo "routed design at both corners: $(PNR_TOP)"
@@ -121,16 +135,21 @@ pnr-equiv: pnr-layout
 	@echo "equivalence of the routed netlist: $(PNR_TOP)"
 	@$(call equiv_run,$(PNR_TOP),$(PNR_SYN).f,$(SYN_DEFINES),$(PNR_RESULTS)/6_final.v,$(PNR_BUILD)/equiv/$(PNR_TOP),$(SYN_LIBS),$(PNR_CLOCKS),$(PNR_SYN)/stages)
 
-# one top-level test on the synthesized netlist, with the testbench's own recipe
-pnr-gates: pnr-synth
+# One top-level test on the synthesized netlist, with the testbench's own
+# recipe. The netlist has no wires named merge_valid and merge_slot, which
+# the testbench watches, so the copy under test gets both, driven from the
+# ports of the kept front end.
+pnr-gates: $(PNR_NETLIST)
 	@mkdir -p $(PNR_GATES)
+	@sed '/^module vq_top(/,/^endmodule/ s/^endmodule/  wire merge_valid;\n  vq_pkg::vq_slot_t merge_slot;\n  assign merge_valid = u_front.merge_valid_o;\n  assign merge_slot = u_front.merge_slot_o;\nendmodule/' \
+	  $(PNR_NETLIST) > $(PNR_GATES)/vq_top.v
 	@{ echo -nospecify; echo rtl/pkg/reduced/vq_cfg_pkg.sv; echo rtl/pkg/vq_pkg.sv; echo '-f rtl/lib/macros/macros.f'; \
-	  printf '%s\n' $(GATE_MODELS) $(PNR_SYN)/$(PNR_TOP).v; grep -v '^-f rtl/' $(TB_REDUCED_F); } > $(PNR_GATES)/tb.f
+	  printf '%s\n' $(GATE_MODELS) $(PNR_GATES)/vq_top.v; grep -v '^-f rtl/' $(TB_REDUCED_F); } > $(PNR_GATES)/tb.f
 	@echo "top-level test on the netlist: $(PNR_GATE_TEST)"
 	@$(MAKE) --no-print-directory test-top-$(PNR_GATE_TEST) TB_REDUCED_F=$(PNR_GATES)/tb.f TOP_BUILD=$(PNR_GATES)
 
 # the netlist from unknown values through reset
-pnr-reset: pnr-synth
+pnr-reset: $(PNR_NETLIST)
 	@mkdir -p $(PNR_GATES)
 	@{ echo -nospecify; echo '-f rtl/lib/macros/macros.f'; printf '%s\n' $(GATE_MODELS) $(PNR_SYN)/$(PNR_TOP).v; \
 	  echo syn/vq_reset_check.sv; } > $(PNR_GATES)/reset.f

@@ -56,16 +56,17 @@ module vq_ram_1r1w #(
 
   end else begin : g_macros
 `ifdef VQ_RAM_MACROS
-    // tile geometry
-    localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    // Tile geometry. The 128 x 64 tile is never used: its supply rails end
+    // 24 nm from its signal pins, inside the wide-metal spacing of M4, so no
+    // route into those pins is free of design rule violations.
+    localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : 64;
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
 
     // Narrow words share a tile row and are written under the bit mask, which
     // halves the tile count of a 32-bit array.
-    localparam int unsigned PACK = (TILE_DEPTH == 128 && 2 * WIDTH <= TILE_WIDTH) ? pow2_floor(
-        TILE_WIDTH / WIDTH
-    ) : 1;
+    localparam bit PACKED = (TILE_DEPTH == 64) && (DEPTH > 64) && (2 * WIDTH <= TILE_WIDTH);
+    localparam int unsigned PACK = PACKED ? pow2_floor(TILE_WIDTH / WIDTH) : 1;
     localparam int unsigned PACK_W = $clog2(PACK);
     localparam int unsigned PACK_SEL_W = (PACK > 1) ? PACK_W : 1;
     localparam int unsigned ROWS = (DEPTH + PACK - 1) >> PACK_W;
@@ -133,20 +134,8 @@ module vq_ram_1r1w #(
               .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
           );
-        end else if (TILE_DEPTH == 64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_tile (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (bank_re),
-              .raddr_in (read_line),
-              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (bank_we),
-              .waddr_in (write_line),
-              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_tile (
               .rclk     (clk_i),
               .wclk     (clk_i),
               .ren_in   (bank_re),

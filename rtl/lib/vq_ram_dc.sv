@@ -43,8 +43,9 @@ module vq_ram_dc #(
 
   end else begin : g_macros
 `ifdef VQ_RAM_MACROS
-    // tile geometry
-    localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    // tile geometry, without the 128 x 64 tile, whose pins cannot be routed
+    // clean (see vq_ram_1r1w)
+    localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : 64;
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
     localparam int unsigned BANKS = (DEPTH + TILE_DEPTH - 1) >> TILE_AW;
@@ -91,20 +92,8 @@ module vq_ram_dc #(
               .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
               .wmask_in ({TILE_WIDTH{1'b1}})
           );
-        end else if (TILE_DEPTH == 64) begin : g_64x64
+        end else begin : g_64x64
           fakeregfile_64x64 u_tile (
-              .rclk     (rclk_i),
-              .wclk     (wclk_i),
-              .ren_in   (bank_re),
-              .raddr_in (read_line),
-              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (bank_we),
-              .waddr_in (write_line),
-              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else begin : g_128x64
-          fakeregfile_128x64 u_tile (
               .rclk     (rclk_i),
               .wclk     (wclk_i),
               .ren_in   (bank_re),
