@@ -37,6 +37,37 @@ foreach corner {WC BC} {
   report_checks -path_delay min -corner $corner -group_path_count 5 -digits 1 > $out/hold_$corner.txt
 }
 
+# every port but the clocks has a minimum and a maximum delay in the final
+# SDC, which the flow writes one port a line
+set channel [open $results/6_final.sdc r]
+set sdc [read $channel]
+close $channel
+set clock_ports {}
+foreach {line port} [regexp -all -inline -line {^create_clock .*\[get_ports \{([^\}]+)\}\]} $sdc] {
+  lappend clock_ports $port
+}
+foreach {line bound port} [regexp -all -inline -line \
+    {^set_(?:input|output)_delay .* -(min|max) .*\[get_ports \{([^\}]+)\}\]} $sdc] {
+  set port_delay($port,$bound) 1
+}
+set ports_without_delay 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set port [$bterm getName]
+  if {[$bterm getSigType] in {POWER GROUND} || $port in $clock_ports} {
+    continue
+  }
+  if {![info exists port_delay($port,min)] || ![info exists port_delay($port,max)]} {
+    incr ports_without_delay
+  }
+}
+if {[llength $clock_ports] == 0} {
+  lappend failures "no clock in the final SDC"
+}
+lappend figures "ports_without_min_max_delay $ports_without_delay"
+if {$ports_without_delay > 0} {
+  lappend failures "ports without a minimum and a maximum delay"
+}
+
 # every signal net with two pins or more has wire
 set unrouted 0
 foreach net [[ord::get_db_block] getNets] {

@@ -33,7 +33,7 @@ pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_C
 # $(call pnr_check,RESULTS,OUTDIR,LEFS,SLOW_LIBS,FAST_LIBS) times the routed
 # design at both corners and checks its wiring and design rules
 pnr_check = mkdir -p $(2) && VQ_RESULTS=$(1) VQ_OUT=$(2) VQ_LEFS='$(3)' VQ_WC_LIBS='$(4)' VQ_BC_LIBS='$(5)' \
-  $(PNR) -exit tools/pnr_check.tcl > $(2).log 2>&1 || { tail -n 12 $(2).log; exit 1; }; tail -n 9 $(2).log
+  $(PNR) -exit tools/pnr_check.tcl > $(2).log 2>&1 || { tail -n 13 $(2).log; exit 1; }; tail -n 10 $(2).log
 
 # $(call equiv_run,TOP,FILELIST,DEFINES,NETLIST,DIR,LIBS,CLOCKS,HINTS) proves
 # NETLIST equal to the RTL, macros compared at their pins. The clocks are
