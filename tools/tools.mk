@@ -15,15 +15,20 @@ sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(
 # $(call elab_check,FILELIST,TOP) refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
 
-# $(call synth_run,TOP,FILELIST,OUTDIR,SDCS,DEFINES,DONT_USE,LIBS,THREADS,KEEP) writes
+# $(call synth_run,TOP,FILELIST,OUTDIR,SDCS,DEFINES,DONT_USE,LIBS,THREADS,KEEP,BOXES) writes
 # OUTDIR/TOP.v, the reports and OUTDIR/summary.txt; the log goes to OUTDIR.log.
-# LIBS ends with the macros, since the first Liberty file sets the units, and
-# the modules of KEEP keep their ports.
+# LIBS ends with the macros, since the first Liberty file sets the units, the
+# modules of KEEP keep their ports and those of BOXES are black boxes.
 # FLOW-040 carries the tool's own estimate of slack after layout.
-synth_run = mkdir -p $(3) && $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(8) '$(4)' '$(5)' '$(6)' '$(7)' '$(9)' \
+synth_run = mkdir -p $(3) && $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(8) '$(4)' '$(5)' '$(6)' '$(7)' '$(9)' '$(10)' \
   > $(3).log 2>&1 || { tail -n 30 $(3).log; exit 1; }; \
   sed -n 's/^Note: \[FLOW-040\] /estimate /p' $(3).log >> $(3)/summary.txt; \
   grep -q '^estimate ' $(3)/summary.txt || { echo "no FLOW-040 in $(3).log"; exit 1; }
+
+# $(call time_run,TOP,OUTDIR,SDCS,LIBS,THREADS,NETLISTS) times TOP as written in
+# NETLISTS and writes the reports and OUTDIR/summary.txt like synth_run
+time_run = mkdir -p $(2) && $(SYNTH) tools/time_top.tcl $(1) $(2) $(5) '$(3)' '$(4)' '$(6)' \
+  > $(2).log 2>&1 || { tail -n 30 $(2).log; exit 1; }
 
 # $(call pnr_run,FLOWDIR,CONFIG,NETLIST,VARIABLES,TARGETS) runs the layout flow
 # of OpenROAD-flow-scripts on laypnr in FLOWDIR, from a netlist of synthesis
