@@ -50,10 +50,15 @@ synth-$(1):
 endef
 $(foreach top,$(SYN_FOUND),$(eval $(call synth_unit,$(top))))
 
-# the whole design, after the units under make synth, so that the largest run
-# has the memory to itself
-synth_whole = @echo "synthesis: vq_top"; \
-  $(call synth_run,vq_top,$(FULL_F),$(SYN_BUILD)/vq_top,$(SYN_SDC),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS))
+# The whole design is built from the units' own netlists, because a flat run
+# of vq_top at full size needs more than the machine's 24 GB. The top's own
+# logic is synthesized with every unit top as a black box, and the top is
+# then timed as written, with the units' netlists linked in.
+SYN_TOP_GLUE := $(SYN_BUILD)/vq_top_glue
+synth_whole = @echo "synthesis: vq_top from the unit netlists"; \
+  $(call synth_run,vq_top,$(FULL_F),$(SYN_TOP_GLUE),$(SYN_SDC),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS),,$(SYN_UNIT_TOPS)) && \
+  $(call time_run,vq_top,$(SYN_BUILD)/vq_top,$(SYN_SDC),$(SYN_LIBS),$(JOBS),$(SYN_TOP_GLUE)/vq_top.v \
+    $(foreach top,$(filter-out vq_window_bank,$(SYN_UNIT_TOPS)),$(SYN_BUILD)/$(top)/$(top).v))
 
 synth-top:
 	$(synth_whole)
