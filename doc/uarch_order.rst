@@ -345,7 +345,16 @@ load              256, 8192  90% load, events in one slot of three, 20,000 event
 reset             256        reset in mid-traffic, event in the first cycle after
                              the sweep
 mixed             8192       chains and random events at full size
+drain             4          a stash entry cancelled 0 to 10 slots ahead of the
+                             first idle slot, then 40 rounds of stash entries with
+                             holes and one free candidate entry each, all moved
+                             within 100 cycles
 ================  =========  ======================================================
+
+A monitor checks every relocation step against the stash registers of its
+issue cycle: the entry is valid, has no step in flight and holds the step's
+key. The specification bounds no relocation latency, so the 100 cycles of
+``drain`` are the test's own bound (at most 10 were seen).
 
 At 90% load, 20.4% of the adds of the churn went to the stash at reduced size
 and 13.0% at full size, with 2,048 and 1,523 relocations. No add was rejected

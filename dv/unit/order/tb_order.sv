@@ -366,6 +366,10 @@ module tb_order
     end
   end
 
+  // relocation step monitor
+  logic        [OT_STASH-1:0] step_flight;
+  int unsigned                steps_issued;
+
   // stimulus helpers
 
   function automatic vq_slot_t event_slot(input vq_msg_type_e msg_type, input key_t key,
@@ -992,6 +996,111 @@ module tb_order
     end
   endtask
 
+  // table operations that leave the stash alone, so no slot is idle
+  task automatic busy(input int unsigned slots, input key_t reader);
+    repeat (slots) send_read(reader);
+  endtask
+
+  // Stash entries of one set of candidate buckets, first freed just ahead of
+  // a relocation pick at every spacing, then left with holes between them
+  // and a free candidate entry each. Every burst carries no idle slot, so
+  // nothing moves until the pattern of idle and busy slots behind it.
+  task automatic test_drain(input int unsigned rounds);
+    localparam int unsigned CANDIDATES = OT_WAYS * OT_BUCKET_ENTRIES;
+    localparam int unsigned DRAIN_BOUND = 100;
+    key_t keys[$];
+    key_t in_ways[$];
+    key_t added[$];
+    key_t kept[$];
+    key_t reader;
+    key_t key;
+    int unsigned count;
+    int unsigned pick;
+    int unsigned start_count;
+    int unsigned waited;
+    int unsigned longest;
+
+    clique_keys(CANDIDATES + 11 + rounds * 10, keys);
+    reader  = fresh_key();
+    longest = 0;
+
+    // candidate entries all taken
+    repeat (CANDIDATES) begin
+      key = keys.pop_front();
+      add_order(key, random_order());
+      in_ways.push_back(key);
+    end
+    settle();
+
+    // the only stash entry cancelled just ahead of the first idle slot
+    for (int spacing = 0; spacing <= 10; spacing++) begin
+      key = keys.pop_front();
+      add_order(key, random_order());
+      busy(LATENCY + 2, reader);
+      cancel_order(key);
+      busy(spacing, reader);
+      idle(40);
+      settle();
+    end
+
+    for (int round = 0; round < rounds; round++) begin
+      count = 3 + $urandom_range(7);
+      added.delete();
+      kept.delete();
+      // a busy slot between adds, so that each takes the lowest free entry
+      repeat (count) begin
+        key = keys.pop_front();
+        add_order(key, random_order());
+        added.push_back(key);
+        busy(1, reader);
+      end
+
+      // holes, at least one entry kept
+      foreach (added[i]) begin
+        if ((round == 0 ? i % 2 == 1 : $urandom_range(1) == 1) && i != 0) cancel_order(added[i]);
+        else kept.push_back(added[i]);
+      end
+
+      // one free candidate entry for every entry kept
+      repeat (kept.size()) begin
+        pick = $urandom_range(in_ways.size() - 1);
+        cancel_order(in_ways[pick]);
+        in_ways.delete(pick);
+      end
+      busy(LATENCY + 2, reader);
+
+      // every pick followed by a busy slot in the first round
+      start_count = relocations;
+      for (int n = 0; n < 24; n++) begin
+        if (round == 0 ? n % 2 == 0 : $urandom_range(1) == 0) idle(1);
+        else busy(1, reader);
+      end
+      drain();
+      waited = 0;
+      while ((relocations - start_count != kept.size() || !dut.u_stash.empty_o) && waited < DRAIN_BOUND)
+      begin
+        @(posedge clk);
+        waited++;
+      end
+      settle();
+      if (waited > longest) longest = waited;
+      if (relocations - start_count != kept.size() || !dut.u_stash.empty_o) begin
+        errors++;
+        $error(
+            "drain: round %0d moved %0d of %0d stash entries with free candidates, stash empty %0b",
+            round, relocations - start_count, kept.size(), dut.u_stash.empty_o);
+      end
+      foreach (kept[i]) begin
+        send_read(kept[i]);
+        in_ways.push_back(kept[i]);
+      end
+      settle();
+    end
+    $display(
+        "drain: %0d rounds, %0d relocation steps, stash drained at most %0d cycles after the last slot",
+        rounds, steps_issued, longest);
+  endtask
+
   task automatic reset_dut();
     rst_n <= 1'b0;
     repeat (4) @(posedge clk);
@@ -1061,6 +1170,7 @@ module tb_order
     watch_set = 1'b0;
     watch_key = '0;
     watch_count = 0;
+    steps_issued = 0;
     if (!$value$plusargs("test=%s", test)) test = "chains";
     if (!$value$plusargs("events=%d", events)) events = 4000;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
@@ -1100,6 +1210,7 @@ module tb_order
         end
       end
       "load":   test_load(events, 1'b1);
+      "drain":  test_drain(events);
       "reset":  test_reset();
       "traces": begin
         test_traces(events);
@@ -1125,6 +1236,34 @@ module tb_order
     if (errors != 0 || checked == 0) $fatal(1, "FAIL order %s", test);
     $display("PASS order_%s", test);
     $finish;
+  end
+
+  // relocation steps against the stash registers of their issue cycle, placed
+  // last so that the random stimulus of the other processes keeps its seeds
+  always @(posedge clk) begin
+    int unsigned                              slot;
+    logic                      [OT_STASH-1:0] flight;
+    vq_order_pkg::vq_ot_srec_t                rec;
+    key_t                                     rec_key;
+    if (!rst_n) begin
+      step_flight = '0;
+    end else begin
+      flight = step_flight;
+      if (dut.wrec_q7.kind == vq_order_pkg::OP_RELOC) step_flight[dut.wrec_q7.rslot] = 1'b0;
+      if (dut.op0.kind == vq_order_pkg::OP_RELOC) begin
+        steps_issued++;
+        slot = int'(dut.op0.rslot);
+        rec = slot < STASH ? dut.u_stash.rec_q[slot] : '0;
+        rec_key = vq_order_pkg::entry_key(rec.entry);
+        if (!rec.entry.valid || flight[slot] || rec_key != dut.op0.key) begin
+          errors++;
+          $error(
+              "relocation step at cycle %0d for stash entry %0d: valid %0b, in flight %0b, key %h, step key %h",
+              cycle, slot, rec.entry.valid, flight[slot], rec_key, dut.op0.key);
+        end
+        step_flight[slot] = 1'b1;
+      end
+    end
   end
 
 endmodule
