@@ -242,7 +242,9 @@ def run(args):
 
 
 def prove(args):
-    # equivalence of a surviving mutant's module with the original, by SymbiYosys's eqy
+    # equivalence of a surviving mutant's module with the original: by eqy,
+    # or, where equivalence/<module>_miter.sv holds a miter of the module
+    # against its copy <module>_gate, by a proof of that miter
     row = next(row for row in read_table() if row["id"] == args.id)
     work = os.path.join(ROOT, "build", "mutants", f"prove{row['id']}")
     os.makedirs(work, exist_ok=True)
@@ -260,22 +262,34 @@ def prove(args):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     gate = list(lines)
     gate[index] = indent + row["new"] + "\n"
-    shutil.copy(source, os.path.join(work, "gold.sv"))
-    with open(os.path.join(work, "gate.sv"), "w") as handle:
-        handle.writelines(gate)
     folder = os.path.dirname(row["file"])
     packages = ["rtl/pkg/full/vq_cfg_pkg.sv", "rtl/pkg/vq_pkg.sv"]
     packages += sorted(os.path.join(folder, name) for name in os.listdir(os.path.join(ROOT, folder))
                        if name.endswith("_pkg.sv"))
+    packages += ["rtl/lib/vq_ram_1r1w.sv", "rtl/lib/vq_ram_dc.sv"]
     files = " ".join(os.path.join(ROOT, name) for name in packages)
-    with open(os.path.join(work, "prove.eqy"), "w") as handle:
-        for side in ("gold", "gate"):
-            handle.write(f"[{side}]\nread_slang -I{ROOT}/rtl/lib -DSYNTHESIS {files} {side}.sv --top {module}\n"
-                         f"prep -top {module}\n\n")
-        handle.write("[strategy sat]\nuse sat\ndepth 5\n")
-    result = subprocess.run(["eqy", "-f", "prove.eqy"], cwd=work, capture_output=True, text=True)
+    miter = os.path.join(ROOT, "dv", "mutants", "equivalence", f"{module}_miter.sv")
+    if os.path.exists(miter):
+        gate_text = re.sub(rf"^module\s+{module}\b", f"module {module}_gate", "".join(gate), flags=re.M)
+        with open(os.path.join(work, "gate.sv"), "w") as handle:
+            handle.write(gate_text)
+        with open(os.path.join(work, "prove.sby"), "w") as handle:
+            handle.write("[options]\nmode prove\n\n[engines]\nabc pdr\n\n[script]\n"
+                         f"read_slang -I{ROOT}/rtl/lib -DSYNTHESIS {files} {source} {work}/gate.sv {miter} "
+                         f"--top {module}_miter\nprep -top {module}_miter\nasync2sync\nmemory_map\nopt_clean\n")
+        result = subprocess.run(["sby", "-f", "prove.sby"], cwd=work, capture_output=True, text=True)
+    else:
+        shutil.copy(source, os.path.join(work, "gold.sv"))
+        with open(os.path.join(work, "gate.sv"), "w") as handle:
+            handle.writelines(gate)
+        with open(os.path.join(work, "prove.eqy"), "w") as handle:
+            for side in ("gold", "gate"):
+                handle.write(f"[{side}]\nread_slang -I{ROOT}/rtl/lib -DSYNTHESIS {files} {side}.sv --top {module}\n"
+                             f"prep -top {module}\n\n")
+            handle.write("[strategy sat]\nuse sat\ndepth 5\n")
+        result = subprocess.run(["eqy", "-f", "prove.eqy"], cwd=work, capture_output=True, text=True)
     verdict = "equivalent" if result.returncode == 0 else "not proved"
-    print(f"mutant {row['id']} {row['file']}:{row['line']} {verdict}")
+    print(f"mutant {row['id']} {row['file']}:{index + 1} {verdict}")
     return result.returncode
 
 
