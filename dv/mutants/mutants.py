@@ -158,9 +158,11 @@ def draw(args):
     control, data = candidate_lines(units)
     control = [entry for entry in control if tuple(entry.split(":")) not in taken]
     data = [entry for entry in data if tuple(entry.split(":")) not in taken]
-    half = args.count // 2
-    picks = [(entry, "control") for entry in shuf(control, half, args.seed)]
-    picks += [(entry, "data") for entry in shuf(data, args.count - half, args.seed)]
+    # half of a draw is control logic, unless it evens out earlier draws
+    half = {"half": args.count // 2, "control": args.count, "data": 0}[args.kind]
+    picks = [(entry, "control") for entry in shuf(control, half, args.seed)] if half else []
+    if args.count > half:
+        picks += [(entry, "data") for entry in shuf(data, args.count - half, args.seed)]
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for entry, kind in picks:
         path, number = entry.split(":")
@@ -300,6 +302,7 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--units", default="")
+    draw_parser.add_argument("--kind", choices=["half", "control", "data"], default="half")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
