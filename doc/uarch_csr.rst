@@ -56,6 +56,17 @@ registered, so every APB output comes from a register. An access whose access
 phase is held across a reset completes in the second cycle after the reset
 ends.
 
+Writes are decoded in the setup phase as well. The register selects, the
+address and a write flag (``pwrite_i`` without an error) are registered beside
+the read data, and the access phase combines them only with ``psel_i``,
+``penable_i`` and ``pwdata_i``. This keeps ``paddr_i`` off the wide write
+enables of the shadow, pending and counter registers. These registers load in
+every cycle that has ``psel_i`` high and completes no access. That is the setup
+phase, and also the first cycle after reset when the access phase is held
+across it, because APB holds ``paddr_i`` and ``pwrite_i`` from the setup phase
+to the end of the access. The read data is one AND-OR over every word below 0x600, selected by
+two one-hot fields of the word address, so the read decode is shallow as well.
+
 An access completes with ``pslverr_o`` set, and changes nothing, when it is one
 of these:
 
@@ -179,4 +190,5 @@ counters under random traffic, 3,000 cycles                every counter matches
 each interrupt source, enables, W1C                        status, ``irq_o`` and clearing as specified
 reset with a command and a commit in flight                ``pready_o`` low, outputs low, reset values after
 access in the first cycle after reset, and held across it  zero wait states, correct data
+writes with setup in reset or in the first cycle after it  complete without an error and take effect
 =========================================================  ====================================================================

@@ -59,16 +59,20 @@ module vq_csr
     logic [15:0] udp_port;
   } port_regs_t;
 
-  // apb: ready from the first cycle after reset; read data and the error are
-  // taken in the setup phase, so every apb output comes from a register
-  logic              ready_q;
-  logic              access;
-  logic              write;
-  logic              error;
-  logic              error_q;
-  vq_access_e        kind;
-  logic       [31:0] read_data;
-  logic       [31:0] read_data_q;
+  // apb: ready from the first cycle after reset; read data, the error and the
+  // write decode are taken in the setup phase, so the access phase sees only
+  // registers and psel_i, penable_i and pwdata_i
+  logic                 ready_q;
+  logic                 access;
+  logic                 write;
+  logic                 write_q;
+  logic                 error;
+  logic                 error_q;
+  vq_access_e           kind;
+  vq_csr_write_t        select_q;
+  logic          [11:0] addr_q;
+  logic          [31:0] read_data;
+  logic          [31:0] read_data_q;
 
   assign pready_o = ready_q;
   assign access = psel_i && penable_i && pready_o;
@@ -117,16 +121,22 @@ module vq_csr
       ready_q <= 1'b0;
       read_data_q <= '0;
       error_q <= 1'b0;
+      write_q <= 1'b0;
+      select_q <= '0;
+      addr_q <= '0;
     end else begin
       ready_q <= 1'b1;
       if (psel_i && !access) begin
         read_data_q <= read_data;
         error_q <= error;
+        write_q <= pwrite_i && !error;
+        select_q <= write_select(paddr_i);
+        addr_q <= paddr_i;
       end
     end
   end
 
-  assign write = access && pwrite_i && !error_q;
+  assign write = access && write_q;
   assign pslverr_o = error_q;
   assign prdata_o = read_data_q;
 
@@ -134,8 +144,8 @@ module vq_csr
   logic       port_index;
   logic [3:0] port_offset;
 
-  assign port_index  = paddr_i[4];
-  assign port_offset = paddr_i[3:0];
+  assign port_index  = addr_q[4];
+  assign port_offset = addr_q[3:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,13 +154,13 @@ module vq_csr
       port_q[0] <= '0;
       port_q[1] <= '0;
     end else if (write) begin
-      if (paddr_i == ADDR_CTRL) begin
+      if (select_q.ctrl) begin
         ctrl_q <= pwdata_i[CTRL_W-1:0];
       end
-      if (paddr_i == ADDR_IRQ_ENABLE) begin
+      if (select_q.irq_enable) begin
         irq_enable_q <= pwdata_i[IRQS-1:0];
       end
-      if (in_range(paddr_i, ADDR_PORT0, 8)) begin
+      if (select_q.port) begin
         unique case (port_offset)
           PORT_MAC_HI: begin
             port_q[port_index].mac_addr[47:32] <= pwdata_i[15:0];
@@ -192,7 +202,7 @@ module vq_csr
   logic                load_q;
   logic                epoch_apply;
 
-  assign commit = write && paddr_i == ADDR_COMMIT && pwdata_i[0];
+  assign commit = write && select_q.commit && pwdata_i[0];
   assign epoch_apply = epoch_wait_q && end_slot_i.kind != SLOT_EMPTY && end_slot_i.epoch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,8 +218,8 @@ module vq_csr
       load_q <= 1'b0;
     end else begin
       load_q <= 1'b0;
-      if (write && in_range(paddr_i, ADDR_SHADOW, 26)) begin
-        shadow_q <= cfg_write(shadow_q, paddr_i[7:0], pwdata_i);
+      if (write && select_q.shadow) begin
+        shadow_q <= cfg_write(shadow_q, addr_q[7:0], pwdata_i);
       end
       if (commit) begin
         pending_q <= shadow_q;
@@ -247,17 +257,16 @@ module vq_csr
   assign commit_pending_o = epoch_wait_q;
 
   // table commands and counters
-  logic [31:0] cmd_read_data;
-  logic [31:0] counter_read_data;
+  logic [  TABLE_WORDS-1:0][31:0] table_words;
+  logic [COUNTER_WORDS-1:0][31:0] counter_words;
 
   vq_csr_cmd u_cmd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .write_i       (write),
-      .write_addr_i  (paddr_i),
+      .write_addr_i  (addr_q),
       .write_data_i  (pwdata_i),
-      .read_addr_i   (paddr_i),
-      .read_data_o   (cmd_read_data),
+      .words_o       (table_words),
       .busy_o        (cmd_busy),
       .done_o        (cmd_done),
       .cmd_valid_o   (cmd_valid_o),
@@ -289,14 +298,13 @@ module vq_csr
   vq_csr_counters u_counters (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (write && paddr_i == ADDR_COUNTER_CLEAR && pwdata_i[0]),
+      .clear_i    (write && select_q.counter_clear && pwdata_i[0]),
       .slot_kind_i(end_slot_i.kind),
       .cause_i    (end_slot_i.cause),
       .event_i    (events),
       .port0_inc_i(port0_count_inc_i),
       .port1_inc_i(port1_count_inc_i),
-      .read_word_i(paddr_i[11:2]),
-      .read_data_o(counter_read_data)
+      .words_o    (counter_words)
   );
 
   // interrupts
@@ -317,7 +325,7 @@ module vq_csr
         port1_count_inc_i[PORT_FIFO_FULL] != '0;
     irq_set[IRQ_INIT_DONE] = init_done_i && !init_done_q;
     irq_set[IRQ_CMD_DONE] = cmd_done && !cmd_done_q;
-    irq_clear = (write && paddr_i == ADDR_IRQ_STATUS) ? pwdata_i[IRQS-1:0] : '0;
+    irq_clear = (write && select_q.irq_status) ? pwdata_i[IRQS-1:0] : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -339,35 +347,93 @@ module vq_csr
   assign irq_o = irq_q;
 
   // read data, from the address of the setup phase
+  localparam int unsigned MISC_WORDS = 32;
+  localparam int unsigned PORT_WORD = int'(ADDR_PORT0[6:2]);
+  localparam int unsigned MAC_HI_WORD = int'(PORT_MAC_HI[3:2]);
+  localparam int unsigned MAC_LO_WORD = int'(PORT_MAC_LO[3:2]);
+  localparam int unsigned IP_WORD = int'(PORT_IP[3:2]);
+  localparam int unsigned UDP_WORD = int'(PORT_UDP[3:2]);
+
+  logic [MISC_WORDS-1:0][31:0] misc_words;
+  logic [ CFG_WORDS-1:0][31:0] shadow_words;
+  logic [ CFG_WORDS-1:0][31:0] active_words;
+
   always_comb begin
-    read_data = '0;
-    unique case (1'b1)
-      paddr_i == ADDR_ID: read_data = ID_VALUE;
-      paddr_i == ADDR_VERSION: read_data = VERSION_VALUE;
-      paddr_i == ADDR_CTRL: read_data[CTRL_W-1:0] = ctrl_q;
-      paddr_i == ADDR_STATUS: read_data[2:0] = {cmd_busy, commit_busy_q, init_done_i};
-      paddr_i == ADDR_IRQ_STATUS: read_data[IRQS-1:0] = irq_status_q;
-      paddr_i == ADDR_IRQ_ENABLE: read_data[IRQS-1:0] = irq_enable_q;
-      in_range(
-          paddr_i, ADDR_PORT0, 8
-      ): begin
-        unique case (port_offset)
-          PORT_MAC_HI: begin
-            read_data[15:0] = port_q[port_index].mac_addr[47:32];
-            read_data[16]   = port_q[port_index].mac_filter;
-          end
-          PORT_MAC_LO: read_data = port_q[port_index].mac_addr[31:0];
-          PORT_IP: read_data = port_q[port_index].ip_addr;
-          PORT_UDP: read_data[15:0] = port_q[port_index].udp_port;
-          default: read_data = '0;
-        endcase
+    misc_words = '0;
+    misc_words[ADDR_ID[6:2]] = ID_VALUE;
+    misc_words[ADDR_VERSION[6:2]] = VERSION_VALUE;
+    misc_words[ADDR_CTRL[6:2]][CTRL_W-1:0] = ctrl_q;
+    misc_words[ADDR_STATUS[6:2]][2:0] = {cmd_busy, commit_busy_q, init_done_i};
+    misc_words[ADDR_IRQ_STATUS[6:2]][IRQS-1:0] = irq_status_q;
+    misc_words[ADDR_IRQ_ENABLE[6:2]][IRQS-1:0] = irq_enable_q;
+    for (int p = 0; p < 2; p++) begin
+      misc_words[PORT_WORD+4*p+MAC_HI_WORD][15:0] = port_q[p].mac_addr[47:32];
+      misc_words[PORT_WORD+4*p+MAC_HI_WORD][16] = port_q[p].mac_filter;
+      misc_words[PORT_WORD+4*p+MAC_LO_WORD] = port_q[p].mac_addr[31:0];
+      misc_words[PORT_WORD+4*p+IP_WORD] = port_q[p].ip_addr;
+      misc_words[PORT_WORD+4*p+UDP_WORD][15:0] = port_q[p].udp_port;
+    end
+  end
+
+  assign shadow_words = cfg_words(shadow_q);
+  assign active_words = cfg_words(active_q);
+
+  // The read is one AND-OR over every word below 0x600, selected by two
+  // one-hot address fields, to keep paddr_i within the setup phase that the
+  // input delay leaves.
+  localparam int unsigned READ_SPACE = 384;
+  localparam int unsigned LOW_WORDS = 16;
+  localparam int unsigned HIGH_WORDS = READ_SPACE / LOW_WORDS;
+
+  logic [READ_SPACE-1:0][          31:0] read_words;
+  logic [READ_SPACE-1:0]                 read_loose;
+  logic [READ_SPACE-1:0]                 read_select;
+  logic [HIGH_WORDS-1:0]                 high_select;
+  logic [ LOW_WORDS-1:0]                 low_select;
+  logic [          31:0][READ_SPACE-1:0] read_columns;
+  logic                                  aligned;
+
+  always_comb begin
+    for (int i = 0; i < READ_SPACE; i++) begin
+      read_words[i] = '0;
+    end
+    read_words[int'(ADDR_ID[11:2])+:MISC_WORDS] = misc_words;
+    read_words[int'(ADDR_SHADOW[11:2])+:CFG_WORDS] = shadow_words;
+    read_words[int'(ADDR_ACTIVE[11:2])+:CFG_WORDS] = active_words;
+    read_words[int'(ADDR_TBL_CTRL[11:2])+:TABLE_WORDS] = table_words;
+    read_words[int'(ADDR_MSG_COUNTERS[11:2])+:COUNTER_WORDS] = counter_words;
+  end
+
+  // table data words and counters ignore the low address bits
+  always_comb begin
+    read_loose = '0;
+    read_loose[int'(ADDR_TBL_WDATA[11:2])+:CMD_DATA_W/32] = '1;
+    read_loose[int'(ADDR_TBL_RDATA[11:2])+:TBL_DATA_W/32] = '1;
+    read_loose[int'(ADDR_MSG_COUNTERS[11:2])+:COUNTER_WORDS] = '1;
+  end
+
+  assign aligned = paddr_i[1:0] == 2'b00;
+
+  always_comb begin
+    for (int i = 0; i < HIGH_WORDS; i++) begin
+      high_select[i] = paddr_i[11:6] == 6'(i);
+    end
+    for (int i = 0; i < LOW_WORDS; i++) begin
+      low_select[i] = paddr_i[5:2] == 4'(i);
+    end
+    for (int i = 0; i < READ_SPACE; i++) begin
+      read_select[i] = high_select[i/LOW_WORDS] && low_select[i%LOW_WORDS] &&
+          (aligned || read_loose[i]);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < 32; b++) begin
+      for (int i = 0; i < READ_SPACE; i++) begin
+        read_columns[b][i] = read_select[i] && read_words[i][b];
       end
-      in_range(paddr_i, ADDR_SHADOW, 26): read_data = cfg_read(shadow_q, paddr_i[7:0]);
-      in_range(paddr_i, ADDR_ACTIVE, 26): read_data = cfg_read(active_q, paddr_i[7:0]);
-      in_range(paddr_i, ADDR_TBL_CTRL, 32): read_data = cmd_read_data;
-      in_range(paddr_i, ADDR_MSG_COUNTERS, 96): read_data = counter_read_data;
-      default: read_data = '0;
-    endcase
+      read_data[b] = |read_columns[b];
+    end
   end
 
   `VQ_ASSERT(a_csr_apb_stable, clk_i, rst_ni,
@@ -377,6 +443,9 @@ module vq_csr
              psel_i && !penable_i |=> psel_i && penable_i && $stable({pwrite_i, paddr_i}))
   `VQ_ASSERT_NEVER(a_csr_epoch_unexpected, clk_i, rst_ni,
                    end_slot_i.kind != SLOT_EMPTY && end_slot_i.epoch && !epoch_wait_q)
+  `VQ_ASSERT(a_csr_addr_held, clk_i, rst_ni,
+             access |-> addr_q == paddr_i && write_q == (pwrite_i && !error_q))
+  `VQ_ASSERT(a_csr_read_onehot, clk_i, rst_ni, psel_i |-> $onehot0(read_select))
   `VQ_ASSERT(a_csr_pending_stable, clk_i, rst_ni, commit_busy_q && !commit |=> $stable(pending_q))
   `VQ_ASSERT_KNOWN(a_csr_apb_known, clk_i, rst_ni, {
                    psel_i, psel_i ? {penable_i, pwrite_i, paddr_i} : 14'h0})

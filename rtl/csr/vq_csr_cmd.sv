@@ -4,21 +4,20 @@ module vq_csr_cmd
   import vq_pkg::*;
   import vq_csr_pkg::*;
 (
-    input  logic                clk_i,
-    input  logic                rst_ni,
-    input  logic                write_i,
-    input  logic         [11:0] write_addr_i,
-    input  logic         [31:0] write_data_i,
-    input  logic         [11:0] read_addr_i,
-    output logic         [31:0] read_data_o,
-    output logic                busy_o,
-    output logic                done_o,
-    output logic                cmd_valid_o,
-    output vq_cmd_t             cmd_o,
-    input  logic                cmd_ready_i,
-    input  logic                resync_ready_i,
-    input  vq_tbl_resp_t        tbl_resp_i,
-    input  logic                slot_done_i
+    input  logic                                 clk_i,
+    input  logic                                 rst_ni,
+    input  logic                                 write_i,
+    input  logic         [           11:0]       write_addr_i,
+    input  logic         [           31:0]       write_data_i,
+    output logic         [TABLE_WORDS-1:0][31:0] words_o,
+    output logic                                 busy_o,
+    output logic                                 done_o,
+    output logic                                 cmd_valid_o,
+    output vq_cmd_t                              cmd_o,
+    input  logic                                 cmd_ready_i,
+    input  logic                                 resync_ready_i,
+    input  vq_tbl_resp_t                         tbl_resp_i,
+    input  logic                                 slot_done_i
 );
 
   localparam int unsigned WDATA_WORDS = CMD_DATA_W / 32;
@@ -123,20 +122,21 @@ module vq_csr_cmd
   assign busy_o = state_q != CMD_IDLE;
   assign done_o = done_q;
 
+  // table block as read words
+  localparam int unsigned WDATA_BASE = int'(ADDR_TBL_WDATA[6:2]);
+  localparam int unsigned RDATA_BASE = int'(ADDR_TBL_RDATA[6:2]);
+
   always_comb begin
-    read_data_o = '0;
-    if (read_addr_i == ADDR_TBL_CTRL) begin
-      read_data_o[2:0] = op_q;
-      read_data_o[7:4] = table_q;
-    end else if (read_addr_i == ADDR_TBL_INDEX) begin
-      read_data_o = index_q;
-    end else if (in_range(read_addr_i, ADDR_TBL_WDATA, WDATA_WORDS)) begin
-      read_data_o = wdata_q[read_addr_i[3:2]];
-    end else if (read_addr_i == ADDR_TBL_STATUS) begin
-      read_data_o[0] = busy_o;
-      read_data_o[1] = done_q;
-    end else if (in_range(read_addr_i, ADDR_TBL_RDATA, RDATA_WORDS)) begin
-      read_data_o = rdata_q[read_addr_i[4:2]];
+    words_o = '0;
+    words_o[ADDR_TBL_CTRL[6:2]][2:0] = op_q;
+    words_o[ADDR_TBL_CTRL[6:2]][7:4] = table_q;
+    words_o[ADDR_TBL_INDEX[6:2]] = index_q;
+    words_o[ADDR_TBL_STATUS[6:2]][1:0] = {done_q, busy_o};
+    for (int i = 0; i < WDATA_WORDS; i++) begin
+      words_o[WDATA_BASE+i] = wdata_q[i];
+    end
+    for (int i = 0; i < RDATA_WORDS; i++) begin
+      words_o[RDATA_BASE+i] = rdata_q[i];
     end
   end
 

@@ -4,16 +4,15 @@ module vq_csr_counters
   import vq_pkg::*;
   import vq_csr_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
-    input  logic                                   clear_i,
-    input  vq_slot_kind_e                          slot_kind_i,
-    input  vq_cause_e                              cause_i,
-    input  logic          [EVENT_COUNTS-1:0][ 1:0] event_i,
-    input  logic          [ PORT_COUNTS-1:0][15:0] port0_inc_i,
-    input  logic          [ PORT_COUNTS-1:0][15:0] port1_inc_i,
-    input  logic          [            11:2]       read_word_i,
-    output logic          [            31:0]       read_data_o
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    input  logic                                    clear_i,
+    input  vq_slot_kind_e                           slot_kind_i,
+    input  vq_cause_e                               cause_i,
+    input  logic          [ EVENT_COUNTS-1:0][ 1:0] event_i,
+    input  logic          [  PORT_COUNTS-1:0][15:0] port0_inc_i,
+    input  logic          [  PORT_COUNTS-1:0][15:0] port1_inc_i,
+    output logic          [COUNTER_WORDS-1:0][31:0] words_o
 );
 
   localparam int unsigned MSG_COUNTS = CAUSES;
@@ -91,35 +90,26 @@ module vq_csr_counters
     end
   end
 
-  // read by address, from one table over the counter block with zero in the gaps
-  localparam int unsigned READ_INDEX_W = 7;
-  localparam int unsigned READ_WORDS = 1 << READ_INDEX_W;
-
+  // counter block as read words, zero in the gaps
   function automatic int unsigned word_of(input logic [11:2] addr);
-    logic [11:2] word;
-    word = addr - ADDR_MSG_COUNTERS[11:2];
-    return int'(word);
+    logic [11:2] offset;
+    offset = addr - ADDR_MSG_COUNTERS[11:2];
+    return int'(offset);
   endfunction
 
-  logic [READ_WORDS-1:0][31:0] read_table;
-  logic                        read_block;
-
   always_comb begin
-    read_table = '0;
+    words_o = '0;
     for (int i = 0; i < MSG_COUNTS; i++) begin
-      read_table[word_of(ADDR_MSG_COUNTERS[11:2])+i] = message_count_q[i];
+      words_o[word_of(ADDR_MSG_COUNTERS[11:2])+i] = message_count_q[i];
     end
     for (int i = 0; i < EVENT_COUNTS; i++) begin
-      read_table[word_of(ADDR_EVENT_COUNTERS[11:2])+i] = event_count_q[i];
+      words_o[word_of(ADDR_EVENT_COUNTERS[11:2])+i] = event_count_q[i];
     end
     for (int i = 0; i < PORT_COUNTS; i++) begin
-      read_table[word_of(ADDR_PORT0_COUNTERS[11:2])+i] = port0_count_q[i];
-      read_table[word_of(ADDR_PORT1_COUNTERS[11:2])+i] = port1_count_q[i];
+      words_o[word_of(ADDR_PORT0_COUNTERS[11:2])+i] = port0_count_q[i];
+      words_o[word_of(ADDR_PORT1_COUNTERS[11:2])+i] = port1_count_q[i];
     end
   end
-
-  assign read_block  = read_word_i[11:2+READ_INDEX_W] == ADDR_MSG_COUNTERS[11:2+READ_INDEX_W];
-  assign read_data_o = read_block ? read_table[read_word_i[2+:READ_INDEX_W]] : '0;
 
   `VQ_ASSERT(a_counters_cause_range, clk_i, rst_ni,
              slot_kind_i == SLOT_EVENT |-> int'(cause_i) < MSG_COUNTS)

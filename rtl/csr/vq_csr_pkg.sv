@@ -113,6 +113,22 @@ package vq_csr_pkg;
 
   localparam int unsigned IRQS = 7;
 
+  // writes decoded in the setup phase
+  typedef struct packed {
+    logic ctrl;
+    logic irq_status;
+    logic irq_enable;
+    logic commit;
+    logic counter_clear;
+    logic port;
+    logic shadow;
+  } vq_csr_write_t;
+
+  // words of each read block
+  localparam int unsigned CFG_WORDS = 64;
+  localparam int unsigned TABLE_WORDS = 32;
+  localparam int unsigned COUNTER_WORDS = 128;
+
   function automatic logic in_range(input logic [11:0] addr, input logic [11:0] base,
                                     input int unsigned words);
     return addr >= base && addr < base + 12'(4 * words);
@@ -217,6 +233,26 @@ package vq_csr_pkg;
       default: data = '0;
     endcase
     return data;
+  endfunction
+
+  function automatic logic [CFG_WORDS-1:0][31:0] cfg_words(input vq_cfg_t cfg);
+    logic [CFG_WORDS-1:0][31:0] words;
+    for (int i = 0; i < CFG_WORDS; i++) begin
+      words[i] = cfg_read(cfg, 8'(4 * i));
+    end
+    return words;
+  endfunction
+
+  function automatic vq_csr_write_t write_select(input logic [11:0] addr);
+    vq_csr_write_t select;
+    select.ctrl = addr == ADDR_CTRL;
+    select.irq_status = addr == ADDR_IRQ_STATUS;
+    select.irq_enable = addr == ADDR_IRQ_ENABLE;
+    select.commit = addr == ADDR_COMMIT;
+    select.counter_clear = addr == ADDR_COUNTER_CLEAR;
+    select.port = in_range(addr, ADDR_PORT0, 8);
+    select.shadow = in_range(addr, ADDR_SHADOW, 26);
+    return select;
   endfunction
 
   function automatic vq_cfg_t cfg_write(input vq_cfg_t cfg, input logic [7:0] offset,

@@ -968,6 +968,57 @@ module tb_csr;
     $display("access held across reset: completed %0d cycles after release", waited);
   endtask
 
+  // writes whose setup phase falls in reset or in the first cycle after it
+  task automatic test_write_across_reset();
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    @(negedge clk_i);
+    psel_i = 1'b1;
+    penable_i = 1'b0;
+    pwrite_i = 1'b1;
+    paddr_i = 12'h018;
+    pwdata_i = 32'hFFFF_FF55;
+    pstrb_i = 4'hF;
+    @(negedge clk_i);
+    penable_i = 1'b1;
+    cycles(2);
+    rst_ni = 1'b1;
+    forever begin
+      @(posedge clk_i);
+      if (pready_o) break;
+    end
+    if (pslverr_o) fail("write held across reset got an error");
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    expect_reg(12'h018, 32'h55, "IRQ_ENABLE written across reset");
+
+    @(negedge clk_i);
+    rst_ni = 1'b0;
+    cycles(2);
+    @(negedge clk_i);
+    rst_ni = 1'b1;
+    psel_i = 1'b1;
+    pwrite_i = 1'b1;
+    paddr_i = 12'h018;
+    pwdata_i = 32'h0000_002A;
+    pstrb_i = 4'hF;
+    @(negedge clk_i);
+    penable_i = 1'b1;
+    forever begin
+      @(posedge clk_i);
+      if (pready_o) break;
+    end
+    if (pslverr_o) fail("write in the first cycle after reset got an error");
+    @(negedge clk_i);
+    psel_i = 1'b0;
+    penable_i = 1'b0;
+    pwrite_i = 1'b0;
+    expect_reg(12'h018, 32'h2A, "IRQ_ENABLE written in the first cycle after reset");
+    $display("writes across reset: done");
+  endtask
+
   int loads_at_boot;
 
   initial begin
@@ -1013,6 +1064,7 @@ module tb_csr;
     test_interrupts();
     test_reset();
     test_access_across_reset();
+    test_write_across_reset();
     if (errors == 0) begin
       $display("PASS tb_csr");
     end else begin
