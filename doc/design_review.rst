@@ -96,7 +96,7 @@ Plan review
      - high
      - Buckets of 4 entries. About 24% of adds relocate, with under two moves
        each.
-     - ``test-otable`` (90% load with random keys),
+     - ``test-order`` (90% load with random keys),
        ``test-top-throughput``
 
 Second review
@@ -121,7 +121,7 @@ These cases were found by reading the plan and the requirements.
      - high
      - An operation on an absent order is rejected and counted but does not
        mark the symbol suspect. A lost add already shows as a gap.
-     - ``test-otable``, ``test-top-errors``
+     - ``test-order``, ``test-top-errors``
    * - 12
      - A message with a good CRC is rejected by the validator, the expected
        sequence number stays, and the next valid message opens a false gap
@@ -156,3 +156,140 @@ These cases were found by reading the plan and the requirements.
      - The slot stores the sketch estimate at promotion and is ranked by it
        plus the exact count for one window.
      - ``test-heavy``
+
+Findings in design and verification
+-----------------------------------
+
+These cases were found by the protocol models, the formal proofs, synthesis
+and the tests after the plan was fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 17
+     - A retransmitted add reaches a session between its resynchronization and
+       its first live message. It synchronizes the session on an old number
+       and an order that had ended is applied again.
+     - high
+     - A retransmission never synchronizes a session. While the session is
+       unsynchronized it is counted as a replay and changes nothing.
+     - ``test-seq``, ``test-top-resync_replay``, ``make model``
+   * - 18
+     - A message is lost just before software resynchronizes a session that
+       is in sequence. No gap opens, so the lost order's symbol is neither
+       quarantined nor suspect.
+     - high
+     - Resynchronizing a session that is in sequence quarantines its row of
+       the session-symbol map.
+     - ``test-seq``, ``test-top-resync_loss``, ``make model``
+   * - 19
+     - A live copy of a message is still in the slower port when its session
+       is resynchronized. It synchronizes the session on its own number and
+       is applied a second time, and no gap follows if the feed has ended.
+     - medium
+     - None in this release. The specification states the case.
+     - the session protocol model with its in-flight condition removed, run
+       by hand; no test
+   * - 20
+     - An add makes a new far price while the overflow row is full and a
+       re-centering move is under way. Whether the level fits, and so
+       ``OVERFLOW_FULL``, depended on how far the move had got.
+     - medium
+     - A move stops one tick before the step that would push a level out of
+       the window while the overflow row is full. The settled window and the
+       longest move are stated in the specification.
+     - ``test-book`` (longest move, stop short), ``test-top-replace_window``
+   * - 21
+     - ``TABLE_FULL`` depended on where relocation had placed each entry, so
+       no model could predict it and the stash corner case went unchecked.
+     - high
+     - The specification states when a refusal is certain (80 live orders
+       sharing the add's four buckets) and when it is possible at all. A
+       checker in the order table asserts that every refusal finds all 16
+       candidate entries and all 64 stash entries live.
+     - ``test-order``, ``test-top-stash``, ``formal-order``
+   * - 22
+     - A cancel of an order of a symbol that was just resynchronized gave
+       ``STALE_ORDER`` or ``UNKNOWN_ORDER`` depending on how far the scrubber
+       had got.
+     - medium
+     - The cause is chosen by the message's symbol against the symbol of the
+       latest resynchronization.
+     - ``test-order``, ``test-top-stash``
+   * - 23
+     - The order-table forwarding proof from reset reached the stash but not
+       a full stash or a relocation within its depth.
+     - medium
+     - A second proof starts from a filled table, and its cover traces reach
+       a full stash at step 18 and a relocation at step 25 within a depth of
+       28. Exclusive ownership is a property of its own.
+     - ``formal-order``
+   * - 24
+     - Heavy-hitter pane starts in flip-flops took 186,000 registers and
+       800,000 cells, more than the rest of the core logic.
+     - high
+     - The earlier panes' counts sit in pane RAMs behind the RAM wrapper.
+       Registers keep the key, rank, current-pane count and occupancy.
+     - ``make synth-vq_heavy``, ``test-heavy``
+   * - 25
+     - Ranks cannot be aged from a RAM at a pane advance, and a sweep timed in
+       cycles would make eviction depend on timing that no model sees.
+     - high
+     - Ranks are stored and re-ranked one slot per counted event from a read
+       eight events earlier, voided by an advance or a promotion.
+     - ``test-heavy``, ``test-top-backpressure``
+   * - 26
+     - Two ratio-test products share their upper 16 bits but differ in the
+       carry into them, and a split compare gives the wrong answer.
+     - high
+     - The upper halves are compared with a difference of minus one, zero or
+       one picked by the two carries.
+     - ``test-alert`` (class tests against exact products)
+   * - 27
+     - Synthesis sized each unit to its own layout estimate and traded the
+       rest of the period for area, undoing hand-built fast adders, so unit
+       netlists landed up to 190 ps either side of the clock.
+     - high
+     - Synthesis optimizes register-to-register paths with an 8% margin and
+       reports slack against the clock itself.
+     - ``make synth``
+   * - 28
+     - The throughput target was measured only on the reduced build.
+     - medium
+     - A full-size test loads the table to 117,964 orders and reads
+       ``RELOCATIONS``.
+     - ``make test-top-throughput_full`` (outside ``make test``)
+   * - 29
+     - An APB write decoded its address in the access phase into write
+       enables that drive hundreds of loads. With the whole design timed at
+       full size, ``paddr_i`` to the configuration settle counter missed the
+       clock by 134 ps under the input budget.
+     - medium
+     - The address, write flag and write selects are registered in the setup
+       phase and in wait states. Reads are one AND-OR over one-hot address
+       fields.
+     - ``make synth``, ``test-csr`` (writes whose setup phase falls in reset
+       or in the first cycle after it), ``test-top-registers``
+   * - 30
+     - The platform's 128 x 64 register-file tile has its M4 supply rails
+       24 nm from its signal pins, so routes into most pins break the
+       wide-metal spacing. The sketch left 7,964 router violations.
+     - high
+     - Arrays of more than 64 words are built from 64 x 64 tiles.
+     - ``make pnr PNR_TOP=vq_sketch`` (routed and proved equal to the RTL),
+       ``make pnr-gates`` (the netlist with the macro models)
+   * - 31
+     - The relocation candidate sticks on an empty stash entry at the
+       round-robin pointer, and entries with free candidate entries are left
+       in the stash until the next stash write.
+     - medium
+     - None needed in the design, which picks past empty entries. The
+       specification bounds no relocation latency, so the test holds its own
+       bound of 100 cycles.
+     - ``test-order`` (drain)

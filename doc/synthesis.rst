@@ -37,9 +37,16 @@ Array depth          Tile                        Words in a tile row
 ===================  ==========================  ===============================
 up to 32             ``fakeregfile_32x46``       one
 33 to 64             ``fakeregfile_64x64``       one
-above 64             ``fakeregfile_128x64``      one, or 2^n words of 32 bits or
+above 64             ``fakeregfile_64x64``       one, or 2^n words of 32 bits or
                                                  fewer under the write mask
 ===================  ==========================  ===============================
+
+The platform's ``fakeregfile_128x64`` is not used. Its M4 supply rails end
+24 nm from its signal pins, well inside the 72 nm that M4 requires next to
+wide metal, so a route into most of its pins is a design rule violation
+whatever the placement. Arrays of more than 64 words are built from 64 x 64
+tiles instead, at 229.3 um2 for 4,096 bits against 275.2 um2 for 8,192, which
+makes their tile area 1.67 times as large.
 
 Tiles are placed side by side for width and in banks for depth. The write
 port decodes the bank and drives the mask of the addressed word, so a packed
@@ -55,9 +62,10 @@ The macros' Liberty files give a read clock-to-output delay of 218 ps and
 setup and hold times of 50 ps on every input, at both corners. Synthesis keeps
 each tile as an instance with that timing. The simulation models in
 ``rtl/lib/macros`` (listed in ``macros.f``) are used with the netlist and
-with the define. A random comparison of both wrappers against a behavioural
-array, for depths from 40 to 524,288 words and widths from 16 to 2,304 bits,
-found no difference.
+with the define. A random comparison of both wrappers with 64 x 64 tiles
+against a behavioural array, for depths from 32 to 65,536 words and widths
+from 16 to 2,304 bits, found no difference in 1.44 million reads. That
+testbench is not part of the project.
 
 Constraints
 -----------
@@ -106,49 +114,62 @@ placement only (``unplaced.sdc``)   repair, and timed from placement on (``place
 Full-size synthesis
 -------------------
 
-``make synth`` synthesizes every unit top whose source is present alone, with
-the full-size package and its own file list, and then ``vq_top`` from
-``rtl/vq_full.f``. It fails while a unit of ``vq_top`` has no source yet, so
-the whole design is always part of a passing run. Each top gets a netlist,
-reports and a summary in ``build/synth/<top>``, and the table of all tops
-goes to ``build/synth/summary.txt``.
+``make synth`` synthesizes every unit top alone, with the full-size package
+and its own file list, and then the whole ``vq_top``. A flat run of
+``vq_top`` at full size needs more memory than the machine's 24 GB, so the
+whole design is built from the units' own netlists. The top's own logic
+(reset synchronizers, sideband registers and wiring) is synthesized with
+every unit top as a black box, and the top is then timed as written, with
+the unit netlists linked in. Paths across unit boundaries are timed in that
+run with the units' real cells, so only the optimization across the
+boundaries is lost. Each top gets a netlist, reports and a summary in
+``build/synth/<top>``, and the table of all tops goes to
+``build/synth/summary.txt``.
+
+Synthesis optimizes register-to-register paths as if they were 8% longer
+than they are. Without that margin it sizes a block to its own estimate of
+the layout and trades the rest of the period for area, undoing fast adders,
+and unit netlists landed up to 190 ps either side of the clock from one run
+to the next. The reported slack is against the clock itself.
 
 Slacks are those of the netlist at the slow corner with ideal clocks and wire
 loads by fan-out, before any repair by layout. Synthesis builds buffer trees
 on wide fan-out itself, so those are counted. A unit's ports carry the port
 budgets above, so a slack that starts at an input of a unit is 30% of the
 period tighter than it will be behind a register of its neighbour. The
-register-to-register column leaves such paths out. The last column is the
-synthesis tool's own estimate of the worst slack after layout, for the
-whole top.
+register-to-register column leaves such paths out. The estimate column is the
+synthesis tool's own estimate of the worst slack after layout. Every figure
+below was measured by ``make synth`` on the present RTL.
 
-====================  =======  =========  ===========  ======  ========  ==========  ======  ============  ==========
-Top                   Cells    Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate      Measured
-                                                               all (ps)  registers   (ps)    after         by
-                                                                         (ps)                layout (ps)
-====================  =======  =========  ===========  ======  ========  ==========  ======  ============  ==========
-``vq_port``           10,705   2,765      2,217        7       685.9     927.6       382.2   132           make synth
-``vq_book``           221,842  25,246     762,916      2,664   -115.3    -115.3      \-      44            make synth
-``vq_window_bank``    16,566   3,001      64,160       224     -84.3     -84.3       \-      17            make synth
-``vq_pdir``           111,444  22,990     369,313      1,280   -1,135.4  -959.7      \-      -858          make synth
-``vq_sketch``         92,520   21,082     260,587      896     -393.8    -36.6       \-      36            make synth
-``vq_heavy``          799,687  186,048    114,975      0       -428.6    -196.8      \-      -101          make synth
-``vq_alert``          104,928  28,953     \-           832     -114.8    -114.8      \-      6             make synth
-``vq_csr``            19,648   5,432      \-           0       13.8      13.8        \-      37            make synth
-``vq_front``          19,625   \-         \-           \-      34        \-          \-      \-            make synth
-``vq_sequencer``      43,941   \-         \-           \-      10        \-          \-      39            make synth
-====================  =======  =========  ===========  ======  ========  ==========  ======  ============  ==========
+====================  =========  =========  ===========  ======  ========  ==========  ======  ============
+Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
+                                                                 all (ps)  registers   (ps)    after
+                                                                           (ps)                layout (ps)
+====================  =========  =========  ===========  ======  ========  ==========  ======  ============
+``vq_port``           10,716     2,765      2,216        7       700.5     907.6       373.6   246
+``vq_front``          20,241     5,589      10,544       32      127.5     127.5       \-      8
+``vq_sequencer``      45,104     12,517     11,530       16      148.7     148.7       \-      22
+``vq_order_table``    366,491    37,765     1,343,527    5,632   25.5      25.5        \-      14
+``vq_book``           395,416    25,335     1,271,984    5,328   22.3      22.3        \-      41
+``vq_window_bank``    24,062     2,857      106,232      448     44.6      44.6        \-      12
+``vq_pdir``           177,383    22,529     567,956      2,368   3.4       3.4         \-      -12
+``vq_sketch``         119,462    20,266     428,669      1,792   -274.3    37.5        \-      8
+``vq_heavy``          228,022    40,870     47,824       66      144.0     144.0       \-      55
+``vq_alert``          126,087    28,600     401,436      1,664   31.0      31.0        \-      41
+``vq_csr``            20,199     5,433      3,452        0       108.8     114.4       \-      1
+``vq_top``            1,520,894  204,440    4,091,499    16,912  -134.4    3.4         177.1   \-
+====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 
-Area includes the macros, at 275.2 um2 for each 128 x 64 tile. ``vq_window_bank``
-is timed at its default parameters, one lane of 4,096 words. A dash is a
-figure that was not recorded. The rows of ``vq_book``, ``vq_window_bank``,
-``vq_pdir``, ``vq_sketch`` and ``vq_heavy`` are from an earlier state of their
-RTL. Those units were pipelined since, and their own runs of ``make synth``
-then missed the clock by 91 to 140 ps on 29- to 32-bit carry chains, with the
-estimate after layout met, but the table was not rebuilt from those runs.
-``vq_order_table`` has not been synthesized alone. The whole ``vq_top`` at
-full size has not completed synthesis: one run was stopped by the machine's
-memory limit while other jobs ran.
+Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
+``vq_window_bank`` is timed at its default parameters, one lane of 4,096
+words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
+``vq_sketch`` starts at its slot input, which comes from a register in
+``vq_top``. The worst path of ``vq_top`` runs from ``paddr_i`` under the
+input budget through the control unit's write decode, whose select drives
+349 loads with the wire estimate of the whole die. The same path has 108.8 ps
+of slack in ``vq_csr`` alone. The MAC column of ``vq_top`` is the worse of
+the two MAC clocks, which are alike. The whole design has no estimate after
+layout, because it is timed as written rather than synthesized.
 
 Layout
 ------
@@ -176,26 +197,78 @@ target:
 
 - the routed design, with the final SDC and extracted parasitics, has no
   negative setup or hold slack at WC or at BC;
+- every port other than a clock has both a minimum and a maximum delay in the
+  final SDC;
 - every signal and clock net of two pins or more is routed, with no wiring
   fault and no design rule violation in the router's own check;
 - the routed netlist is proved equal to the RTL, with the macros compared at
   their pins;
-- the synthesized netlist passes the top-level test ``smoke``
+- for ``vq_top``, the synthesized netlist passes the top-level test ``smoke``
   (``PNR_GATE_TEST``), run by the testbench's own recipe on the netlist with
   the cell models of the platform and the macro models;
-- the synthesized netlist, started with every register unknown, leaves reset
-  with every control output of ``vq_top`` known on each of the 40,000 core
-  cycles after the release (``syn/vq_reset_check.sv``).
+- for ``vq_top``, the synthesized netlist, started with every register
+  unknown, leaves reset with every control output known on each of the
+  40,000 core cycles after the release (``syn/vq_reset_check.sv``).
 
-For the netlist test, ``vq_front`` is kept as a module with its ports, so the
-merge output is found in the netlist at ``u_front.merge_slot_o`` and
-``u_front.merge_valid_o``. The testbench must watch the merge there, because
-the top-level wire ``merge_slot`` is not kept by name in a netlist.
+``make pnr`` synthesizes afresh and runs every check even when one fails.
+``make pnr-check`` and ``make pnr-equiv`` reuse the netlist and the finished
+stages of the flow while the netlist and constraints are unchanged.
 
-The whole reduced ``vq_top`` has not been laid out yet. The ingest port
-(``PNR_TOP=vq_port``, reduced build, 14,124 cells and 7 tiles on a die of
-7,400 um2) has passed the layout, both corners and the proof of the routed
-netlist:
+For the netlist test, ``vq_front`` is kept as a module with its ports. A
+netlist keeps no wire named ``merge_valid`` or ``merge_slot``, which the
+testbench watches, so the copy of the netlist under test gets both, driven
+from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
+
+Results
+~~~~~~~
+
+The reduced ``vq_top`` is 578,795 cells, 157,089 of them registers, and 785
+tiles after synthesis (``make pnr-synth``), far past the 40,000 cells above
+which the specification allows a block to be laid out unit by unit. It is
+laid out whole, because that also routes the wiring between the units, and
+unit by unit where the whole does not finish. The netlist tests ran on the
+RTL of the time and passed:
+
+============================================  ==========================  ==========================
+Figure                                        Value                       Measured by
+============================================  ==========================  ==========================
+top-level test ``smoke`` on the netlist       passed                      make pnr-gates
+control outputs known after reset from X      on all 40,000 cycles        make pnr-reset
+============================================  ==========================  ==========================
+
+The layout of the whole reduced ``vq_top`` has not finished. On a die of
+887 x 887 um it was placed and its clock tree built (``make pnr-layout``).
+After the repair that follows the clock tree, the worst setup slack at WC was
+-20.2 ps on three endpoints in ``u_alert.u_state``, with 21,179 hold buffers.
+Global routing left 14,509 tracks of overflow on 10,301 gcell edges after 30
+iterations, most of them in a region of about 100 x 240 um at the top of the
+die, whose cause has not been analysed. The run was stopped in the repair
+after global routing, so there is no routed figure, no sign-off and no proof
+of the whole.
+
+Units laid out alone with the reduced package and the RTL of the time, each
+with 64 x 64 tiles. Slacks, unrouted nets and violations are from
+``make pnr-check PNR_TOP=<top>`` and the proof from
+``make pnr-equiv PNR_TOP=<top>``:
+
+==============  =======  =====  =========  =======  =======  =======  =======  ========  ==========  ==========
+Top             Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
+                                           WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
+==============  =======  =====  =========  =======  =======  =======  =======  ========  ==========  ==========
+``vq_sketch``   69,506   112    328 x 328  48.3     29.4     693.7    18.0     0         0           equal
+``vq_book``     140,296  333    530 x 530  -163.5   6.0      453.4    19.2     0         0           equal
+==============  =======  =====  =========  =======  =======  =======  =======  ========  ==========  ==========
+
+Cells and tiles are those of synthesis (``make pnr-synth PNR_TOP=<top>``).
+Every port of these units has a minimum and a maximum delay in the final
+SDC. Both routed without a design rule violation, the book with its 333
+tiles included. The book misses setup at WC by 163.5 ps inside
+``u_side``, from the operand registers (``op2_q``) to the result registers
+(``res3_q``), which needs a change of its RTL, so its ``make pnr-check``
+fails. The other units have not been laid out alone with this RTL.
+
+The ingest port (``PNR_TOP=vq_port``, 14,124 cells and 7 tiles on a die of
+7,400 um2) passed with an earlier state of its RTL:
 
 ============================  =========  ===============================================
 Figure                        Value      Measured by
@@ -209,13 +282,8 @@ design rule violations        0          make pnr-check PNR_TOP=vq_port
 routed netlist against RTL    equal      make pnr-equiv PNR_TOP=vq_port
 ============================  =========  ===============================================
 
-The netlist test and the reset check need ``vq_top`` and have not run.
-
-The sketch engine (``PNR_TOP=vq_sketch``, 56 tiles of 128 x 64) does not
-route clean yet. Detailed routing left 7,964 design rule violations, 86% of
-them on M4 within 0.3 um of a tile's left or right edge, where the signal
-pins sit between the tile's own supply rails. With halos of 10 um and a
-utilization of 25%, about 4,400 remained after 13 iterations, when the run
-was stopped.
-Layout of the blocks with many 128 x 64 tiles needs a change of pin access
-or of the power grid over the tiles before ``make pnr`` can pass.
+With ``fakeregfile_128x64`` tiles, the sketch engine alone
+(``PNR_TOP=vq_sketch``, 56 tiles) left 7,964 design rule violations after
+detailed routing, 86% of them on M4 within 0.3 um of a tile's pin edge. That
+count follows from the tile's own geometry (see RAM macros), which is why the
+wrappers no longer use it.

@@ -186,7 +186,7 @@ Tests
      - pane and heavy-hitter statistics behind a sink ready 75% and 60% of the time, statistics that outrun the sink, and a fully stalled sink that drops alerts
      - review 9
    * - ``reconfig``
-     - thresholds, lifetime, distance and classes changed after a drain, a second commit while one is pending, a shadow written after the commit, then window length, key mode and seeds
+     - thresholds, lifetime, distance and classes changed after a drain, a second commit while one is pending, a shadow written after the commit, then window length, key mode and seeds, with the heavy-hitter slots read before and after the key mode changes
      - reconfiguration requirement
    * - ``seed_switch``
      - seeds changed in mid-stream under the pair class, sketch reads before, during and after the window that follows the switch
@@ -195,16 +195,16 @@ Tests
      - a lost cancel leaves a stale best bid that a later ask crosses beyond the grace, symbol and session resynchronization, and a crossing healed within the grace by a cancel on the other port
      - corner case, review 14
    * - ``replace_window``
-     - replaces beyond the window on both sides, far levels until the overflow is full, and a touch that climbs 660 ticks and falls back
+     - a replace that moves an order far beyond the window on each side, far levels until the overflow row holds 32 and one more that fails with ``OVERFLOW_FULL``, a replace back into the window, the 32- and 33-tick trigger, and a move that stops short
      - corner case
    * - ``stash``
-     - 64 orders that share one key and so one bucket in every way, then a second such key: the stash fills and adds are refused, a free key is still accepted, and cancels free entries for as many adds again
+     - two keys that share their four buckets, each added once per session, so that 80 orders fill their candidate entries and the stash: the 81st and later adds are refused, an order of other buckets is still accepted, 8 cancels make room for 8 adds and the next is refused again, ``STASH_FULL`` is set, cleared and set again, and a symbol resynchronization frees the group's stale entries for 17 adds, a stale cancel and 4 stale keys added anew
      - corner case
    * - ``pane_expiry``
-     - a participant's cancel that advances the pane and expires its own adds in the same slot, a 13-pane jump by its partial cancel, and a jump of 40 panes
+     - a participant's cancel that advances the pane and expires its own adds in the same slot, a 13-pane jump by its partial cancel, and a jump of 40 panes, after which the heavy-hitter slots are read
      - corner case (best effort at the top level)
    * - ``throughput``
-     - packed frames at the minimum gap on both ports with the order table at 90% load (3,686 orders) and one cancel for every add, random order IDs
+     - packed frames at the minimum gap on both ports with the order table at 90% load (3,686 orders) and one cancel for every add, random order IDs, ``RELOCATIONS`` read after the preload and at the end
      - throughput target, review 10
    * - ``smoke_full``
      - ``smoke`` at full size
@@ -212,77 +212,167 @@ Tests
    * - ``line_rate_full``
      - ``line_rate`` at full size
      - latency target at full size
+   * - ``suspect``
+     - one symbol made suspect by each cause of the specification (duplicate order ID, field mismatch, execution above the resting quantity, table full, overflow full, aggregate overflow, crossed beyond the grace), its alerts suppressed while the same participant alerts on clean symbols, then alerts again after its resynchronization
+     - suspect and resynchronization
+   * - ``resync_replay``
+     - a session in sequence is resynchronized and a retransmitted old add arrives before any live message, then live messages follow
+     - session rules
+   * - ``resync_loss``
+     - a frame of a session in sequence is lost and the session is resynchronized before its next message, so its symbols stay quarantined until their own resynchronization
+     - session rules
+   * - ``throughput_full``
+     - ``throughput`` at full size (117,964 orders), outside ``make test`` because it runs for about 25 minutes, most of it in the checker
+     - throughput target at full size
 
 Cover points
 ------------
 
-A cover point is hit when the generator produces its case and the checker
-passes the test. The model's counters in the checker's output confirm the
-count of each cause.
+Each cover point is an SVA cover property of the checker ``vq_top_cover``,
+bound into ``vq_top`` and counted by ``make coverage`` over the top-level
+tests that it runs (the code coverage chapter describes the measurement). A
+hit counts only in a test that passes. The hits below are the sums over those
+tests of the clock cycles in which each property holds, so a frame variant
+counts once for each payload beat. The model's counters in the checker's output confirm the count of each
+cause.
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 34 36 18 12
 
    * - Cover point
+     - Properties
      - Tests
-   * - every frame drop cause: ``DISABLED``, ``RUNT``, ``NOT_IP_UDP`` by EtherType, version, IHL and protocol, ``IP_CHECKSUM``, ``FRAGMENT`` by flag and by offset, ``OVERSIZE``, ``FILTERED`` by MAC, address and port
+     - Hits
+   * - every frame drop cause
+     - ``c_drop_disabled``, ``c_drop_runt``, ``c_drop_not_ip_udp``,
+       ``c_drop_ip_checksum``, ``c_drop_fragment``, ``c_drop_oversize``,
+       ``c_drop_filtered``
      - ``errors``, ``core_reset``
+     - 4, 1, 4, 5, 2, 1, 3
    * - ``NOT_READY``
+     - ``c_drop_not_ready``
      - ``core_reset_frame``
-   * - every end-of-frame count: ``UDP_CHECKSUM``, ``FRAME_ERROR``, ``LENGTH`` by a short frame and by a short and a long UDP length, ``PARTIAL``
+     - 2
+   * - every end-of-frame count
+     - ``c_frame_udp_checksum``, ``c_frame_error``, ``c_frame_length``,
+       ``c_frame_partial``
      - ``errors``
-   * - accepted variants: VLAN tag, IPv4 options, padding, empty payload, UDP checksum zero
+     - 2, 1, 3, 2
+   * - accepted variants: VLAN tag, IPv4 options, UDP checksum zero
+     - ``c_frame_vlan``, ``c_frame_ip_options``, ``c_frame_udp_checksum_zero``
      - ``errors``
-   * - payload at byte 2 and byte 6 of a beat, at line rate
-     - ``clean``, ``line_rate``
+     - 5,944, 628, 36
+   * - accepted variants: padding, empty payload
+     - not measured
+     - ``errors``
+     - none
+   * - payload at byte 2 and byte 6 of a beat, each port
+     - ``c_payload_lane2_port0``, ``c_payload_lane6_port0``,
+       ``c_payload_lane2_port1``, ``c_payload_lane6_port1``
+     - ``line_rate``, ``errors``
+     - 54,593, 6,316, 53,475, 5,492
    * - ``FIFO_FULL`` and ``PORT_RESET``
+     - ``c_drop_fifo_full``, ``c_drop_port_reset``
      - ``errors``, ``port_reset``
+     - 101, 2
    * - every message reject cause
+     - ``c_reject_crc`` and one property for each of the other 13 causes
      - ``errors``, ``stash``
-   * - gap, duplicate, replay, duplicated frame
+     - 3 to 37 each
+   * - gap, duplicate on each port, replay
+     - ``c_gap``, ``c_duplicate_port0``, ``c_duplicate_port1``, ``c_replay``
      - ``errors``, ``dual_loss``
+     - 42, 118, 193, 9
    * - pane advance by 1, by 13, and restart by 16 or more
+     - ``c_pane_step_1``, ``c_pane_step_13``, ``c_pane_restart_16``
      - ``pane_expiry``, ``silence``
-   * - an event in the slot that expires its own pane
+     - 75, 1, 6
+   * - an event, and a cancel, in the slot that expires its own pane
+     - ``c_event_expires_own_pane``, ``c_cancel_expires_own_pane``
      - ``pane_expiry``
-   * - epoch with each configuration field
+     - 159, 36
+   * - epoch with thresholds alone, a new window length, new seeds
+     - ``c_epoch_thresholds``, ``c_epoch_window``, ``c_epoch_seeds``
      - ``reconfig``, ``seed_switch``, ``silence``
+     - 2, 1, 2
+   * - hash-seed switch in mid-stream
+     - ``c_seed_switch_mid_stream``
+     - ``seed_switch``
+     - 2
    * - commit while pending
+     - ``c_commit_while_pending``
      - ``reconfig``
+     - 1
    * - alert at each of the 46 positions of a frame, both ports
+     - not measured
      - ``line_rate``
+     - none
    * - statistics record dropped, alert record dropped
+     - ``c_stats_dropped``, ``c_alert_dropped``
      - ``backpressure``
-   * - ``TABLE_FULL`` and the ``STASH_FULL`` interrupt
+     - 3, 7
+   * - ``TABLE_FULL``, the ``STASH_FULL`` interrupt, and an add that meets a
+       full stash
+     - ``c_reject_table_full``, ``c_stash_full``, ``c_insert_stash_full``
      - ``stash``
-   * - ``OVERFLOW_FULL``, re-centering
+     - 9, 2, 9
+   * - ``OVERFLOW_FULL``, re-centering, a replace beyond the window
+     - ``c_overflow_full``, ``c_recenter``, ``c_replace_beyond_window``
      - ``replace_window``
-   * - crossed book beyond and within the grace
+     - 9, 2,651, 37
+   * - crossed book beyond the grace, healed within it, and made by a gap
+     - ``c_crossed_beyond_grace``, ``c_crossed_healed_within_grace``,
+       ``c_crossed_by_gap``
      - ``crossed``
-   * - frame in the first cycle after a port reset
+     - 4, 1, 5
+   * - frame in the first cycle after a port reset, each port
+     - ``c_port0_frame_after_reset``, ``c_port1_frame_after_reset``
      - ``port_reset``
+     - 1, 1
    * - APB access in the first cycle after a core reset, and during the sweep
+     - ``c_apb_after_core_reset``, ``c_apb_during_sweep``
      - ``core_reset``
+     - 2, 2,118
    * - frame in progress at a core reset
+     - ``c_frame_at_core_reset``
      - ``core_reset_frame``
+     - 15
+
+The frame drop causes are covered by cause. Their variants (EtherType,
+version, IHL and protocol, fragment by flag and by offset, filter by MAC,
+address and port) are one count each and are checked by the model comparison
+of ``errors`` alone. Padding, an empty payload and an alert's position in its
+frame leave no mark that a property in the design can see, so they are listed
+as not measured in ``dv/cover/exclusions.txt``.
+
+A cancel whose own slot advances the pane is the requirements' case of a
+cancel in the same cycle as the expiry of its counter's pane, because the
+window bank brings the participant's word up to the new pane in the access
+that counts the cancel. A replace beyond the window is a replace whose new
+price lies 256 ticks or more from its side's best price before it, and so
+outside any window that holds the touch. A crossed book made by a gap is an
+accepted operation that leaves a quarantined symbol crossed.
 
 Limits of the checks
 --------------------
 
-The model does not place orders in ways and the stash, so ``RELOCATIONS``,
-``TABLE_FULL`` and the ``STASH_FULL`` interrupt are compared only where the
-specification fixes them. The ``stash`` test builds its orders so that it
-does: all 64 orders of one key share their four buckets, so no relocation can
-help them. Heavy-hitter records and reads are not compared until the
-heavy-hitter rule is specified. Port counters of a frame cut by a port reset
+The model does not place orders in ways and the stash. ``TABLE_FULL`` and the
+``STASH_FULL`` interrupt are compared against the bounds of the
+specification, and where an add is left free the design's outcome is taken
+from the next ``TABLE_FULL`` read. The ``stash`` test builds its keys with the
+way hashes so that its refusals are fixed and its one free add is read
+alone. ``RELOCATIONS`` is reported and not compared. The throughput tests
+fail when an add is refused or when fewer than 10% of the adds after the
+preload relocate. Heavy-hitter records and reads are compared bit-exact with
+the stored ranks and the re-rank sweep of the tracker chapter. Port counters of a frame cut by a port reset
 are accepted within the range that the specification allows.
 
 Results
 -------
 
-All tests were run with the simulator on the reduced build, and ``smoke_full``
-and ``line_rate_full`` on the full build. ``smoke``, ``line_rate``,
+All tests were run with the simulator on the reduced build, and ``smoke_full``,
+``line_rate_full`` and ``throughput_full`` on the full build. ``smoke``, ``line_rate``,
 ``port_reset`` and ``errors`` were also run with the same testbench built by
 Verilator, with the same results. Each test takes under 70 seconds, most of it
 compilation.
@@ -302,23 +392,27 @@ Test                   Result  Measured
 ``core_reset_frame``   pass    the frame in progress at a core reset counted once under
                                ``NOT_READY``
 ``line_rate``          pass    121 alerts, worst latency 62 cycles, no message lost
-``backpressure``       pass    7 ``ALERT_DROPPED``, 116 ``STATS_DROPPED``, heavy-hitter
-                               records checked, worst latency 71 cycles
+``backpressure``       pass    7 ``ALERT_DROPPED``, 116 ``STATS_DROPPED``, 1,007 heavy-hitter
+                               records and 32 slot reads checked, worst latency 75 cycles
 ``reconfig``           pass    worst latency 71 cycles
 ``seed_switch``        pass    pair state per sketch key, cleared by the restart
 ``crossed``            pass    4 ``CROSSED``, one suspect symbol
 ``replace_window``     fail    the model does not predict ``OVERFLOW_FULL``
-``stash``              fail    the model does not predict ``TABLE_FULL``
+``stash``              pass    9 adds refused by the bounds, the one free add accepted,
+                               ``STASH_FULL`` set twice, one ``STALE_ORDER``
 ``pane_expiry``        pass
-``throughput``         pass    12,886 messages, none lost or reordered, 1,093 relocations
-                               for 8,286 adds (13%)
+``throughput``         pass    12,886 messages, none lost or reordered, no ``TABLE_FULL``,
+                               917 relocations for the 4,600 adds after the preload (19.9%)
 ``smoke_full``         pass    alert latency 60 cycles
 ``line_rate_full``     pass    119 alerts, worst latency 62 cycles, no message lost
+``throughput_full``    pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
+                               519 relocations for the 4,600 adds after the preload (11.3%)
 =====================  ======  ==============================================================
 
-``replace_window`` and ``stash`` fail because the reference model does not
-predict ``OVERFLOW_FULL`` or ``TABLE_FULL``, and both are listed as known
-failures. In ``replace_window`` the bid side holds 39 levels at least 291
-ticks from its best, which no window can hold, so 7 of them cannot be placed.
-In ``stash`` 97 adds are accepted and 32 refused, then 8 accepted and 1
-refused after 8 cancels, as the shared buckets fix.
+``replace_window`` fails because the reference model does not predict
+``OVERFLOW_FULL``, and it is listed as a known failure. Its bid side holds 39
+levels at least 291 ticks from its best, which no window can hold, so 7 of
+them cannot be placed. In ``stash`` 80 adds are accepted and 8 refused, then
+8 accepted and 1 refused after 8 cancels, as the shared buckets fix. The
+relocating share of ``throughput_full`` is the design's ``RELOCATIONS`` over
+the adds accepted between the read after the preload and the last read.
