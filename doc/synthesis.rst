@@ -156,18 +156,18 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_sketch``         119,462    20,266     428,669      1,792   -274.3    37.5        \-      8
 ``vq_heavy``          228,022    40,870     47,824       66      144.0     144.0       \-      55
 ``vq_alert``          126,087    28,600     401,436      1,664   31.0      31.0        \-      41
-``vq_csr``            20,199     5,433      3,452        0       108.8     114.4       \-      1
-``vq_top``            1,520,894  204,440    4,091,499    16,912  -134.4    3.4         177.1   \-
+``vq_csr``            19,960     5,453      3,436        0       140.9     140.9       \-      9
+``vq_top``            1,520,655  204,460    4,091,483    16,912  -175.0    3.4         177.1   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
 words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 ``vq_sketch`` starts at its slot input, which comes from a register in
-``vq_top``. The worst path of ``vq_top`` runs from ``paddr_i`` under the
-input budget through the control unit's write decode, whose select drives
-349 loads with the wire estimate of the whole die. The same path has 108.8 ps
-of slack in ``vq_csr`` alone. The MAC column of ``vq_top`` is the worse of
+``vq_top``. The worst path of ``vq_top`` runs from ``penable_i`` under the
+input budget through the control unit's access-phase write strobe, which
+drives 652 loads and is timed with the wire estimate of the whole die. The
+same path has 286 ps of slack in ``vq_csr`` alone. The MAC column of ``vq_top`` is the worse of
 the two MAC clocks, which are alike. The whole design has no estimate after
 layout, because it is timed as written rather than synthesized.
 
@@ -236,7 +236,8 @@ top-level test ``smoke`` on the netlist       passed                      make p
 control outputs known after reset from X      on all 40,000 cycles        make pnr-reset
 ============================================  ==========================  ==========================
 
-The layout of the whole reduced ``vq_top`` has not finished. On a die of
+The layout of the whole reduced ``vq_top``, with an earlier state of the
+RTL, has not finished. On a die of
 887 x 887 um it was placed and its clock tree built (``make pnr-layout``).
 After the repair that follows the clock tree, the worst setup slack at WC was
 -20.2 ps on three endpoints in ``u_alert.u_state``, with 21,179 hold buffers.
@@ -246,41 +247,44 @@ die, whose cause has not been analysed. The run was stopped in the repair
 after global routing, so there is no routed figure, no sign-off and no proof
 of the whole.
 
-Units laid out alone with the reduced package and the RTL of the time, each
-with 64 x 64 tiles. Slacks, unrouted nets and violations are from
-``make pnr-check PNR_TOP=<top>`` and the proof from
-``make pnr-equiv PNR_TOP=<top>``:
+Units laid out alone with the reduced package, the present RTL (arrays of
+more than 64 words in 64 x 64 tiles) and synthesis with its 8% margin.
+Each was run by ``make pnr PNR_TOP=<top>``. Slacks, unrouted nets and
+violations are from its ``make pnr-check PNR_TOP=<top>``, and the proof
+from its ``make pnr-equiv PNR_TOP=<top>``:
 
-==============  =======  =====  =========  =======  =======  =======  =======  ========  ==========  ==========
-Top             Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
-                                           WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
-==============  =======  =====  =========  =======  =======  =======  =======  ========  ==========  ==========
-``vq_sketch``   69,506   112    328 x 328  48.3     29.4     693.7    18.0     0         0           equal
-``vq_book``     140,296  333    530 x 530  -163.5   6.0      453.4    19.2     0         0           equal
-==============  =======  =====  =========  =======  =======  =======  =======  ========  ==========  ==========
+===========  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+Top          Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
+                                        WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
+===========  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+``vq_book``  140,870  333    530 x 530  -28.0    43.1     541.9    20.1     0         0           equal
+``vq_port``  10,716   7      86 x 86    798.2    27.8     884.5    14.8     0         0           equal
+===========  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 
-Cells and tiles are those of synthesis (``make pnr-synth PNR_TOP=<top>``).
-Every port of these units has a minimum and a maximum delay in the final
-SDC. Both routed without a design rule violation, the book with its 333
-tiles included. The book misses setup at WC by 163.5 ps inside
-``u_side``, from the operand registers (``op2_q``) to the result registers
-(``res3_q``), which needs a change of its RTL, so its ``make pnr-check``
-fails. The other units have not been laid out alone with this RTL.
+Cells and tiles are those of synthesis (``make pnr-synth PNR_TOP=<top>``),
+before the buffers of layout. Every port of these units has a minimum and a
+maximum delay in the final SDC. The proofs compare the tiles at their
+pins.
 
-The ingest port (``PNR_TOP=vq_port``, 14,124 cells and 7 tiles on a die of
-7,400 um2) passed with an earlier state of its RTL:
+The book misses setup at WC by 28.0 ps, so its ``make pnr-check`` fails.
+The worst path runs from the slot input (``slot_i[430]``) to the read enable
+of a tile of ``u_header.u_header_ram`` and carries about 850 ps of hold
+buffers. The book's clock tree reaches its registers and tiles about 410 ps
+after the clock port at BC (425 ps at WC), while an input may change 87 ps
+after the edge, so hold repair delays every input path by about the
+difference. The routed netlist of ``make pnr-layout PNR_TOP=vq_book`` holds
+47,748 hold buffers. Inside ``vq_top`` the same inputs come from registers
+behind a clock tree of similar delay, so these buffers follow from laying
+out a unit alone with port delays taken from the ideal clock edge. The
+register-to-register path from ``u_side.op2_q`` to ``u_side.res3_q``, which
+missed by 163.5 ps with the netlist before the synthesis margin, no longer
+appears among the failing paths.
 
-============================  =========  ===============================================
-Figure                        Value      Measured by
-============================  =========  ===============================================
-setup slack at WC             790.0 ps   make pnr-check PNR_TOP=vq_port
-hold slack at WC              27.2 ps    make pnr-check PNR_TOP=vq_port
-setup slack at BC             880.4 ps   make pnr-check PNR_TOP=vq_port
-hold slack at BC              15.0 ps    make pnr-check PNR_TOP=vq_port
-unrouted nets                 0          make pnr-check PNR_TOP=vq_port
-design rule violations        0          make pnr-check PNR_TOP=vq_port
-routed netlist against RTL    equal      make pnr-equiv PNR_TOP=vq_port
-============================  =========  ===============================================
+The sketch engine (``PNR_TOP=vq_sketch``, 69,506 cells and 112 tiles on a
+die of 328 x 328 um) passed with 64 x 64 tiles and the netlist of the
+synthesis before its margin: setup slack 48.3 ps and hold slack 29.4 ps at
+WC, 693.7 ps and 18.0 ps at BC, no unrouted net and no violation, and the
+routed netlist equal to the RTL (``make pnr PNR_TOP=vq_sketch``).
 
 With ``fakeregfile_128x64`` tiles, the sketch engine alone
 (``PNR_TOP=vq_sketch``, 56 tiles) left 7,964 design rule violations after
