@@ -264,7 +264,7 @@ and the tests after the plan was fixed.
      - medium
      - A full-size test loads the table to 117,964 orders and reads
        ``RELOCATIONS``.
-     - ``make test-top-throughput_full`` (outside ``make test``)
+     - ``make test-top-throughput_full``
    * - 29
      - An APB write decoded its address in the access phase into write
        enables that drive hundreds of loads. With the whole design timed at

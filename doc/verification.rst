@@ -222,7 +222,7 @@ Tests
      - a frame of a session in sequence is lost and the session is resynchronized before its next message, so its symbols stay quarantined until their own resynchronization
      - session rules
    * - ``throughput_full``
-     - ``throughput`` at full size (117,964 orders), outside ``make test`` because it runs for about 25 minutes, most of it in the checker
+     - ``throughput`` at full size (117,964 orders)
      - throughput target at full size
 
 Cover points

@@ -4,6 +4,8 @@ import bisect
 import os
 import sys
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import vq_ingest_model as ingest  # noqa: E402
@@ -725,12 +727,36 @@ class Checker:
         """Cycle by which a move of so many steps has run when the operation that
         started it left the merge at cycle: each step in the first free slot at
         least 8 cycles after the one before."""
-        busy = self.book_busy()
-        for _ in range(steps):
-            cycle += STEP_CYCLES
-            while cycle in busy:
-                cycle += 1
-        return cycle
+        jumps, end = self.step_jumps(steps)
+        done = 0
+        level = 0
+        while done < steps and cycle < end:
+            if steps >> level & 1:
+                cycle = int(jumps[level][cycle])
+                done += 1 << level
+            level += 1
+        # past the last busy slot every step takes STEP_CYCLES
+        return cycle + STEP_CYCLES * (steps - done)
+
+    def step_jumps(self, steps):
+        """Tables of where 1, 2, 4 ... steps from each cycle before the last busy
+        slot end, grown to cover a move of so many steps."""
+        if not hasattr(self, "jump_tables"):
+            busy = self.book_busy()
+            end = max(busy) + 1 if busy else 0
+            taken = np.zeros(end + STEP_CYCLES + 1, dtype=bool)
+            taken[list(busy)] = True
+            cycles = np.arange(taken.size, dtype=np.int64)
+            free = np.where(taken, taken.size, cycles)
+            next_free = np.minimum.accumulate(free[::-1])[::-1]
+            self.jump_tables = ([next_free[STEP_CYCLES:STEP_CYCLES + end]], end)
+        jumps, end = self.jump_tables
+        while end and steps >> len(jumps):
+            half = jumps[-1]
+            inside = half < end
+            span = STEP_CYCLES << (len(jumps) - 1)
+            jumps.append(np.where(inside, half[np.minimum(half, end - 1)], half + span))
+        return self.jump_tables
 
     def decide_overflow_full(self, symbol, side, price):
         """The design's outcome of an add that the window's timing leaves free,
@@ -746,7 +772,8 @@ class Checker:
         if read is None:
             return None
         adds = 0
-        for entry in self.entries[position:]:
+        for index in range(position, len(self.entries)):
+            entry = self.entries[index]
             if entry[0] == "E" and entry[1] > read[0] - READ_LAG:
                 break
             if entry[0] == "R" or (entry[0] == "A" and entry[2] == 0x01C):

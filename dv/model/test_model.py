@@ -1187,3 +1187,85 @@ def test_checker_flags_a_refusal_that_the_bounds_rule_out(tmp_path):
     checker = run_checker(tmp_path)
     assert any("TABLE_FULL" in problem for problem in checker.problems)
     assert checker.free_decided == {"refused": 0, "accepted": 0, "undecided": 0}
+
+
+def test_window_moves_match_a_list_of_moving_sides():
+    # the list of moving sides as first written, against the incremental set
+    import random
+    from vq_model import WindowMoves
+
+    class Side:
+        def __init__(self):
+            self.moving = []
+            self.settle_at = None
+            self.move_steps = 0
+
+    def schedule(cycle, steps):
+        return cycle + 8 * steps + steps % 3
+
+    rng = random.Random(5)
+    sides = [Side() for _ in range(12)]
+    twins = [Side() for _ in range(12)]
+    moves = WindowMoves()
+    listed = []
+    cycle = 0
+    for round_number in range(5000):
+        cycle += rng.randrange(0, 40) if rng.random() < 0.9 else rng.randrange(0, 3000)
+        index = rng.randrange(len(sides))
+        side, twin = sides[index], twins[index]
+        if rng.random() < 0.1:
+            # an overflow read ends the move
+            if side in moves.members:
+                moves.volatile.add(side)
+            side.moving, twin.moving = [], []
+            continue
+
+        # the operation first settles a move that has run
+        moves.materialize(side)
+        assert side.settle_at == twin.settle_at
+        if twin.moving and cycle > twin.settle_at:
+            side.moving, twin.moving = [], []
+        steps = rng.randrange(0, 20)
+        moving = rng.random() < 0.7
+        side.moving, twin.moving = ([(0, 1)], [(0, 1)]) if moving else ([], [])
+        if not moving:
+            if side in moves.members:
+                moves.volatile.add(side)
+            continue
+
+        others = [other for other in listed
+                  if other is not twin and other.moving and other.settle_at > cycle]
+        expected = schedule(cycle, steps + sum(other.move_steps for other in others))
+        twin.settle_at = expected
+        twin.move_steps = steps
+        for other in others:
+            other.settle_at = max(other.settle_at, expected)
+        listed = others + [twin]
+
+        done = schedule(cycle, steps + moves.others(side, cycle))
+        moves.add(side, steps, done)
+        assert done == expected
+        assert len(moves.members) == len(listed)
+        if round_number % 97 == 0:
+            for side, twin in zip(sides, twins):
+                moves.materialize(side)
+                assert side.settle_at == twin.settle_at
+
+
+def test_move_schedule_matches_a_walk_over_busy_cycles():
+    import random
+    from check import Checker
+
+    rng = random.Random(7)
+    checker = Checker.__new__(Checker)
+    checker.busy_cycles = {cycle for cycle in range(3000) if rng.random() < 0.4}
+    busy = checker.busy_cycles
+    for _ in range(2000):
+        cycle = rng.randrange(0, 3100)
+        steps = rng.choice([0, 1, 2, rng.randrange(0, 50), rng.randrange(0, 2000)])
+        expected = cycle
+        for _ in range(steps):
+            expected += 8
+            while expected in busy:
+                expected += 1
+        assert checker.schedule_steps(cycle, steps) == expected

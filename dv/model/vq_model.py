@@ -1,3 +1,4 @@
+import bisect
 from dataclasses import dataclass
 
 MASK32 = 0xFFFFFFFF
@@ -419,8 +420,11 @@ class BookSide:
     def inside(price, anchor):
         return anchor <= price < anchor + WINDOW_TICKS
 
-    def outside_count(self, anchor):
-        return sum(1 for price in self.levels if not self.inside(price, anchor))
+    def outside_count(self, anchor, prices=None):
+        if prices is None:
+            return sum(1 for price in self.levels if not self.inside(price, anchor))
+        inside = bisect.bisect_left(prices, anchor + WINDOW_TICKS) - bisect.bisect_left(prices, anchor)
+        return len(prices) - inside
 
     def target(self):
         if self.best is None:
@@ -428,35 +432,48 @@ class BookSide:
         target = self.best - (BID_GUARD if self.is_bid else ASK_GUARD)
         return min(max(target, 0), ANCHOR_MAX)
 
-    def step_from(self, anchor, target):
+    def step_from(self, anchor, target, prices=None):
         """One step toward the target: the anchor it reaches, and whether the move
-        stops short there for want of overflow room."""
+        stops short there for want of overflow room. prices, where given, are the
+        level prices in ascending order."""
+        if prices is None:
+            prices = sorted(self.levels)
         top = anchor + WINDOW_TICKS - 1
         if target > anchor:
-            stops = [price + 1 for price in self.levels if anchor <= price <= min(top, target - 1)]
-            stops += [price - (WINDOW_TICKS - 1) for price in self.levels
-                      if top < price <= target + WINDOW_TICKS - 1]
-            stop = min(stops + [target])
+            # first level at or above the anchor, first level beyond the window
+            stop = target
+            first = bisect.bisect_left(prices, anchor)
+            if first < len(prices) and prices[first] <= min(top, target - 1):
+                stop = min(stop, prices[first] + 1)
+            first = bisect.bisect_right(prices, top)
+            if first < len(prices) and prices[first] <= target + WINDOW_TICKS - 1:
+                stop = min(stop, prices[first] - (WINDOW_TICKS - 1))
             leaving = stop - 1 in self.levels and anchor <= stop - 1
             entering = stop + WINDOW_TICKS - 1 in self.levels and stop + WINDOW_TICKS - 1 > top
             short = stop - 1
         else:
-            stops = [price - WINDOW_TICKS for price in self.levels
-                     if max(anchor, target + WINDOW_TICKS) <= price <= top]
-            stops += [price for price in self.levels if target <= price < anchor]
-            stop = max(stops + [target])
+            # last level in the window, last level below the anchor
+            stop = target
+            last = bisect.bisect_right(prices, top) - 1
+            if last >= 0 and prices[last] >= max(anchor, target + WINDOW_TICKS):
+                stop = max(stop, prices[last] - WINDOW_TICKS)
+            last = bisect.bisect_left(prices, anchor) - 1
+            if last >= 0 and prices[last] >= target:
+                stop = max(stop, prices[last])
             leaving = stop + WINDOW_TICKS in self.levels and stop + WINDOW_TICKS <= top
             entering = stop in self.levels and stop < anchor
             short = stop + 1
-        if leaving and not entering and self.outside_count(anchor) >= OVERFLOW_LEVELS:
+        if leaving and not entering and self.outside_count(anchor, prices) >= OVERFLOW_LEVELS:
             return short, True
         return stop, False
 
-    def walk(self, start, target):
+    def walk(self, start, target, prices=None):
         """Anchor at which a move from start comes to rest, and its steps."""
+        if prices is None:
+            prices = sorted(self.levels)
         anchor, steps = start, 0
         while anchor != target:
-            anchor, short = self.step_from(anchor, target)
+            anchor, short = self.step_from(anchor, target, prices)
             steps += 1
             if short:
                 break
@@ -473,12 +490,13 @@ class BookSide:
         """Places after a book operation; returns the steps of the longest move."""
         target = self.target()
         rest, moving, finals, steps = [], [], set(), 0
+        prices = sorted(self.levels)
 
         def start(low, high):
             nonlocal steps
             moving.append((min(low, target), max(high, target)))
             for end in (low, high):
-                final, count = self.walk(end, target)
+                final, count = self.walk(end, target, prices)
                 finals.add(final)
                 steps = max(steps, count)
 
@@ -506,9 +524,9 @@ class BookSide:
         self.finals = finals
         return steps + 1 if moving else 0
 
-    def refuses(self, price, anchor):
+    def refuses(self, price, anchor, prices=None):
         return (price not in self.levels and not self.inside(price, anchor)
-                and self.outside_count(anchor) >= OVERFLOW_LEVELS)
+                and self.outside_count(anchor, prices) >= OVERFLOW_LEVELS)
 
     def probe_points(self, interval, price):
         """Anchors in an interval that between them give every outcome of an add."""
@@ -523,17 +541,24 @@ class BookSide:
 
     def add_outcomes(self, price):
         """Whether an add at price can be refused, and whether it can be placed."""
-        outcomes = {self.refuses(price, point) for interval in self.places()
-                    for point in self.probe_points(interval, price)}
+        prices = sorted(self.levels)
+        outcomes = set()
+        for interval in self.places():
+            for point in self.probe_points(interval, price):
+                outcomes.add(self.refuses(price, point, prices))
+                if len(outcomes) == 2:
+                    return True, True
         return True in outcomes, False in outcomes
 
     def keep(self, price, refused):
         """Keeps the anchors that give the outcome seen."""
+        prices = sorted(self.levels)
+
         def narrow(intervals):
             kept = []
             for interval in intervals:
                 points = [point for point in self.probe_points(interval, price)
-                          if self.refuses(price, point) == refused]
+                          if self.refuses(price, point, prices) == refused]
                 if points:
                     kept.append((points[0], points[-1]))
             return kept
@@ -544,6 +569,70 @@ class BookSide:
         """Levels outside the window, best first."""
         far = [price for price in self.levels if not self.inside(price, anchor)]
         return sorted(far, reverse=self.is_bid)
+
+
+class WindowMoves:
+    """The sides whose moves may still run, for timing a new move behind them.
+
+    Each member's settle_at is raised to the end of every move planned while it
+    stays a member. The raises are kept as a running suffix maximum over plan
+    numbers and written into a side when it is read or leaves. A plan passes
+    over every member only when the cycle has reached the end of the last move.
+    """
+
+    def __init__(self):
+        self.members = {}
+        self.total = 0
+        self.volatile = set()
+        self.numbers = []
+        self.ends = []
+        self.count = 0
+        self.floor = None
+
+    def settle_at(self, side):
+        steps, base, number = self.members[side]
+        position = bisect.bisect_left(self.numbers, number + 1)
+        if position < len(self.numbers) and self.ends[position] > base:
+            return self.ends[position]
+        return base
+
+    def materialize(self, side):
+        if side in self.members:
+            side.settle_at = self.settle_at(side)
+            self.members[side] = (self.members[side][0], side.settle_at, self.count)
+
+    def remove(self, side):
+        self.materialize(side)
+        self.total -= self.members.pop(side)[0]
+
+    def others(self, side, cycle):
+        """Steps of the other moves that may still run at cycle; the rest leave."""
+        for other in list(self.volatile):
+            if other in self.members and not other.moving:
+                self.remove(other)
+            if other not in self.members:
+                self.volatile.discard(other)
+        # every member rests no earlier than the last move's end
+        if self.floor is None or cycle >= self.floor:
+            for other in [other for other in self.members
+                          if other is not side and self.settle_at(other) <= cycle]:
+                self.remove(other)
+        return self.total - (self.members[side][0] if side in self.members else 0)
+
+    def add(self, side, steps, done):
+        if side in self.members:
+            self.total -= self.members.pop(side)[0]
+        self.count += 1
+        while self.ends and self.ends[-1] <= done:
+            self.ends.pop()
+            self.numbers.pop()
+        self.numbers.append(self.count)
+        self.ends.append(done)
+        side.settle_at = done
+        side.move_steps = steps
+        self.members[side] = (steps, done, self.count)
+        self.total += steps
+        self.floor = done
 
 
 class Symbol:
@@ -1103,6 +1192,9 @@ class Model:
         return self.step_schedule is not None and self.slot_cycle is not None
 
     def settle_window(self, side):
+        moves = self.__dict__.get("window_moves")
+        if moves is not None:
+            moves.materialize(side)
         if side.moving and (not self.window_timed() or self.slot_cycle > side.settle_at):
             side.settle()
 
@@ -1119,19 +1211,16 @@ class Model:
 
     def plan_window(self, side):
         steps = side.plan(bool(side.moving))
+        moves = self.__dict__.setdefault("window_moves", WindowMoves())
         if not side.moving or not self.window_timed():
+            if side in moves.members:
+                moves.volatile.add(side)
             return
         # the book moves one side at a time, so every move that may still run
         # is taken as done before this one ends
         cycle = self.slot_cycle
-        others = [other for other in self.__dict__.get("moving_sides", [])
-                  if other is not side and other.moving and other.settle_at > cycle]
-        done = self.step_schedule(cycle, steps + sum(other.move_steps for other in others))
-        side.settle_at = done
-        side.move_steps = steps
-        for other in others:
-            other.settle_at = max(other.settle_at, done)
-        self.moving_sides = others + [side]
+        done = self.step_schedule(cycle, steps + moves.others(side, cycle))
+        moves.add(side, steps, done)
 
     def overflow_read(self, index, data):
         self.overflow_read_choices = None
@@ -1139,6 +1228,10 @@ class Model:
             return 0
         side = self.symbols[index].side(data & 1)
         self.settle_window(side)
+        # the read can end the side's move, so its membership is checked again
+        moves = self.__dict__.get("window_moves")
+        if moves is not None and side in moves.members:
+            moves.volatile.add(side)
         side.last_slot = None
         entry = (data >> 32) & (OVERFLOW_LEVELS - 1)
         responses = {}

@@ -43,6 +43,4 @@ $(eval $(call top_test,line_rate_full,line_rate,full,28,+lossless))
 $(eval $(call top_test,suspect,suspect,reduced,31,))
 $(eval $(call top_test,resync_replay,resync_replay,reduced,32,))
 $(eval $(call top_test,resync_loss,resync_loss,reduced,33,))
-
-# full-size throughput, run outside the suite for its length
-$(eval $(call top_target,throughput_full,throughput,full,30,+lossless))
+$(eval $(call top_test,throughput_full,throughput,full,30,+lossless))
