@@ -253,13 +253,19 @@ Each was run by ``make pnr PNR_TOP=<top>``. Slacks, unrouted nets and
 violations are from its ``make pnr-check PNR_TOP=<top>``, and the proof
 from its ``make pnr-equiv PNR_TOP=<top>``:
 
-===========  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
-Top          Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
-                                        WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
-===========  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
-``vq_book``  140,870  333    530 x 530  -28.0    43.1     541.9    20.1     0         0           equal
-``vq_port``  10,716   7      86 x 86    798.2    27.8     884.5    14.8     0         0           equal
-===========  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+Top                 Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
+                                               WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
+==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+``vq_book``         140,870  333    530 x 530  -28.0    43.1     541.9    20.1     0         0           equal
+``vq_port``         10,716   7      86 x 86    798.2    27.8     884.5    14.8     0         0           equal
+``vq_front``        19,356   2      105 x 105  67.1     44.8     538.3    21.7     0         0           equal
+``vq_csr``          19,959   0      103 x 103  353.7    46.7     591.3    38.0     0         0           equal
+``vq_sequencer``    47,614   0      158 x 158  277.8    49.7     914.9    22.1     0         0           equal
+``vq_alert``        80,972   16     227 x 227  286.9    38.9     576.4    17.1     0         0           equal
+``vq_pdir``         77,842   148    368 x 368  158.2    44.8     748.8    18.9     0         0           equal
+``vq_order_table``  115,541  160    409 x 409  229.9    35.6     776.7    17.2     0         0           equal
+==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 
 Cells and tiles are those of synthesis (``make pnr-synth PNR_TOP=<top>``),
 before the buffers of layout. Every port of these units has a minimum and a
@@ -275,10 +281,22 @@ after the edge, so hold repair delays every input path by about the
 difference. The routed netlist of ``make pnr-layout PNR_TOP=vq_book`` holds
 47,748 hold buffers. Inside ``vq_top`` the same inputs come from registers
 behind a clock tree of similar delay, so these buffers follow from laying
-out a unit alone with port delays taken from the ideal clock edge. The
-register-to-register path from ``u_side.op2_q`` to ``u_side.res3_q``, which
-missed by 163.5 ps with the netlist before the synthesis margin, no longer
-appears among the failing paths.
+out a unit alone with port delays taken from the ideal clock edge.
+Referring the port delays of a unit to the clock at its registers would
+remove them, and has not been done. The register-to-register path from
+``u_side.op2_q`` to ``u_side.res3_q``, which missed by 163.5 ps with the
+netlist before the synthesis margin, no longer appears among the failing
+paths.
+
+The number of hold buffers grows with the delay of the clock tree. At BC
+the clock reaches the registers 56 ps after the port in ``vq_port``, 98 to
+241 ps in the front end, control unit, sequencer, alert engine, participant
+directory and order table, and 409 ps in the book, and their routed
+netlists hold 356, 3,041 to 20,630 and 47,748 hold buffers. The clock
+delays are those of the hold paths of ``make pnr-check`` and the counts
+those of the netlists of ``make pnr-layout``.
+
+The heavy-hitter tracker (``vq_heavy``) has not been laid out with this RTL.
 
 The sketch engine (``PNR_TOP=vq_sketch``, 69,506 cells and 112 tiles on a
 die of 328 x 328 um) passed with 64 x 64 tiles and the netlist of the
