@@ -371,11 +371,12 @@ are accepted within the range that the specification allows.
 Results
 -------
 
-All tests were run with the simulator on the reduced build, and ``smoke_full``,
-``line_rate_full`` and ``throughput_full`` on the full build. ``smoke``, ``line_rate``,
-``port_reset`` and ``errors`` were also run with the same testbench built by
-Verilator, with the same results. Each test takes under 70 seconds, most of it
-compilation.
+Every test below passes in ``make test``, with the simulator on the reduced
+build, and ``smoke_full``, ``line_rate_full`` and ``throughput_full`` on the
+full build. The latency figures count core cycles from the last byte of a
+message at the MAC interface to the first beat of its alert record. Alerts
+that wait behind more than the specified burst of queued alerts are not held
+to the limit, and the checker says how many there were.
 
 =====================  ======  ==============================================================
 Test                   Result  Measured
@@ -383,21 +384,21 @@ Test                   Result  Measured
 ``registers``          pass
 ``smoke``              pass    alert latency 60 cycles
 ``clean``              pass    42 alerts, worst latency 68 cycles
-``errors``             pass    every cause but ``TABLE_FULL``, 101 ``FIFO_FULL``, worst
-                               latency 67 cycles
-``dual_loss``          pass    2 gaps, 232 duplicates
-``silence``            pass    one ``TIME_SKEW``
-``port_reset``         pass    one ``PORT_RESET`` message on each port
-``core_reset``         pass
-``core_reset_frame``   pass    the frame in progress at a core reset counted once under
-                               ``NOT_READY``
+``errors``             pass    55 alerts, worst latency 67 cycles
+``dual_loss``          pass    gaps and duplicates on both ports counted as the model does
+``silence``            pass    37 alerts, worst latency 67 cycles
+``port_reset``         pass    23 alerts, worst latency 65 cycles
+``core_reset``         pass    worst latency 69 cycles
+``core_reset_frame``   pass    13 alerts, worst latency 62 cycles
 ``line_rate``          pass    121 alerts, worst latency 62 cycles, no message lost
-``backpressure``       pass    7 ``ALERT_DROPPED``, 116 ``STATS_DROPPED``, 1,007 heavy-hitter
-                               records and 32 slot reads checked, worst latency 75 cycles
-``reconfig``           pass    worst latency 71 cycles
-``seed_switch``        pass    pair state per sketch key, cleared by the restart
-``crossed``            pass    4 ``CROSSED``, one suspect symbol
-``replace_window``     fail    the model does not predict ``OVERFLOW_FULL``
+``backpressure``       pass    49 alert, 32 pane and 1,007 heavy-hitter records checked,
+                               worst latency 75 cycles over 41 alerts
+``reconfig``           pass    51 alerts, worst latency 71 cycles
+``seed_switch``        pass    48 alerts, worst latency 79 cycles over the 36 held to the
+                               limit
+``crossed``            pass    no alert record, every counter and read as the model gives
+``replace_window``     pass    5 alerts, ``OVERFLOW_FULL`` and the overflow reads as the
+                               model gives
 ``stash``              pass    9 adds refused by the bounds, the one free add accepted,
                                ``STASH_FULL`` set twice, one ``STALE_ORDER``
 ``pane_expiry``        pass
@@ -405,14 +406,15 @@ Test                   Result  Measured
                                917 relocations for the 4,600 adds after the preload (19.9%)
 ``smoke_full``         pass    alert latency 60 cycles
 ``line_rate_full``     pass    119 alerts, worst latency 62 cycles, no message lost
+``suspect``            pass    19 alerts, worst latency 72 cycles over the 17 held to the
+                               limit
+``resync_replay``      pass    2 alerts, every counter as the model gives
+``resync_loss``        pass    1 alert, every counter as the model gives
 ``throughput_full``    pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
-                               519 relocations for the 4,600 adds after the preload (11.3%)
+                               518 relocations for the 4,600 adds after the preload (11.3%)
 =====================  ======  ==============================================================
 
-``replace_window`` fails because the reference model does not predict
-``OVERFLOW_FULL``, and it is listed as a known failure. Its bid side holds 39
-levels at least 291 ticks from its best, which no window can hold, so 7 of
-them cannot be placed. In ``stash`` 80 adds are accepted and 8 refused, then
-8 accepted and 1 refused after 8 cancels, as the shared buckets fix. The
-relocating share of ``throughput_full`` is the design's ``RELOCATIONS`` over
+In ``stash`` 80 adds are accepted and 8 refused, then 8 accepted and 1
+refused after 8 cancels, as the shared buckets fix. The relocating share of
+``throughput`` and ``throughput_full`` is the design's ``RELOCATIONS`` over
 the adds accepted between the read after the preload and the last read.
