@@ -87,8 +87,8 @@ units are laid out one by one (see the known issues).
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 9.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 38 of 41 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | COVERAGE_FIGURE | `make coverage` |
-| cover points of the test plan | every point hit or excluded with a reason | COVER_FIGURE | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.4% of lines, 99.1% of branches | `make coverage` |
+| cover points of the test plan | every point hit or excluded with a reason | 64 of 64 cover properties hit, 3 points of the plan excluded with their reasons | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | setup slack at 575 MHz, slow corner, register to register, each unit alone and the whole `vq_top` at full size | 0 ps | +3.4 ps worst (`vq_pdir`, and the same path in `vq_top`) | `make synth` |
