@@ -25,8 +25,8 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 RUN_TIMEOUT = 1800
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
 
-# rtl directory -> unit test that must catch its mutants; files named in
-# FILE_TESTS have a test of their own
+# rtl directory -> unit test that must catch its mutants; files whose path
+# starts with a key of PREFIX_TESTS have a test of their own
 UNIT_TESTS = {
     "ingest": "test-ingest",
     "front": "test-front",
@@ -38,10 +38,8 @@ UNIT_TESTS = {
     "alert": "test-alert",
     "csr": "test-csr",
 }
-FILE_TESTS = {
-    "rtl/window/vq_pdir.sv": "test-pdir",
-}
 PREFIX_TESTS = {
+    "rtl/window/vq_pdir.sv": "test-pdir",
     "rtl/sketch/vq_heavy": "test-heavy",
 }
 
@@ -50,7 +48,7 @@ def test_for(path):
     for prefix, test in PREFIX_TESTS.items():
         if path.startswith(prefix):
             return test
-    return FILE_TESTS.get(path, UNIT_TESTS[path.split("/")[1]])
+    return UNIT_TESTS[path.split("/")[1]]
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -149,15 +147,16 @@ def write_table(rows):
 
 def draw(args):
     rows = read_table()
-    taken = {(row["file"], row["line"]) for row in rows}
+    # a line already in the table is known by its text, since it may have moved
+    taken = {(row["file"], row["old"]) for row in rows}
     units = args.units.split(",") if args.units else list(UNIT_TESTS)
     unknown = [unit for unit in units if unit not in UNIT_TESTS]
     if unknown:
         print(f"no unit test for {', '.join(unknown)}")
         return 1
     control, data = candidate_lines(units)
-    control = [entry for entry in control if tuple(entry.split(":")) not in taken]
-    data = [entry for entry in data if tuple(entry.split(":")) not in taken]
+    control = [entry for entry in control if (entry.split(":")[0], line_text(entry)) not in taken]
+    data = [entry for entry in data if (entry.split(":")[0], line_text(entry)) not in taken]
     # half of a draw is control logic, unless it evens out earlier draws
     half = {"half": args.count // 2, "control": args.count, "data": 0}[args.kind]
     picks = [(entry, "control") for entry in shuf(control, half, args.seed)] if half else []
@@ -166,16 +165,21 @@ def draw(args):
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     for entry, kind in picks:
         path, number = entry.split(":")
-        with open(os.path.join(ROOT, path)) as handle:
-            old = handle.readlines()[int(number) - 1].rstrip("\n")
+        old = line_text(entry)
         unit = path.split("/")[1]
         rows.append({"id": str(next_id), "unit": unit, "file": path, "line": number, "kind": kind,
-                     "old": old.strip(), "new": mutate(old).strip(), "test": test_for(path),
+                     "old": old, "new": mutate(old).strip(), "test": test_for(path),
                      "status": "drawn"})
         next_id += 1
     write_table(rows)
     print(f"{len(picks)} mutants drawn, {len(rows)} in the table")
     return 0
+
+
+def line_text(entry):
+    path, number = entry.split(":")
+    with open(os.path.join(ROOT, path)) as handle:
+        return handle.readlines()[int(number) - 1].strip()
 
 
 def locate(lines, row):
@@ -188,21 +192,31 @@ def locate(lines, row):
     return min(found, key=lambda index: abs(index - recorded))
 
 
+def apply_row(path, row):
+    # the file's lines with the row's fault in place, and the line it took,
+    # or None when the line is gone
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = locate(lines, row)
+    if index is None:
+        return None
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    return lines, index
+
+
 def run_one(row, workdir):
     copy = os.path.join(workdir, f"m{row['id']}")
     if os.path.exists(copy):
         shutil.rmtree(copy)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(copy, row["file"])
-    if not os.path.exists(target):
+    applied = apply_row(target, row)
+    if applied is None:
         return "line gone"
-    with open(target) as handle:
-        lines = handle.readlines()
-    index = locate(lines, row)
-    if index is None:
-        return "line gone"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
+    lines, _ = applied
     with open(target, "w") as handle:
         handle.writelines(lines)
     # a mutant builds when lint and the elaboration check accept it, which
@@ -251,19 +265,12 @@ def prove(args):
     work = os.path.join(ROOT, "build", "mutants", f"prove{row['id']}")
     os.makedirs(work, exist_ok=True)
     source = os.path.join(ROOT, row["file"])
-    if not os.path.exists(source):
+    applied = apply_row(source, row)
+    if applied is None:
         print(f"mutant {row['id']}: line gone")
         return 1
-    with open(source) as handle:
-        lines = handle.readlines()
-    index = locate(lines, row)
-    if index is None:
-        print(f"mutant {row['id']}: line gone")
-        return 1
-    module = re.search(r"^module\s+(\w+)", "".join(lines), re.M).group(1)
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    gate = list(lines)
-    gate[index] = indent + row["new"] + "\n"
+    gate, index = applied
+    module = re.search(r"^module\s+(\w+)", "".join(gate), re.M).group(1)
     folder = os.path.dirname(row["file"])
     packages = ["rtl/pkg/full/vq_cfg_pkg.sv", "rtl/pkg/vq_pkg.sv"]
     packages += sorted(os.path.join(folder, name) for name in os.listdir(os.path.join(ROOT, folder))
