@@ -36,16 +36,23 @@ all: lint test elab
 # lint of each shipped build
 lint: lint-verilator lint-slang
 
+# each build also as synthesis sees it, with the arrays on register-file macros
+MACRO_LINT := -DVQ_RAM_MACROS -f rtl/lib/macros/macros.f
+
 lint-verilator:
 	@set -e; for b in $(BUILDS); do \
 	  echo "verilator lint: $$b"; \
 	  verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) -f rtl/vq_$$b.f; \
+	  echo "verilator lint: $$b with macros"; \
+	  verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) $(MACRO_LINT) -f rtl/vq_$$b.f; \
 	done
 
 lint-slang:
 	@set -e; for b in $(BUILDS); do \
 	  echo "slang: $$b"; \
 	  slang --top vq_top -f rtl/vq_$$b.f; \
+	  echo "slang: $$b with macros"; \
+	  slang --top vq_top $(MACRO_LINT) -f rtl/vq_$$b.f; \
 	done
 
 # elaboration check of the whole design

@@ -48,24 +48,56 @@ whatever the placement. Arrays of more than 64 words are built from 64 x 64
 tiles instead, at 229.3 um2 for 4,096 bits against 275.2 um2 for 8,192, which
 makes their tile area 1.67 times as large.
 
-Tiles are placed side by side for width and in banks for depth. The write
-port decodes the bank and drives the mask of the addressed word, so a packed
-row is never read back before a write. The read port enables only the
-addressed bank and registers its bank and word, and every tile holds its
-output while it is not read, so the word of the last read stays selected.
-The read latency of each wrapper is unchanged: with ``READ_LATENCY`` 2 the
-macro output and the bank multiplexer form the second cycle, and
-``vq_ram_dc`` keeps its registered read. A read and a write of the same
-address in one cycle return the old contents, as in the behavioural model.
+Both wrappers build their tiles through ``vq_ram_tiles``, which places the
+tiles side by side for width and in banks for depth. It takes a tile depth
+(32 or 64), a bank count and a row width, and has a write port with a bit
+mask in the write clock and a read port in the read clock. ``vq_ram_1r1w``
+drives both clocks from the core clock and supplies the mask of the
+addressed word in a packed row. ``vq_ram_dc`` writes whole rows with an
+all-ones mask. Bits of the last tile column beyond the row width are tied
+to zero and never read.
+
+The write port decodes the bank and drives the mask of the addressed word,
+so a packed row is never read back before a write. The read port enables
+only the addressed bank and registers its bank (in ``vq_ram_tiles``) and
+word (in ``vq_ram_1r1w``), and every tile holds its output while it is not
+read, so the word of the last read stays selected. The read latency of each
+wrapper is unchanged: with ``READ_LATENCY`` 2 the macro output and the bank
+multiplexer form the second cycle, and ``vq_ram_dc`` keeps its registered
+read. A read and a write of the same address in one cycle return the old
+contents, as in the behavioural model.
 
 The macros' Liberty files give a read clock-to-output delay of 218 ps and
 setup and hold times of 50 ps on every input, at both corners. Synthesis keeps
 each tile as an instance with that timing. The simulation models in
 ``rtl/lib/macros`` (listed in ``macros.f``) are used with the netlist and
-with the define. A random comparison of both wrappers with 64 x 64 tiles
-against a behavioural array, for depths from 32 to 65,536 words and widths
-from 16 to 2,304 bits, found no difference in 1.44 million reads. That
-testbench is not part of the project.
+with the define.
+
+The unit test of the wrappers (``make test-ram``) runs its testbench twice,
+once with ``VQ_RAM_MACROS`` and the macro models and once with registers.
+It drives random reads and writes, including a read of the word written in
+the same cycle and in the cycle before, into these arrays and compares the
+output on every cycle with an array of its own:
+
+===============  =====================  =============  =======================
+Wrapper          Words x bits           Read latency   Built from, with macros
+===============  =====================  =============  =======================
+``vq_ram_1r1w``  32 x 200               1              one bank of 32 x 46
+``vq_ram_1r1w``  64 x 128               2              one bank of 64 x 64
+``vq_ram_1r1w``  200 x 90, 512 x 70,    2, 1, 1        4, 8 and 2 banks of
+                 100 x 50                              64 x 64
+``vq_ram_1r1w``  1,024 x 16, 1,024 x    1, 2, 1, 2     64 x 64, with 4, 2, 2
+                 32, 1,024 x 20,                       and 4 words a row
+                 301 x 16
+``vq_ram_1r1w``  64 x 16, 128 x 32      1, 2           registers
+``vq_ram_dc``    32 x 290, 100 x 100    1              32 x 46 and 64 x 64,
+                                                       two unrelated clocks
+===============  =====================  =============  =======================
+
+With seed 1 each build compared 1,300,017 cycles of read output and found no
+difference (``make test-ram``). The test does not cover reads and writes of
+one address in the same instant in ``vq_ram_dc``, which the message FIFO
+never makes.
 
 Constraints
 -----------

@@ -56,9 +56,6 @@ module vq_ram_1r1w #(
 
   end else begin : g_macros
 `ifdef VQ_RAM_MACROS
-    // Tile geometry. The 128 x 64 tile is never used: its supply rails end
-    // 24 nm from its signal pins, inside the wide-metal spacing of M4, so no
-    // route into those pins is free of design rule violations.
     localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : 64;
     localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
@@ -71,111 +68,64 @@ module vq_ram_1r1w #(
     localparam int unsigned PACK_SEL_W = (PACK > 1) ? PACK_W : 1;
     localparam int unsigned ROWS = (DEPTH + PACK - 1) >> PACK_W;
     localparam int unsigned BANKS = (ROWS + TILE_DEPTH - 1) >> TILE_AW;
-    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-    localparam int unsigned COLUMNS = (PACK * WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int unsigned ROW_W = COLUMNS * TILE_WIDTH;
+    localparam int unsigned ROW_AW = TILE_AW + ((BANKS > 1) ? $clog2(BANKS) : 0);
+    localparam int unsigned ROW_W = PACK * WIDTH;
 
-    logic [          31:0] write_row;
-    logic [          31:0] read_row;
-    logic [    BANK_W-1:0] write_bank;
-    logic [    BANK_W-1:0] read_bank;
-    logic [   TILE_AW-1:0] write_line;
-    logic [   TILE_AW-1:0] read_line;
+    logic [    ROW_AW-1:0] write_row;
+    logic [    ROW_AW-1:0] read_row;
     logic [PACK_SEL_W-1:0] write_slot;
     logic [PACK_SEL_W-1:0] read_slot;
     logic [     ROW_W-1:0] write_data;
     logic [     ROW_W-1:0] write_mask;
-    // pad bits of the last tile column, and the slot where a row holds one
-    // word, are never read
+    // the slot register is unused where a row holds one word
     // verilator lint_off UNUSEDSIGNAL
     logic [PACK_SEL_W-1:0] read_slot_q;
-    logic [     ROW_W-1:0] bank_rdata  [BANKS];
-    logic [     ROW_W-1:0] read_data;
     // verilator lint_on UNUSEDSIGNAL
+    logic [     ROW_W-1:0] read_data;
 
-    // address split: bank, line within the tile, slot within the line
-    assign write_row  = 32'(waddr_i) >> PACK_W;
-    assign read_row   = 32'(raddr_i) >> PACK_W;
-    assign write_bank = BANK_W'(write_row >> TILE_AW);
-    assign read_bank  = BANK_W'(read_row >> TILE_AW);
-    assign write_line = TILE_AW'(write_row);
-    assign read_line  = TILE_AW'(read_row);
+    // address split: row of the tiles, slot within the row
+    assign write_row  = ROW_AW'(32'(waddr_i) >> PACK_W);
+    assign read_row   = ROW_AW'(32'(raddr_i) >> PACK_W);
     assign write_slot = PACK_SEL_W'(32'(waddr_i) & (PACK - 1));
     assign read_slot  = PACK_SEL_W'(32'(raddr_i) & (PACK - 1));
 
     // write data in every slot, mask on the addressed one
     always_comb begin
-      write_data = '0;
-      write_mask = '0;
       for (int unsigned slot = 0; slot < PACK; slot++) begin
         write_data[slot*WIDTH+:WIDTH] = wdata_i;
         write_mask[slot*WIDTH+:WIDTH] = {WIDTH{write_slot == PACK_SEL_W'(slot)}};
       end
     end
 
-    // tiles
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      logic bank_we;
-      logic bank_re;
+    vq_ram_tiles #(
+        .TILE_DEPTH(TILE_DEPTH),
+        .BANKS     (BANKS),
+        .WIDTH     (ROW_W)
+    ) u_tiles (
+        .wclk_i (clk_i),
+        .wrst_ni(rst_ni),
+        .we_i   (we_i),
+        .waddr_i(write_row),
+        .wdata_i(write_data),
+        .wmask_i(write_mask),
+        .rclk_i (clk_i),
+        .rrst_ni(rst_ni),
+        .re_i   (re_i),
+        .raddr_i(read_row),
+        .rdata_o(read_data)
+    );
 
-      assign bank_we = we_i && (write_bank == BANK_W'(bank));
-      assign bank_re = re_i && (read_bank == BANK_W'(bank));
-
-      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (TILE_DEPTH == 32) begin : g_32x46
-          fakeregfile_32x46 u_tile (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (bank_re),
-              .raddr_in (read_line),
-              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (bank_we),
-              .waddr_in (write_line),
-              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end else begin : g_64x64
-          fakeregfile_64x64 u_tile (
-              .rclk     (clk_i),
-              .wclk     (clk_i),
-              .ren_in   (bank_re),
-              .raddr_in (read_line),
-              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (bank_we),
-              .waddr_in (write_line),
-              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in (write_mask[column*TILE_WIDTH+:TILE_WIDTH])
-          );
-        end
-      end
-    end
-
-    // Only the addressed bank is read and every tile holds its output, so the
-    // bank and slot of the last read select the word.
+    // the tiles hold the row of the last read, so its slot selects the word
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         read_slot_q <= read_slot;
       end
     end
 
-    if (BANKS > 1) begin : g_select
-      logic [BANK_W-1:0] read_bank_q;
-
-      always_ff @(posedge clk_i) begin
-        if (re_i) begin
-          read_bank_q <= read_bank;
-        end
-      end
-
-      assign read_data = bank_rdata[read_bank_q];
-    end else begin : g_single
-      assign read_data = bank_rdata[0];
-    end
-
     if (PACK > 1) begin : g_slot
       assign read_word = read_data[read_slot_q*WIDTH+:WIDTH];
     end else begin : g_row
-      assign read_word = read_data[WIDTH-1:0];
+      assign read_word = read_data;
     end
 `endif
   end

@@ -43,87 +43,29 @@ module vq_ram_dc #(
 
   end else begin : g_macros
 `ifdef VQ_RAM_MACROS
-    // tile geometry, without the 128 x 64 tile, whose pins cannot be routed
-    // clean (see vq_ram_1r1w)
     localparam int unsigned TILE_DEPTH = (DEPTH <= 32) ? 32 : 64;
-    localparam int unsigned TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam int unsigned TILE_AW = $clog2(TILE_DEPTH);
     localparam int unsigned BANKS = (DEPTH + TILE_DEPTH - 1) >> TILE_AW;
-    localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-    localparam int unsigned COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam int unsigned ROW_W = COLUMNS * TILE_WIDTH;
+    localparam int unsigned ROW_AW = TILE_AW + ((BANKS > 1) ? $clog2(BANKS) : 0);
 
-    logic [ BANK_W-1:0] write_bank;
-    logic [ BANK_W-1:0] read_bank;
-    logic [TILE_AW-1:0] write_line;
-    logic [TILE_AW-1:0] read_line;
-    logic [  ROW_W-1:0] write_data;
-    // pad bits of the last tile column are written but never read
-    // verilator lint_off UNUSEDSIGNAL
-    logic [  ROW_W-1:0] bank_rdata [BANKS];
-    logic [  ROW_W-1:0] read_data;
-    // verilator lint_on UNUSEDSIGNAL
-
-    // address split: bank, line within the tile
-    assign write_bank = BANK_W'(32'(waddr_i) >> TILE_AW);
-    assign read_bank  = BANK_W'(32'(raddr_i) >> TILE_AW);
-    assign write_line = TILE_AW'(waddr_i);
-    assign read_line  = TILE_AW'(raddr_i);
-    assign write_data = ROW_W'(wdata_i);
-
-    // tiles, written in the write clock and read in the read clock
-    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-      logic bank_we;
-      logic bank_re;
-
-      assign bank_we = we_i && (write_bank == BANK_W'(bank));
-      assign bank_re = re_i && (read_bank == BANK_W'(bank));
-
-      for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (TILE_DEPTH == 32) begin : g_32x46
-          fakeregfile_32x46 u_tile (
-              .rclk     (rclk_i),
-              .wclk     (wclk_i),
-              .ren_in   (bank_re),
-              .raddr_in (read_line),
-              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (bank_we),
-              .waddr_in (write_line),
-              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end else begin : g_64x64
-          fakeregfile_64x64 u_tile (
-              .rclk     (rclk_i),
-              .wclk     (wclk_i),
-              .ren_in   (bank_re),
-              .raddr_in (read_line),
-              .rdata_out(bank_rdata[bank][column*TILE_WIDTH+:TILE_WIDTH]),
-              .wen_in   (bank_we),
-              .waddr_in (write_line),
-              .wdata_in (write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .wmask_in ({TILE_WIDTH{1'b1}})
-          );
-        end
-      end
-    end
-
-    // tiles hold their output, so the bank of the last read selects it
-    if (BANKS > 1) begin : g_select
-      logic [BANK_W-1:0] read_bank_q;
-
-      always_ff @(posedge rclk_i) begin
-        if (re_i) begin
-          read_bank_q <= read_bank;
-        end
-      end
-
-      assign read_data = bank_rdata[read_bank_q];
-    end else begin : g_single
-      assign read_data = bank_rdata[0];
-    end
-
-    assign rdata_o = read_data[WIDTH-1:0];
+    // written in the write clock and read in the read clock
+    vq_ram_tiles #(
+        .TILE_DEPTH(TILE_DEPTH),
+        .BANKS     (BANKS),
+        .WIDTH     (WIDTH)
+    ) u_tiles (
+        .wclk_i (wclk_i),
+        .wrst_ni(wrst_ni),
+        .we_i   (we_i),
+        .waddr_i(ROW_AW'(waddr_i)),
+        .wdata_i(wdata_i),
+        .wmask_i({WIDTH{1'b1}}),
+        .rclk_i (rclk_i),
+        .rrst_ni(rrst_ni),
+        .re_i   (re_i),
+        .raddr_i(ROW_AW'(raddr_i)),
+        .rdata_o(rdata_o)
+    );
 `endif
   end
 

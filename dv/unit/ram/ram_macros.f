@@ -1,0 +1,2 @@
++define+VQ_RAM_MACROS
+-f dv/unit/ram/ram.f
