@@ -260,22 +260,26 @@ file tiles.
 ===============================  ==========================================
 Figure                           Value
 ===============================  ==========================================
-cells                            373,873, of them 37,765 registers
+cells                            364,200, of them 37,765 registers
 RAM macros                       5,632 (4 ways of 8,192 x 648)
-area                             1,343,847, of it 1,291,553 in macros
-worst slack, all paths           -246 ps
-worst slack, register to         -246 ps (relocation candidate pick), then
-register                         -84 ps (X1 stash view after the write at
-                                 W) and -40 ps (X2 decision)
+area                             1,343,377, of it 1,291,553 in macros
+worst slack, all paths           +51.9 ps
+worst slack, register to         +51.9 ps (X1 view after the write at W),
+register                         then +57.3 ps (relocation candidate pick)
+estimate after layout            met by 10 ps
 ===============================  ==========================================
 
-The unit does not meet the core clock. The hash product is carried from
-stage 1 to stage 2 as a sum and a carry word, and the key of stage 1 no
-longer waits for the relocation issue decision, which removed a miss of
-133 ps in the hash and one of 23 ps from ``slot_i``. The relocation
-candidate pick missed by 21 to 45 ps in earlier runs of the same logic and
-by 246 ps in the last, and two rewrites of it as a prefix OR over 64 and
-over 128 slots missed by 122 and 173 ps.
+The unit meets the core clock before layout. The hash product is carried
+from stage 1 to stage 2 as a sum and a carry word, and the key of stage 1
+does not wait for the relocation issue decision. The estimate after layout
+is the synthesis tool's own, with wires, clock tree and port buffers.
+
+The lowest and highest picks of the lookup and the stash, and the four picks
+of the relocation candidate, are instances of the library's priority encoder
+(``vq_priority_encoder``). The slack of the relocation candidate pick depends
+on how synthesis maps these encoders. Written as functions inside the two
+modules, the same logic met by 89.6 ps on that path and by 25.5 ps on the X1
+view.
 
 Requests that meet
 ------------------

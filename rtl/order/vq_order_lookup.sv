@@ -31,24 +31,6 @@ module vq_order_lookup
   logic         [        INDEX_W:0] free1;
   logic         [        INDEX_W:0] free2;
 
-  function automatic logic [INDEX_W:0] lowest(input logic [OT_CANDIDATES-1:0] bits);
-    logic [INDEX_W:0] index;
-    index = '0;
-    for (int i = OT_CANDIDATES - 1; i >= 0; i--) begin
-      if (bits[i]) index = {1'b1, INDEX_W'(i)};
-    end
-    return index;
-  endfunction
-
-  function automatic logic [INDEX_W:0] highest(input logic [OT_CANDIDATES-1:0] bits);
-    logic [INDEX_W:0] index;
-    index = '0;
-    for (int i = 0; i < OT_CANDIDATES; i++) begin
-      if (bits[i]) index = {1'b1, INDEX_W'(i)};
-    end
-    return index;
-  endfunction
-
   // candidates are numbered position-major, so adds spread over the ways
   function automatic vq_ot_loc_t candidate_loc(input logic [INDEX_W:0] index);
     if (!index[INDEX_W]) return loc_none();
@@ -68,10 +50,37 @@ module vq_order_lookup
     end
   end
 
-  assign hit_index = lowest(hit);
-  assign free1 = lowest(free);
+  vq_priority_encoder #(
+      .WIDTH(OT_CANDIDATES)
+  ) u_hit_index (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (hit),
+      .valid_o(hit_index[INDEX_W]),
+      .index_o(hit_index[INDEX_W-1:0])
+  );
+
+  vq_priority_encoder #(
+      .WIDTH(OT_CANDIDATES)
+  ) u_free1 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (free),
+      .valid_o(free1[INDEX_W]),
+      .index_o(free1[INDEX_W-1:0])
+  );
+
   // the highest free candidate is the second choice, as in the stash
-  assign free2 = highest(free);
+  vq_priority_encoder #(
+      .WIDTH  (OT_CANDIDATES),
+      .HIGHEST(1'b1)
+  ) u_free2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (free),
+      .valid_o(free2[INDEX_W]),
+      .index_o(free2[INDEX_W-1:0])
+  );
 
   always_comb begin
     view_o = '0;

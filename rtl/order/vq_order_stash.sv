@@ -52,24 +52,6 @@ module vq_order_stash
   logic                         write_slot_we;
   logic                         write_slot_clr;
 
-  function automatic logic [OT_STASH_W:0] lowest(input logic [STASH-1:0] bits);
-    logic [OT_STASH_W:0] index;
-    index = '0;
-    for (int slot = STASH - 1; slot >= 0; slot--) begin
-      if (bits[slot]) index = {1'b1, OT_STASH_W'(slot)};
-    end
-    return index;
-  endfunction
-
-  function automatic logic [OT_STASH_W:0] highest(input logic [STASH-1:0] bits);
-    logic [OT_STASH_W:0] index;
-    index = '0;
-    for (int slot = 0; slot < STASH; slot++) begin
-      if (bits[slot]) index = {1'b1, OT_STASH_W'(slot)};
-    end
-    return index;
-  endfunction
-
   always_comb begin
     for (int slot = 0; slot < STASH; slot++) begin
       valid[slot] = rec_q[slot].entry.valid;
@@ -141,15 +123,45 @@ module vq_order_stash
     end
   end
 
-  assign hit_index = lowest(view_hit);
-  assign free1 = lowest(view_free);
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W)
+  ) u_hit_index (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (view_hit),
+      .valid_o(hit_index[OT_STASH_W]),
+      .index_o(hit_index[OT_STASH_W-1:0])
+  );
+
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W)
+  ) u_free1 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (view_free),
+      .valid_o(free1[OT_STASH_W]),
+      .index_o(free1[OT_STASH_W-1:0])
+  );
+
   // the second choice is the highest free entry, the same as the first when
   // only one is free, so that the two encoders work side by side
-  assign free2 = highest(view_free);
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W),
+      .HIGHEST(1'b1)
+  ) u_free2 (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (view_free),
+      .valid_o(free2[OT_STASH_W]),
+      .index_o(free2[OT_STASH_W-1:0])
+  );
 
-  assign view_held_o = |view_hit;
-  assign view_slot_o = hit_index[OT_STASH_W-1:0];
-  assign view_rec_o = selected;
+  assign view_held_o  = |view_hit;
+  assign view_slot_o  = hit_index[OT_STASH_W-1:0];
+  assign view_rec_o   = selected;
   assign view_free1_o = free1[OT_STASH_W] ? loc_stash(free1[OT_STASH_W-1:0]) : loc_none();
   assign view_free2_o = free2[OT_STASH_W] ? loc_stash(free2[OT_STASH_W-1:0]) : loc_none();
 
@@ -178,10 +190,50 @@ module vq_order_stash
     end
   end
 
-  assign keep_after = lowest(ready & after_rr);
-  assign keep_any = lowest(ready);
-  assign move_after = lowest(not_issued & after_next);
-  assign move_any = lowest(not_issued);
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W)
+  ) u_keep_after (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (ready & after_rr),
+      .valid_o(keep_after[OT_STASH_W]),
+      .index_o(keep_after[OT_STASH_W-1:0])
+  );
+
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W)
+  ) u_keep_any (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (ready),
+      .valid_o(keep_any[OT_STASH_W]),
+      .index_o(keep_any[OT_STASH_W-1:0])
+  );
+
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W)
+  ) u_move_after (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (not_issued & after_next),
+      .valid_o(move_after[OT_STASH_W]),
+      .index_o(move_after[OT_STASH_W-1:0])
+  );
+
+  vq_priority_encoder #(
+      .WIDTH  (STASH),
+      .INDEX_W(OT_STASH_W)
+  ) u_move_any (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .bits_i (not_issued),
+      .valid_o(move_any[OT_STASH_W]),
+      .index_o(move_any[OT_STASH_W-1:0])
+  );
+
   assign pick_keep = keep_after[OT_STASH_W] ? keep_after : keep_any;
   assign pick_move = move_after[OT_STASH_W] ? move_after : move_any;
 

@@ -435,25 +435,37 @@ module tb_order
     shadow.delete(key);
   endtask
 
-  task automatic send_read(input key_t key);
-    vq_slot_t slot;
-    slot = '0;
-    slot.kind = SLOT_COMMAND;
-    slot.cmd.op = CMD_TABLE_READ;
-    slot.cmd.table_id = TBL_ORDER;
-    slot.cmd.data[31:0] = key[31:0];
-    slot.cmd.data[39:32] = 8'(key[KEY_W-1:32]);
-    send(slot);
-  endtask
-
-  task automatic send_command(input vq_cmd_op_e op, input vq_table_e table_id,
-                              input int unsigned index);
+  function automatic vq_slot_t command_slot(input vq_cmd_op_e op, input vq_table_e table_id,
+                                            input int unsigned index);
     vq_slot_t slot;
     slot = '0;
     slot.kind = SLOT_COMMAND;
     slot.cmd.op = op;
     slot.cmd.table_id = table_id;
     slot.cmd.index = index;
+    return slot;
+  endfunction
+
+  function automatic vq_slot_t read_slot(input key_t key);
+    vq_slot_t slot;
+    slot = command_slot(CMD_TABLE_READ, TBL_ORDER, 0);
+    slot.cmd.data[31:0] = key[31:0];
+    slot.cmd.data[39:32] = 8'(key[KEY_W-1:32]);
+    return slot;
+  endfunction
+
+  task automatic send_read(input key_t key);
+    send(read_slot(key));
+  endtask
+
+  task automatic send_command(input vq_cmd_op_e op, input vq_table_e table_id,
+                              input int unsigned index);
+    send(command_slot(op, table_id, index));
+  endtask
+
+  // gap idle slots, then the slot
+  task automatic send_spaced(input int unsigned gap, input vq_slot_t slot);
+    idle(gap);
     send(slot);
   endtask
 
@@ -467,9 +479,13 @@ module tb_order
   endtask
 
   // the register block sends a symbol resync only when the table is ready
-  task automatic resync_symbol(input int unsigned symbol);
+  task automatic wait_resync_ready();
     drain();
     while (!resync_ready || await_low || await_high) @(posedge clk);
+  endtask
+
+  task automatic resync_symbol(input int unsigned symbol);
+    wait_resync_ready();
     send_command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, symbol);
   endtask
 
@@ -496,6 +512,35 @@ module tb_order
     pool_at.delete(key);
   endfunction
 
+  // adds and removals of keys the generator keeps in its pool
+  task automatic add_pooled(input key_t key, input order_t order);
+    add_order(key, order);
+    pool_add(key);
+  endtask
+
+  task automatic cancel_pooled(input key_t key, input order_t order);
+    send_event(MSG_CANCEL, key, order);
+    shadow.delete(key);
+    pool_remove(key);
+  endtask
+
+  // a partial cancel or execute of qty, which removes the order when it
+  // takes all of it
+  task automatic reduce_pooled(input vq_msg_type_e msg_type, input key_t key, input order_t order,
+                               input logic [31:0] qty);
+    order_t sent;
+    sent = order;
+    sent.qty = qty;
+    send_event(msg_type, key, sent);
+    if (qty < order.qty) begin
+      order.qty   = order.qty - qty;
+      shadow[key] = order;
+    end else begin
+      shadow.delete(key);
+      pool_remove(key);
+    end
+  endtask
+
   // the watched key takes about one pick in ten
   function automatic key_t pool_pick();
     if (watch_set && pool_at.exists(watch_key) && $urandom_range(9) == 0) return watch_key;
@@ -520,39 +565,18 @@ module tb_order
     if (pool.size() == 0 || (pool.size() < target && choice < 60)) begin
       if (watch_set && !pool_at.exists(watch_key) && $urandom_range(3) == 0) key = watch_key;
       else key = fresh_key();
-      order = random_order();
-      send_event(MSG_ADD, key, order);
-      shadow[key] = order;
-      pool_add(key);
+      add_pooled(key, random_order());
       return;
     end
     key   = pool_pick();
     order = order_for(key);
     sent  = order;
     if (choice < 30) begin
-      send_event(MSG_CANCEL, key, order);
-      shadow.delete(key);
-      pool_remove(key);
+      cancel_pooled(key, order);
     end else if (choice < 45) begin
-      sent.qty = $urandom_range(order.qty > 1 ? order.qty - 1 : 1, 1);
-      send_event(MSG_PARTIAL, key, sent);
-      if (sent.qty < order.qty) begin
-        order.qty   = order.qty - sent.qty;
-        shadow[key] = order;
-      end else begin
-        shadow.delete(key);
-        pool_remove(key);
-      end
+      reduce_pooled(MSG_PARTIAL, key, order, $urandom_range(order.qty > 1 ? order.qty - 1 : 1, 1));
     end else if (choice < 60) begin
-      sent.qty = $urandom_range(order.qty, 1);
-      send_event(MSG_EXECUTE, key, sent);
-      if (sent.qty < order.qty) begin
-        order.qty   = order.qty - sent.qty;
-        shadow[key] = order;
-      end else begin
-        shadow.delete(key);
-        pool_remove(key);
-      end
+      reduce_pooled(MSG_EXECUTE, key, order, $urandom_range(order.qty, 1));
     end else if (choice < 72) begin
       sent.price = $urandom;
       sent.qty   = $urandom_range(1000, 1);
@@ -569,15 +593,10 @@ module tb_order
       sent.qty = order.qty + 1;
       send_event(MSG_EXECUTE, key, sent);
     end else if (pool.size() < pool_limit) begin
-      key   = fresh_key();
-      order = random_order();
-      send_event(MSG_ADD, key, order);
-      shadow[key] = order;
-      pool_add(key);
+      key = fresh_key();
+      add_pooled(key, random_order());
     end else begin
-      send_event(MSG_CANCEL, key, order);
-      shadow.delete(key);
-      pool_remove(key);
+      cancel_pooled(key, order);
     end
   endtask
 
@@ -613,78 +632,55 @@ module tb_order
       key   = fresh_key();
       order = random_order();
       send_event(MSG_ADD, key, order);
-      idle(gap);
-      send_event(MSG_CANCEL, key, order);
-      idle(gap);
-      send_event(MSG_ADD, key, order);
-      idle(gap);
-      send_event(MSG_CANCEL, key, order);
+      send_spaced(gap, event_slot(MSG_CANCEL, key, order));
+      send_spaced(gap, event_slot(MSG_ADD, key, order));
+      send_spaced(gap, event_slot(MSG_CANCEL, key, order));
 
       key = fresh_key();
       order = random_order();
       order.qty = 100;
       send_event(MSG_ADD, key, order);
-      idle(gap);
       changed = order;
       changed.qty = 10;
-      send_event(MSG_PARTIAL, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_PARTIAL, key, changed));
       changed.qty = 5;
-      send_event(MSG_EXECUTE, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_EXECUTE, key, changed));
       changed.price = order.price + 3;
       changed.qty   = 85;
-      send_event(MSG_REPLACE, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_REPLACE, key, changed));
       changed.qty = 50;
-      send_event(MSG_REPLACE, key, changed);
-      idle(gap);
-      send_read(key);
-      idle(gap);
-      send_event(MSG_EXECUTE, key, changed);
-      idle(gap);
-      send_event(MSG_PARTIAL, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_REPLACE, key, changed));
+      send_spaced(gap, read_slot(key));
+      send_spaced(gap, event_slot(MSG_EXECUTE, key, changed));
+      send_spaced(gap, event_slot(MSG_PARTIAL, key, changed));
       order.qty = 30;
-      send_event(MSG_ADD, key, order);
-      idle(gap);
-      send_event(MSG_CANCEL, key, order);
-      idle(gap);
-      send_read(key);
+      send_spaced(gap, event_slot(MSG_ADD, key, order));
+      send_spaced(gap, event_slot(MSG_CANCEL, key, order));
+      send_spaced(gap, read_slot(key));
 
       // every reject cause an order can meet
       key = fresh_key();
       order = random_order();
       order.qty = 100;
       send_event(MSG_CANCEL, key, order);
-      idle(gap);
-      send_event(MSG_ADD, key, order);
-      idle(gap);
-      send_event(MSG_ADD, key, order);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_ADD, key, order));
+      send_spaced(gap, event_slot(MSG_ADD, key, order));
       changed = order;
       changed.qty = 101;
-      send_event(MSG_PARTIAL, key, changed);
-      idle(gap);
-      send_event(MSG_EXECUTE, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_PARTIAL, key, changed));
+      send_spaced(gap, event_slot(MSG_EXECUTE, key, changed));
       changed = order;
       changed.participant = order.participant ^ PARTICIPANT_W'(1);
-      send_event(MSG_CANCEL, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_CANCEL, key, changed));
       changed = order;
       changed.symbol = order.symbol ^ SYMBOL_W'(1);
-      send_event(MSG_REPLACE, key, changed);
-      idle(gap);
+      send_spaced(gap, event_slot(MSG_REPLACE, key, changed));
       changed = order;
       changed.side = vq_side_e'(!order.side);
-      send_event(MSG_EXECUTE, key, changed);
-      idle(gap);
-      send_event(MSG_CANCEL, key, order);
-      idle(gap);
-      send_event(MSG_PARTIAL, key, order);
-      idle(gap);
-      send_event(MSG_REPLACE, key, order);
+      send_spaced(gap, event_slot(MSG_EXECUTE, key, changed));
+      send_spaced(gap, event_slot(MSG_CANCEL, key, order));
+      send_spaced(gap, event_slot(MSG_PARTIAL, key, order));
+      send_spaced(gap, event_slot(MSG_REPLACE, key, order));
 
       // two keys interleaved
       key   = fresh_key();
@@ -692,12 +688,10 @@ module tb_order
       order = random_order();
       send_event(MSG_ADD, key, order);
       send_event(MSG_ADD, other, order);
-      idle(gap);
-      send_event(MSG_CANCEL, key, order);
+      send_spaced(gap, event_slot(MSG_CANCEL, key, order));
       send_event(MSG_ADD, key, order);
       send_event(MSG_CANCEL, other, order);
-      idle(gap);
-      send_event(MSG_CANCEL, key, order);
+      send_spaced(gap, event_slot(MSG_CANCEL, key, order));
     end
 
     // slots that do not touch the table pass unchanged
@@ -911,8 +905,7 @@ module tb_order
     key = fresh_key();
     order = random_order();
     order.symbol = sym_b;
-    drain();
-    while (!resync_ready || await_low || await_high) @(posedge clk);
+    wait_resync_ready();
     send_event(MSG_ADD, key, order);
     send_command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 32'(sym_b));
     send_event(MSG_CANCEL, key, order);
@@ -949,8 +942,7 @@ module tb_order
     while (pool.size() < target) begin
       key_t key;
       key = fresh_key();
-      add_order(key, random_order());
-      pool_add(key);
+      add_pooled(key, random_order());
       idle(2);
     end
     settle();
@@ -962,12 +954,10 @@ module tb_order
       key_t key;
       if (pool.size() >= target) begin
         key = pool_pick();
-        cancel_order(key);
-        pool_remove(key);
+        cancel_pooled(key, order_for(key));
       end else begin
         key = fresh_key();
-        add_order(key, random_order());
-        pool_add(key);
+        add_pooled(key, random_order());
       end
       idle(2);
     end
@@ -1101,12 +1091,8 @@ module tb_order
         rounds, steps_issued, longest);
   endtask
 
-  task automatic reset_dut();
-    rst_n <= 1'b0;
-    repeat (4) @(posedge clk);
-    send_q.delete();
-    expect_q.delete();
-    due_q.delete();
+  // reference and generator state, at the start and after a reset
+  function automatic void clear_reference();
     ref_table.delete();
     foreach (ref_gen[i]) ref_gen[i] = '0;
     ref_stale_valid = 1'b0;
@@ -1117,6 +1103,15 @@ module tb_order
     await_high = 1'b0;
     replace_pending = 1'b0;
     capacity = 0;
+  endfunction
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    send_q.delete();
+    expect_q.delete();
+    due_q.delete();
+    clear_reference();
     rst_n <= 1'b1;
   endtask
 
@@ -1149,6 +1144,13 @@ module tb_order
     settle();
   endtask
 
+  function automatic void show_cover();
+    $display(
+        "cover: key ahead %0d, relocation ahead %0d, victim moved %0d, free taken %0d, way freed %0d, stash freed %0d",
+        cover_key_ahead, cover_reloc_ahead, cover_victim_moved, cover_free_taken, cover_way_freed,
+        cover_stash_freed);
+  endfunction
+
   string test;
   int unsigned events;
 
@@ -1160,12 +1162,7 @@ module tb_order
     errors = 0;
     checked = 0;
     next_id = $urandom;
-    foreach (ref_gen[i]) ref_gen[i] = '0;
-    ref_stale_valid = 1'b0;
-    capacity = 0;
-    await_low = 1'b0;
-    await_high = 1'b0;
-    replace_pending = 1'b0;
+    clear_reference();
     ready_last = 1'b0;
     watch_set = 1'b0;
     watch_key = '0;
@@ -1182,10 +1179,7 @@ module tb_order
       "chains": test_chains();
       "relocation": begin
         test_relocation(events, WAY_ENTRIES + STASH / 4);
-        $display(
-            "cover: key ahead %0d, relocation ahead %0d, victim moved %0d, free taken %0d, way freed %0d, stash freed %0d",
-            cover_key_ahead, cover_reloc_ahead, cover_victim_moved, cover_free_taken,
-            cover_way_freed, cover_stash_freed);
+        show_cover();
         if (cover_reloc_ahead == 0 || cover_victim_moved == 0 || cover_free_taken == 0
             || cover_way_freed == 0) begin
           errors++;
@@ -1214,10 +1208,7 @@ module tb_order
       "reset":  test_reset();
       "traces": begin
         test_traces(events);
-        $display(
-            "cover: key ahead %0d, relocation ahead %0d, victim moved %0d, free taken %0d, way freed %0d, stash freed %0d",
-            cover_key_ahead, cover_reloc_ahead, cover_victim_moved, cover_free_taken,
-            cover_way_freed, cover_stash_freed);
+        show_cover();
       end
       "mixed": begin
         test_chains();
