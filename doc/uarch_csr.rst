@@ -24,7 +24,7 @@ Port                                         Dir Type               Description
 ``psel_i`` ... ``pprot_i``                   in  APB4               request, ``paddr_i`` is 12 bits and ``pprot_i`` is ignored
 ``prdata_o``                                 out logic [31:0]       read data, from a register
 ``pready_o``                                 out logic              low in reset, high from the first cycle after it
-``pslverr_o``                                out logic              error, from a register, valid with ``pready_o``
+``pslverr_o``                                out logic              error, from a register, high only in a failing access phase
 ``cfg_pending_o``                            out ``vq_cfg_t``       pending configuration set
 ``cfg_load_o``                               out logic              pulse, units load the pending set now
 ``commit_pending_o``                         out logic              a commit waits for its epoch slot
@@ -50,22 +50,38 @@ APB interface
 -------------
 
 ``pready_o`` is low while the core is in reset and high from the first cycle
-after it, so every access completes without wait states. The read data and the
-error of an access are computed from the address in its setup phase and
-registered, so every APB output comes from a register. An access whose access
-phase is held across a reset completes in the second cycle after the reset
-ends.
+after it, so every access completes without wait states. An access whose
+access phase is held across a reset completes in the second cycle after the
+reset ends.
 
-Writes are decoded in the setup phase as well. The register selects, the
-address and a write flag (``pwrite_i`` without an error) are registered beside
-the read data, and the access phase combines them only with ``psel_i``,
-``penable_i`` and ``pwdata_i``. This keeps ``paddr_i`` off the wide write
-enables of the shadow, pending and counter registers. These registers load in
-every cycle that has ``psel_i`` high and completes no access. That is the setup
-phase, and also the first cycle after reset when the access phase is held
-across it, because APB holds ``paddr_i`` and ``pwrite_i`` from the setup phase
-to the end of the access. The read data is one AND-OR over every word below 0x600, selected by
-two one-hot fields of the word address, so the read decode is shallow as well.
+Each access is decided in its setup phase. The read data, the error and one
+write strobe per register group (``vq_csr_write_t``) are computed there from
+``paddr_i``, ``pwrite_i``, ``pstrb_i`` and the register state, and are
+registered beside the address and ``pwdata_i``. Every APB output therefore
+comes from a register. APB always follows a setup phase with an access phase,
+so a strobe registered in the setup phase is applied at the end of the access
+phase without ``penable_i``. ``penable_i`` reaches only the eight strobe
+registers, and the strobes that enable the shadow, pending and counter
+registers start at flip-flops. The first cycle after reset with an access
+phase held across the reset is treated as a setup phase.
+
+The address, data and read data registers load in every cycle, so no APB
+input drives a wide enable. The access phase uses only what they took at the
+end of the setup phase. The error register loads only in the setup phase and
+clears otherwise, which keeps ``pslverr_o`` low outside a failing access
+phase. ``pwdata_i`` and ``pstrb_i`` must be valid in the setup phase, as APB4
+requires.
+
+A write takes effect at the end of its access phase, and the setup phase of
+the next transfer is one cycle later at the earliest, so that transfer sees
+the write. A read returns the new value, a write to a port register fails once
+the previous transfer has set the port's enable, and a write to ``COMMIT`` or
+``TBL_CTRL`` sees the busy bit that the previous transfer set. A counter read
+in the transfer after a ``COUNTER_CLEAR`` write sees the cleared counter (see
+Counters and interrupts).
+
+The read data is one AND-OR over every word below 0x600, selected by two
+one-hot fields of the word address, so the read decode is shallow as well.
 
 An access completes with ``pslverr_o`` set, and changes nothing, when it is one
 of these:
@@ -77,7 +93,8 @@ of these:
 * a write to ``TBL_CTRL`` while a command is busy
 * a write to a port register while that port's enable bit is set
 
-The checks are made in the setup phase. A read of a write-only register
+The checks are made in the setup phase, and ``pslverr_o`` is set in the
+access phase of the failing access only. A read of a write-only register
 returns zero without an error.
 
 The counter block at 0x400 holds 17 registers, ``ACCEPTED`` and one for each
@@ -135,6 +152,9 @@ an event two cycles after its input. A write of 1 to bit 0 of
 the cycle it is cleared is kept. The clear is registered in a copy of its own
 for each counter, so that no single register drives all 1,920 counter bits,
 and it chooses between the increment and the sum at the end of the path.
+Every counter reads as zero in the cycle after the clearing write, while the
+clear is being applied, so a read in the next transfer sees the counters
+cleared. An increment in that cycle is ordered after the read.
 
 =========================================  ===============================  ==================
 Input                                      Counter                          Interrupt
@@ -188,7 +208,16 @@ counters under random traffic, 3,000 cycles                every counter matches
 32-bit wrap of a port counter                              wraps
 ``COUNTER_CLEAR``                                          every counter zero
 each interrupt source, enables, W1C                        status, ``irq_o`` and clearing as specified
+write then read of each RW register, back to back          the written value, also after two writes in a row
+port enable, then a port register write at once            error and value kept, accepted once the enable clears
+``COMMIT``, then ``STATUS`` and a second ``COMMIT``        commit pending, second commit refused, a later shadow write
+                                                           stays out of the pending set
+``TBL_CTRL``, then status reads and a second start         busy, done and ``TBL_RDATA`` cleared, second start refused,
+                                                           command fields from the transfers just before
+W1C of ``IRQ_STATUS`` bits, each followed by a read        the cleared bit reads zero, ``irq_o`` low after the last
+``COUNTER_CLEAR``, then counter reads at once              zero, and a write of zero clears nothing
+errors among valid transfers, all back to back             ``pslverr_o`` in the failing transfer only
 reset with a command and a commit in flight                ``pready_o`` low, outputs low, reset values after
-access in the first cycle after reset, and held across it  zero wait states, correct data
-writes with setup in reset or in the first cycle after it  complete without an error and take effect
+reads and writes set up before, in and after a reset       one wait state when the access phase is held across the
+                                                           reset and none otherwise, correct data, writes take effect
 =========================================================  ====================================================================

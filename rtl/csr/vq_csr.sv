@@ -59,23 +59,23 @@ module vq_csr
     logic [15:0] udp_port;
   } port_regs_t;
 
-  // apb: ready from the first cycle after reset; read data, the error and the
-  // write decode are taken in the setup phase, so the access phase sees only
-  // registers and psel_i, penable_i and pwdata_i
+  // apb: ready from the first cycle after reset
   logic                 ready_q;
   logic                 access;
-  logic                 write;
-  logic                 write_q;
+  logic                 setup;
   logic                 error;
   logic                 error_q;
   vq_access_e           kind;
-  vq_csr_write_t        select_q;
+  vq_csr_write_t        strobe_d;
+  vq_csr_write_t        strobe_q;
   logic          [11:0] addr_q;
+  logic          [31:0] wdata_q;
   logic          [31:0] read_data;
   logic          [31:0] read_data_q;
 
   assign pready_o = ready_q;
   assign access = psel_i && penable_i && pready_o;
+  assign setup = psel_i && !access;
   assign kind = access_of(paddr_i);
 
   // control registers
@@ -116,29 +116,35 @@ module vq_csr
     end
   end
 
+  // A write is decided in its setup phase and its strobe registered, because
+  // APB always follows a setup phase with an access phase, which completes
+  // without wait states. penable_i then reaches only the strobe registers.
+  assign strobe_d = (setup && pwrite_i && !error) ? write_select(paddr_i) : '0;
+
+  // The address, data and read data registers load in every cycle, so that no
+  // APB input drives a wide enable. The access phase uses only what they took
+  // at the end of the setup phase. The error is kept to the access phase, so
+  // that pslverr_o is low whenever it is not sampled.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
       read_data_q <= '0;
       error_q <= 1'b0;
-      write_q <= 1'b0;
-      select_q <= '0;
+      strobe_q <= '0;
       addr_q <= '0;
+      wdata_q <= '0;
     end else begin
       ready_q <= 1'b1;
-      if (psel_i && !access) begin
-        read_data_q <= read_data;
-        error_q <= error;
-        write_q <= pwrite_i && !error;
-        select_q <= write_select(paddr_i);
-        addr_q <= paddr_i;
-      end
+      read_data_q <= read_data;
+      error_q <= setup && error;
+      strobe_q <= strobe_d;
+      addr_q <= paddr_i;
+      wdata_q <= pwdata_i;
     end
   end
 
-  assign write = access && write_q;
   assign pslverr_o = error_q;
-  assign prdata_o = read_data_q;
+  assign prdata_o  = read_data_q;
 
   // CTRL, interrupt enables and port registers
   logic       port_index;
@@ -153,22 +159,22 @@ module vq_csr
       irq_enable_q <= '0;
       port_q[0] <= '0;
       port_q[1] <= '0;
-    end else if (write) begin
-      if (select_q.ctrl) begin
-        ctrl_q <= pwdata_i[CTRL_W-1:0];
+    end else begin
+      if (strobe_q.ctrl) begin
+        ctrl_q <= wdata_q[CTRL_W-1:0];
       end
-      if (select_q.irq_enable) begin
-        irq_enable_q <= pwdata_i[IRQS-1:0];
+      if (strobe_q.irq_enable) begin
+        irq_enable_q <= wdata_q[IRQS-1:0];
       end
-      if (select_q.port) begin
+      if (strobe_q.port) begin
         unique case (port_offset)
           PORT_MAC_HI: begin
-            port_q[port_index].mac_addr[47:32] <= pwdata_i[15:0];
-            port_q[port_index].mac_filter <= pwdata_i[16];
+            port_q[port_index].mac_addr[47:32] <= wdata_q[15:0];
+            port_q[port_index].mac_filter <= wdata_q[16];
           end
-          PORT_MAC_LO: port_q[port_index].mac_addr[31:0] <= pwdata_i;
-          PORT_IP: port_q[port_index].ip_addr <= pwdata_i;
-          PORT_UDP: port_q[port_index].udp_port <= pwdata_i[15:0];
+          PORT_MAC_LO: port_q[port_index].mac_addr[31:0] <= wdata_q;
+          PORT_IP: port_q[port_index].ip_addr <= wdata_q;
+          PORT_UDP: port_q[port_index].udp_port <= wdata_q[15:0];
           default: ;
         endcase
       end
@@ -202,7 +208,7 @@ module vq_csr
   logic                load_q;
   logic                epoch_apply;
 
-  assign commit = write && select_q.commit && pwdata_i[0];
+  assign commit = strobe_q.commit && wdata_q[0];
   assign epoch_apply = epoch_wait_q && end_slot_i.kind != SLOT_EMPTY && end_slot_i.epoch;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -218,8 +224,8 @@ module vq_csr
       load_q <= 1'b0;
     end else begin
       load_q <= 1'b0;
-      if (write && select_q.shadow) begin
-        shadow_q <= cfg_write(shadow_q, addr_q[7:0], pwdata_i);
+      if (strobe_q.shadow) begin
+        shadow_q <= cfg_write(shadow_q, addr_q[7:0], wdata_q);
       end
       if (commit) begin
         pending_q <= shadow_q;
@@ -263,9 +269,9 @@ module vq_csr
   vq_csr_cmd u_cmd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .write_i       (write),
+      .write_i       (strobe_q.table_block),
       .write_addr_i  (addr_q),
-      .write_data_i  (pwdata_i),
+      .write_data_i  (wdata_q),
       .words_o       (table_words),
       .busy_o        (cmd_busy),
       .done_o        (cmd_done),
@@ -295,10 +301,26 @@ module vq_csr
     events[EVENT_RELOCATIONS] = 2'(relocation_i);
   end
 
+  // Counters read as zero in the cycle after the clearing write, while their
+  // clear is applied, so that the next transfer reads them cleared. An
+  // increment in that cycle is ordered after the read.
+  logic counter_clear;
+  logic counters_clearing_q;
+
+  assign counter_clear = strobe_q.counter_clear && wdata_q[0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counters_clearing_q <= 1'b0;
+    end else begin
+      counters_clearing_q <= counter_clear;
+    end
+  end
+
   vq_csr_counters u_counters (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (write && select_q.counter_clear && pwdata_i[0]),
+      .clear_i    (counter_clear),
       .slot_kind_i(end_slot_i.kind),
       .cause_i    (end_slot_i.cause),
       .event_i    (events),
@@ -325,7 +347,7 @@ module vq_csr
         port1_count_inc_i[PORT_FIFO_FULL] != '0;
     irq_set[IRQ_INIT_DONE] = init_done_i && !init_done_q;
     irq_set[IRQ_CMD_DONE] = cmd_done && !cmd_done_q;
-    irq_clear = (write && select_q.irq_status) ? pwdata_i[IRQS-1:0] : '0;
+    irq_clear = strobe_q.irq_status ? wdata_q[IRQS-1:0] : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,6 +406,8 @@ module vq_csr
   localparam int unsigned READ_SPACE = 384;
   localparam int unsigned LOW_WORDS = 16;
   localparam int unsigned HIGH_WORDS = READ_SPACE / LOW_WORDS;
+  localparam int unsigned COUNTER_ROW = int'(ADDR_MSG_COUNTERS[11:6]);
+  localparam int unsigned COUNTER_ROWS = COUNTER_WORDS / LOW_WORDS;
 
   logic [READ_SPACE-1:0][          31:0] read_words;
   logic [READ_SPACE-1:0]                 read_loose;
@@ -416,7 +440,8 @@ module vq_csr
 
   always_comb begin
     for (int i = 0; i < HIGH_WORDS; i++) begin
-      high_select[i] = paddr_i[11:6] == 6'(i);
+      high_select[i] = paddr_i[11:6] == 6'(i) &&
+          !(counters_clearing_q && i >= COUNTER_ROW && i < COUNTER_ROW + COUNTER_ROWS);
     end
     for (int i = 0; i < LOW_WORDS; i++) begin
       low_select[i] = paddr_i[5:2] == 4'(i);
@@ -439,12 +464,15 @@ module vq_csr
   `VQ_ASSERT(a_csr_apb_stable, clk_i, rst_ni,
              psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable
              ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
-  `VQ_ASSERT(a_csr_apb_setup, clk_i, rst_ni,
-             psel_i && !penable_i |=> psel_i && penable_i && $stable({pwrite_i, paddr_i}))
+  `VQ_ASSERT(a_csr_apb_setup, clk_i, rst_ni, psel_i && !penable_i |=> psel_i && penable_i && $stable
+                                             ({pwrite_i, paddr_i, pwdata_i, pstrb_i}))
   `VQ_ASSERT_NEVER(a_csr_epoch_unexpected, clk_i, rst_ni,
                    end_slot_i.kind != SLOT_EMPTY && end_slot_i.epoch && !epoch_wait_q)
-  `VQ_ASSERT(a_csr_addr_held, clk_i, rst_ni,
-             access |-> addr_q == paddr_i && write_q == (pwrite_i && !error_q))
+  `VQ_ASSERT(a_csr_error_in_access, clk_i, rst_ni, pslverr_o |-> access)
+  `VQ_ASSERT(a_csr_write_completes, clk_i, rst_ni, strobe_q != '0 |-> access && $onehot(strobe_q))
+  `VQ_ASSERT(
+      a_csr_setup_held, clk_i, rst_ni,
+      access |-> addr_q == paddr_i && wdata_q == pwdata_i && (strobe_q != '0) == (pwrite_i && !error_q))
   `VQ_ASSERT(a_csr_read_onehot, clk_i, rst_ni, psel_i |-> $onehot0(read_select))
   `VQ_ASSERT(a_csr_pending_stable, clk_i, rst_ni, commit_busy_q && !commit |=> $stable(pending_q))
   `VQ_ASSERT_KNOWN(a_csr_apb_known, clk_i, rst_ni, {

@@ -113,7 +113,7 @@ package vq_csr_pkg;
 
   localparam int unsigned IRQS = 7;
 
-  // writes decoded in the setup phase
+  // write strobes, decoded in the setup phase
   typedef struct packed {
     logic ctrl;
     logic irq_status;
@@ -122,6 +122,7 @@ package vq_csr_pkg;
     logic counter_clear;
     logic port;
     logic shadow;
+    logic table_block;
   } vq_csr_write_t;
 
   // words of each read block
@@ -252,6 +253,7 @@ package vq_csr_pkg;
     select.counter_clear = addr == ADDR_COUNTER_CLEAR;
     select.port = in_range(addr, ADDR_PORT0, 8);
     select.shadow = in_range(addr, ADDR_SHADOW, 26);
+    select.table_block = in_range(addr, ADDR_TBL_CTRL, 8);
     return select;
   endfunction
 

@@ -242,33 +242,77 @@ module tb_csr;
 
   // apb master
 
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
-    int waits;
-    @(negedge clk_i);
+  typedef struct {
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } apb_request_t;
+
+  typedef struct {
+    logic [31:0] rdata;
+    logic        err;
+  } apb_response_t;
+
+  // setup phase, driven at a falling edge
+  task automatic drive_setup(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                             input logic [3:0] strb = 4'hF);
     psel_i = 1'b1;
     penable_i = 1'b0;
     pwrite_i = write;
     paddr_i = addr;
-    pwdata_i = wdata;
+    pwdata_i = write ? wdata : '0;
     pstrb_i = write ? strb : 4'h0;
     pprot_i = 3'($urandom);
-    @(negedge clk_i);
+  endtask
+
+  // Access phase until pready_o, returning at the next falling edge with the
+  // bus still selected. Wait states are counted only outside reset.
+  task automatic complete_access(output logic [31:0] rdata, output logic err, output int waits);
     penable_i = 1'b1;
     waits = 0;
     forever begin
       @(posedge clk_i);
       if (pready_o) break;
-      waits++;
-      if (rst_ni && waits > APB_WAIT_MAX) begin
-        fail($sformatf("APB access to %03h took %0d wait states", addr, waits));
+      if (rst_ni) waits++;
+      if (waits > APB_WAIT_MAX) begin
+        fail($sformatf("APB access to %03h took %0d wait states", paddr_i, waits));
       end
     end
     rdata = prdata_o;
     err   = pslverr_o;
     @(negedge clk_i);
+  endtask
+
+  task automatic release_bus();
     psel_i = 1'b0;
     penable_i = 1'b0;
+    pwrite_i = 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    int waits;
+    @(negedge clk_i);
+    drive_setup(write, addr, wdata, strb);
+    @(negedge clk_i);
+    complete_access(rdata, err, waits);
+    release_bus();
+  endtask
+
+  // transfers with each setup phase in the cycle after the previous access
+  task automatic apb_burst(input apb_request_t requests[$], output apb_response_t responses[$]);
+    int waits;
+    responses.delete();
+    @(negedge clk_i);
+    foreach (requests[i]) begin
+      apb_response_t response;
+      drive_setup(requests[i].write, requests[i].addr, requests[i].wdata, requests[i].strb);
+      @(negedge clk_i);
+      complete_access(response.rdata, response.err, waits);
+      responses.push_back(response);
+    end
+    release_bus();
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
@@ -333,6 +377,13 @@ module tb_csr;
       commit_pending_seen = commit_pending_o;
     end
     pending_seen = cfg_pending_o;
+  end
+
+  // pslverr_o only in the completing cycle of an access
+  always @(posedge clk_i) begin
+    if (rst_ni && pslverr_o !== 1'b0 && !(psel_i && penable_i && pready_o)) begin
+      fail("pslverr_o high outside an access phase");
+    end
   end
 
   task automatic send_end_slot(input vq_slot_t s);
@@ -887,10 +938,217 @@ module tb_csr;
     $display("interrupts: done");
   endtask
 
+  // transfers in consecutive cycles, each with its expected response
+  typedef struct {
+    apb_request_t request;
+    bit           want_error;
+    bit           check_data;
+    logic [31:0]  want_data;
+  } apb_step_t;
+
+  function automatic apb_step_t write_step(input logic [11:0] addr, input logic [31:0] data,
+                                           input bit want_error = 1'b0,
+                                           input logic [3:0] strb = 4'hF);
+    apb_step_t step;
+    step.request = '{write: 1'b1, addr: addr, wdata: data, strb: strb};
+    step.want_error = want_error;
+    step.check_data = 1'b0;
+    step.want_data = '0;
+    return step;
+  endfunction
+
+  function automatic apb_step_t read_step(input logic [11:0] addr, input logic [31:0] want_data,
+                                          input bit want_error = 1'b0, input bit check_data = 1'b1);
+    apb_step_t step;
+    step.request = '{write: 1'b0, addr: addr, wdata: '0, strb: 4'h0};
+    step.want_error = want_error;
+    step.check_data = check_data && !want_error;
+    step.want_data = want_data;
+    return step;
+  endfunction
+
+  task automatic run_burst(input apb_step_t steps[$], input string what,
+                           output apb_response_t responses[$]);
+    apb_request_t requests[$];
+    foreach (steps[i]) requests.push_back(steps[i].request);
+    apb_burst(requests, responses);
+    foreach (steps[i]) begin
+      string transfer;
+      transfer = $sformatf(
+          "%s, transfer %0d (%s %03h)",
+          what,
+          i,
+          steps[i].request.write ? "write" : "read",
+          steps[i].request.addr
+      );
+      if (responses[i].err !== steps[i].want_error) begin
+        fail($sformatf("%s: pslverr %0b, want %0b", transfer, responses[i].err, steps[i].want_error
+             ));
+      end
+      if (steps[i].check_data && responses[i].rdata !== steps[i].want_data) begin
+        fail($sformatf("%s: reads %08h, want %08h", transfer, responses[i].rdata, steps[i].want_data
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_back_to_back();
+    apb_step_t            steps          [$];
+    apb_response_t        responses      [$];
+    vq_tbl_resp_t         table_responses[$];
+    vq_tbl_resp_t         response;
+    logic          [31:0] value;
+    logic          [31:0] active_skew;
+    vq_slot_t             s;
+
+    // a write and a read of the same register
+    foreach (regs[i]) begin
+      if (regs[i].kind != T_RW || regs[i].addr == 12'h008 || regs[i].addr == 12'h300) continue;
+      value = $urandom;
+      steps = '{write_step(regs[i].addr, value), read_step(regs[i].addr, value & regs[i].mask)};
+      run_burst(steps, {"write then read of ", regs[i].name}, responses);
+    end
+    steps = '{
+        write_step(12'h130, 32'h1111_1111),
+        write_step(12'h130, 32'h2222_2222),
+        read_step(12'h130, 32'h2222_2222)
+    };
+    run_burst(steps, "two writes then a read", responses);
+
+    // a port enable locks the port registers from the next transfer on
+    steps = '{
+        write_step(12'h04C, 32'h0000_1234),
+        write_step(12'h008, 32'h0000_0001),
+        read_step(12'h008, 32'h0000_0001),
+        write_step(12'h04C, 32'h0000_5678, 1'b1),
+        read_step(12'h04C, 32'h0000_1234),
+        write_step(12'h008, 32'h0000_0000),
+        write_step(12'h04C, 32'h0000_9ABC),
+        read_step(12'h04C, 32'h0000_9ABC)
+    };
+    run_burst(steps, "port lock", responses);
+
+    // a commit is pending from the next transfer, and a second one is refused
+    read_reg(12'h204, active_skew);
+    steps = '{
+        write_step(12'h104, 32'h0BAD_F00D),
+        write_step(12'h010, 32'h1),
+        read_step(12'h00C, 32'h3),
+        write_step(12'h010, 32'h1, 1'b1),
+        write_step(12'h104, 32'h0000_0777),
+        read_step(12'h204, active_skew),
+        read_step(12'h104, 32'h0000_0777)
+    };
+    run_burst(steps, "commit then STATUS", responses);
+    if (cfg_pending_o.skew_ns !== 32'h0BAD_F00D) fail("shadow write before a commit not pending");
+    while (!commit_pending_o) cycles(1);
+    s = '0;
+    s.kind = SLOT_EVENT;
+    s.epoch = 1'b1;
+    send_end_slot(s);
+    steps = '{read_step(12'h00C, 32'h1), read_step(12'h204, 32'h0BAD_F00D)};
+    run_burst(steps, "STATUS and ACTIVE after the epoch", responses);
+
+    // a command is busy from the next transfer and TBL_RDATA is cleared
+    cmd_ready_i = 1'b1;
+    write_reg(12'h300, 32'h0000_0083);
+    cycles(2);
+    response.valid = 1'b1;
+    response.data = '0;
+    response.data[31:0] = 32'hC0FF_EE01;
+    table_responses = '{response};
+    finish_command(table_responses);
+    cycles(CMD_TAIL_CYCLES + 2);
+    expect_reg(12'h340, 32'hC0FF_EE01, "TBL_RDATA0 before the next command");
+    cmd_ready_i = 1'b0;
+    steps = '{
+        write_step(12'h304, 32'h0000_0055),
+        write_step(12'h300, 32'h0000_0083),
+        read_step(12'h00C, 32'h5),
+        read_step(12'h320, 32'h1),
+        write_step(12'h300, 32'h0000_0001, 1'b1),
+        read_step(12'h300, 32'h0000_0083),
+        read_step(12'h340, 32'h0)
+    };
+    run_burst(steps, "TBL_CTRL then STATUS", responses);
+    if (!cmd_valid_o || cmd_o.op != CMD_TABLE_READ || cmd_o.index != 32'h55) begin
+      fail("command started back to back differs from the registers");
+    end
+    @(negedge clk_i);
+    cmd_ready_i = 1'b1;
+    @(negedge clk_i);
+    table_responses.delete();
+    finish_command(table_responses);
+    cycles(CMD_TAIL_CYCLES + 2);
+    steps = '{
+        read_step(12'h320, 32'h2),
+        write_step(12'h300, 32'h0000_0001),
+        read_step(12'h320, 32'h1),
+        read_step(12'h00C, 32'h5)
+    };
+    run_burst(steps, "TBL_CTRL after a completion", responses);
+    cycles(2);
+    finish_command(table_responses);
+    cycles(CMD_TAIL_CYCLES + 2);
+    expect_reg(12'h320, 32'h2, "TBL_STATUS after the second command");
+
+    // W1C, then the status in the next transfer
+    write_reg(12'h014, 32'h7F);
+    pulse(gap_i);
+    pulse(suspect_i);
+    cycles(2);
+    steps = '{
+        write_step(12'h018, 32'h3),
+        read_step(12'h014, 32'h3),
+        write_step(12'h014, 32'h1),
+        read_step(12'h014, 32'h2),
+        write_step(12'h014, 32'h2),
+        read_step(12'h014, 32'h0)
+    };
+    run_burst(steps, "W1C then IRQ_STATUS", responses);
+    if (irq_o) fail("irq_o high after every status bit was cleared");
+    write_reg(12'h018, 32'h0);
+
+    // a counter cleared in one transfer reads zero in the next
+    cycles(3);
+    steps = '{
+        read_step(12'h480, 32'h0, 1'b0, 1'b0),
+        write_step(12'h01C, 32'h1),
+        read_step(12'h480, 32'h0),
+        read_step(12'h4A4, 32'h0),
+        read_step(12'h504, 32'h0)
+    };
+    run_burst(steps, "COUNTER_CLEAR then a counter", responses);
+    if (responses[0].rdata == 32'h0) fail("GAPS zero before the clear, so the clear went unseen");
+    pulse(gap_i);
+    cycles(3);
+    steps = '{read_step(12'h480, 32'h1), write_step(12'h01C, 32'h0), read_step(12'h480, 32'h1)};
+    run_burst(steps, "COUNTER_CLEAR of zero then a counter", responses);
+
+    // errors in their own transfer only
+    steps = '{
+        write_step(12'h000, 32'h1, 1'b1),
+        read_step(12'h000, 32'h5651_5344),
+        read_step(12'h600, 32'h0, 1'b1),
+        write_step(12'h018, 32'h11, 1'b1, 4'b0111),
+        read_step(12'h018, 32'h0),
+        read_step(12'h00A, 32'h0, 1'b1),
+        write_step(12'h018, 32'h11),
+        read_step(12'h018, 32'h11),
+        write_step(12'h308, 32'h1, 1'b1),
+        write_step(12'h21C, 32'h1, 1'b1),
+        read_step(12'h010, 32'h0),
+        write_step(12'h018, 32'h0)
+    };
+    run_burst(steps, "errors", responses);
+    $display("back-to-back transfers: done");
+  endtask
+
   // pready low in reset, a full access in the first cycle after it, and reset in mid-command
   task automatic test_reset();
     logic [31:0] data;
     logic        err;
+    int          waits;
     accepted_any_i = 1'b1;
     write_reg(12'h100, 32'h1234);
     write_reg(12'h010, 32'h1);
@@ -902,10 +1160,7 @@ module tb_csr;
     rst_ni = 1'b0;
     accepted_any_i = 1'b0;
     init_done_i = 1'b0;
-    psel_i = 1'b1;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = 12'h000;
+    drive_setup(1'b0, 12'h000, '0);
     @(negedge clk_i);
     penable_i = 1'b1;
     repeat (5) begin
@@ -916,21 +1171,15 @@ module tb_csr;
       end
     end
     @(negedge clk_i);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
+    release_bus();
     rst_ni = 1'b1;
     // setup phase in the first cycle after reset
-    psel_i = 1'b1;
-    pwrite_i = 1'b0;
-    paddr_i = 12'h000;
+    drive_setup(1'b0, 12'h000, '0);
     @(negedge clk_i);
-    penable_i = 1'b1;
-    @(posedge clk_i);
-    if (!pready_o) fail("no zero-wait access in the first cycles after reset");
-    if (prdata_o !== 32'h5651_5344 || pslverr_o) fail("ID read after reset");
-    @(negedge clk_i);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
+    complete_access(data, err, waits);
+    release_bus();
+    if (waits != 0) fail("no zero-wait access in the first cycles after reset");
+    if (data !== 32'h5651_5344 || err) fail("ID read after reset");
     foreach (regs[i]) begin
       if (regs[i].kind != T_WO && regs[i].addr != 12'h00C) begin
         expect_reg(regs[i].addr, regs[i].reset, {"after reset ", regs[i].name});
@@ -941,80 +1190,81 @@ module tb_csr;
     $display("reset: done");
   endtask
 
-  // an access held in its access phase across reset completes once reset ends
-  task automatic test_access_across_reset();
-    logic [31:0] data;
-    int waited;
+  typedef enum int {
+    SETUP_BEFORE_RESET,
+    SETUP_IN_RESET,
+    SETUP_AFTER_RESET
+  } reset_setup_e;
+
+  // One transfer around a core reset. A transfer whose access phase is held
+  // across the reset completes in the second cycle after it, and one whose
+  // setup phase is the first cycle after it has no wait state.
+  task automatic access_around_reset(input bit write, input logic [11:0] addr,
+                                     input logic [31:0] wdata, input reset_setup_e setup,
+                                     output logic [31:0] rdata, input string what);
+    logic err;
+    int   waits;
+    int   want_waits;
     @(negedge clk_i);
-    psel_i = 1'b1;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    paddr_i = 12'h004;
-    @(negedge clk_i);
-    rst_ni = 1'b0;
-    penable_i = 1'b1;
-    cycles(3);
+    unique case (setup)
+      SETUP_BEFORE_RESET: begin
+        drive_setup(write, addr, wdata);
+        @(negedge clk_i);
+        rst_ni = 1'b0;
+        penable_i = 1'b1;
+        cycles(3);
+      end
+      SETUP_IN_RESET: begin
+        rst_ni = 1'b0;
+        @(negedge clk_i);
+        drive_setup(write, addr, wdata);
+        @(negedge clk_i);
+        penable_i = 1'b1;
+        cycles(2);
+      end
+      default: begin
+        rst_ni = 1'b0;
+        cycles(3);
+        drive_setup(write, addr, wdata);
+      end
+    endcase
     rst_ni = 1'b1;
-    waited = 0;
-    forever begin
-      @(posedge clk_i);
-      if (pready_o) break;
-      waited++;
+    want_waits = 1;
+    if (setup == SETUP_AFTER_RESET) begin
+      want_waits = 0;
+      @(negedge clk_i);
     end
-    if (prdata_o !== 32'h0001_0000) fail("held access read wrong data after reset");
-    @(negedge clk_i);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    $display("access held across reset: completed %0d cycles after release", waited);
+    complete_access(rdata, err, waits);
+    release_bus();
+    if (waits != want_waits) begin
+      fail($sformatf("%s: %0d wait states after reset, want %0d", what, waits, want_waits));
+    end
+    if (err) fail({what, ": pslverr"});
   endtask
 
-  // writes whose setup phase falls in reset or in the first cycle after it
-  task automatic test_write_across_reset();
-    @(negedge clk_i);
-    rst_ni = 1'b0;
-    @(negedge clk_i);
-    psel_i = 1'b1;
-    penable_i = 1'b0;
-    pwrite_i = 1'b1;
-    paddr_i = 12'h018;
-    pwdata_i = 32'hFFFF_FF55;
-    pstrb_i = 4'hF;
-    @(negedge clk_i);
-    penable_i = 1'b1;
-    cycles(2);
-    rst_ni = 1'b1;
-    forever begin
-      @(posedge clk_i);
-      if (pready_o) break;
-    end
-    if (pslverr_o) fail("write held across reset got an error");
-    @(negedge clk_i);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
-    expect_reg(12'h018, 32'h55, "IRQ_ENABLE written across reset");
+  // reads with the setup phase before, in and after reset
+  task automatic test_access_across_reset();
+    logic [31:0] data;
+    access_around_reset(1'b0, 12'h004, '0, SETUP_BEFORE_RESET, data, "read held across reset");
+    if (data !== 32'h0001_0000) fail("held access read wrong data after reset");
+    access_around_reset(1'b0, 12'h004, '0, SETUP_IN_RESET, data, "read set up in reset");
+    if (data !== 32'h0001_0000) fail("read set up in reset returned wrong data");
+    access_around_reset(1'b0, 12'h000, '0, SETUP_AFTER_RESET, data, "read set up after reset");
+    if (data !== 32'h5651_5344) fail("read set up after reset returned wrong data");
+    $display("access held across reset: done");
+  endtask
 
-    @(negedge clk_i);
-    rst_ni = 1'b0;
-    cycles(2);
-    @(negedge clk_i);
-    rst_ni = 1'b1;
-    psel_i = 1'b1;
-    pwrite_i = 1'b1;
-    paddr_i = 12'h018;
-    pwdata_i = 32'h0000_002A;
-    pstrb_i = 4'hF;
-    @(negedge clk_i);
-    penable_i = 1'b1;
-    forever begin
-      @(posedge clk_i);
-      if (pready_o) break;
-    end
-    if (pslverr_o) fail("write in the first cycle after reset got an error");
-    @(negedge clk_i);
-    psel_i = 1'b0;
-    penable_i = 1'b0;
-    pwrite_i = 1'b0;
+  // writes with the setup phase before, in and after reset
+  task automatic test_write_across_reset();
+    logic [31:0] unused;
+    access_around_reset(1'b1, 12'h018, 32'hFFFF_FF33, SETUP_BEFORE_RESET, unused,
+                        "write held across reset");
+    expect_reg(12'h018, 32'h33, "IRQ_ENABLE written with its access phase across reset");
+    access_around_reset(1'b1, 12'h018, 32'hFFFF_FF55, SETUP_IN_RESET, unused,
+                        "write set up in reset");
+    expect_reg(12'h018, 32'h55, "IRQ_ENABLE written with its setup phase in reset");
+    access_around_reset(1'b1, 12'h018, 32'h0000_002A, SETUP_AFTER_RESET, unused,
+                        "write in the first cycle after reset");
     expect_reg(12'h018, 32'h2A, "IRQ_ENABLE written in the first cycle after reset");
     $display("writes across reset: done");
   endtask
@@ -1062,6 +1312,7 @@ module tb_csr;
     test_commands();
     test_counters();
     test_interrupts();
+    test_back_to_back();
     test_reset();
     test_access_across_reset();
     test_write_across_reset();
