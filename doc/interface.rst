@@ -259,18 +259,34 @@ synchronizes a session, because its number may be older than messages that
 the session has already applied.
 
 A gap-open session stays gap-open until software resynchronizes it. A session
-resynchronization makes the session unsynchronized, sets its expected number
-to zero and clears its row of the session-symbol map. When the session is in
-sequence at the resynchronization, every symbol in its row is quarantined
-first, because a message lost just before the resynchronization would
-otherwise never open a gap. A gap-open session has quarantined its row
-already, and a resynchronization of it or of an unsynchronized session
-quarantines nothing. A symbol resynchronization leaves the map unchanged.
+resynchronization carries a start flag and a start number (see Table
+commands). The command data registers keep the values of earlier commands,
+so software must write the start flag for every session resynchronization.
+With the flag clear the resynchronization makes the session unsynchronized
+and sets its expected number to zero. With the flag set it puts the session
+in sequence with the start number as its expected number. Either form clears
+the session's row of the session-symbol map. When the session is in sequence
+at the resynchronization, every symbol in its row is quarantined first,
+because a message lost just before the resynchronization would otherwise
+never open a gap. A gap-open session has quarantined its row already, and a
+resynchronization of it or of an unsynchronized session quarantines nothing.
+A symbol resynchronization leaves the map unchanged.
 
-A copy of a message that is still on its way through the other port when its
-session is resynchronized is not a retransmission, so it synchronizes the
-session on its own number. The next live message then opens a gap, which
-quarantines the symbols of that copy.
+After a resynchronization with the start flag the session follows the table
+above as a session in sequence. A message below the start number is a
+duplicate, or a replay when its retransmission flag is set, a message equal
+to it is in sequence, and one above it opens a gap. Heartbeats are treated
+in the same way.
+
+A copy of a message that the session has already applied can still be on
+its way through the other port when the session is resynchronized. Such a
+copy is not a retransmission. After a resynchronization without the start
+flag it synchronizes the session on its own number and is applied a second
+time, and its symbols are quarantined only if a later live message opens a
+gap. A session carried on both ports must therefore be resynchronized with
+the start flag, and the start number must be above every number that the
+session has applied (the exchange's recovery point for the session is such
+a number). The late copy is then rejected as a duplicate.
 
 The block does no A/B feed arbitration. A session
 carried on both ports is deduplicated by sequence number, so a message lost on
@@ -634,6 +650,16 @@ unmapped address, a write to a read-only register, and a write with a strobe
 low complete with ``pslverr`` set and change nothing. Reads have no side
 effect. ``pready`` is low while the core is in reset.
 
+Outside reset every transfer completes without wait states. The block takes
+``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase.
+``pslverr`` is high in the access phase of a failing transfer and low at every
+other time. A write takes effect at the end of its access phase, so the next
+transfer sees it even when its setup phase follows at once. That holds for the
+written value, for the busy bits of a commit or table command that the write
+started, for cleared interrupt status bits and for cleared counters. A
+transfer whose access phase is held across a core reset completes in the
+second cycle after the reset.
+
 ==========  ===================  ====  ==========================================================
 Address     Name                 Type  Description
 ==========  ===================  ====  ==========================================================
@@ -777,7 +803,8 @@ until it has passed every unit, and the response is then in ``TBL_RDATA``.
 =========  =====================  ==========================================================
 Operation  Name                   Index and data
 =========  =====================  ==========================================================
-1          session resync         index: session
+1          session resync         index session, data 31:0 start number and 32 start
+                                  flag, other data bits ignored
 2          symbol resync          index: symbol
 3          table read             index and data by table, below
 4          table write            limits table only: index symbol, data 31:0 minimum

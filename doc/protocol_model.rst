@@ -10,9 +10,9 @@ fails on the first property that a model violates. The models are in
 =======================  ====================================  =========  ========
 Run                      Model and size                        States     Time
 =======================  ====================================  =========  ========
-``vq_session``           one session, two symbols, three       1,308,167  28 s
+``vq_session``           one session, two symbols, three       3,502,357  135 s
                          numbers, ports two deep
-``vq_session_pair``      two sessions sharing one symbol, two  1,893,813  97 s
+``vq_session_pair``      two sessions sharing one symbol, two  5,296,354  216 s
                          numbers, ports one deep
 ``vq_seq_pipe``          two sessions, two symbols, numbers    1,263,208  103 s
                          0 and 1
@@ -62,9 +62,17 @@ The model checks:
   and no symbol flagged (a liveness property), and no state is without a
   next step.
 
-The environment keeps one condition: a session is resynchronized only while
-no copy of its messages is in a port. Software may resynchronize any session
-in any state, and replays may arrive at any time.
+Software may resynchronize any session in any state, and replays may arrive
+at any time. A resynchronization with the start flag may also come while
+copies of the session's messages are in either port. Its start number is one
+above the last number that the block applied for the session, the lowest
+that the specification allows, or the exchange's next number. A
+resynchronization without the start flag is made only while no copy of the
+session's messages is in a port, as the specification's usage rule for a
+session carried on both ports requires. Cover statements check that a start
+resynchronization is reached from gap-open and from unsynchronized, and with
+a copy of an applied message still in a port, and a cover that is never hit
+fails the run.
 
 Under the earlier rules the model held only with two more conditions on
 software, and without them it found two counterexamples. In the first, a
@@ -79,11 +87,14 @@ directed phase of ``make test-seq`` (``lose_resync`` and ``resync_replay``),
 which fails with the earlier rules.
 
 Without the condition on copies in a port, the model finds a copy that
-arrives through the slower port after the resynchronization, synchronizes
-the session on its own number and is applied a second time. The next live
-message opens a gap and quarantines the copy's symbols, so the order is then
-covered, but not when the feed has ended. The specification states this
-case.
+arrives through the slower port after a resynchronization without the start
+flag, synchronizes the session on its own number and is applied a second
+time. With the start flag the same copy is below the start number and is
+rejected as a duplicate, and no message is applied twice. A start number
+equal to the last applied number fails the order check again, which is why
+the specification asks for a number above every applied one. Both failing
+versions were run by hand. The late-copy case with the start flag is the
+``start_dual`` phase of ``make test-seq``.
 
 Pipeline model
 --------------
@@ -156,6 +167,16 @@ What the models leave out
 * Sizes: the pane clamp is 5 panes in place of 16, widths are 0 to 2 and
   timestamps 0 to 13; sequence numbers do not wrap; sessions have one order
   key.
+* The session model gives a start number of one above the last applied
+  number or the exchange's next number, and no number between them. In the
+  run with two sessions a resynchronization with the start flag waits, like
+  one without it, until no copy of the session is in a port. With copies in
+  the ports that run was stopped after four minutes with most of its
+  liveness check still to do, on course for well over five. Its cover of
+  a start resynchronization with a copy in a port is taken out.
+* The sequencer pipeline model has only the resynchronization without the
+  start flag. The start number's path through the stage 1 bypass is
+  checked by ``make test-seq``.
 * The pane model takes
   rejected messages as empty slots, which they are to the pane stage, and
   raises and drops commit pending only in cycles of empty slots.

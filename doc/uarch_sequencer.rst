@@ -68,7 +68,10 @@ of any cause from the validator, and so does a retransmitted message to an
 unsynchronized session, which then stays unsynchronized. Only type code 6 is
 a heartbeat. A message of an unknown type is numbered like an event. A
 session resync with an index below 64 sets the record to unsynchronized with
-zero.
+zero, or, when bit 32 of its command data (the start flag) is set, to in
+sequence with bits 31:0 as the expected number. The stage 1 bypass carries
+that record, so a message of the session in the next slot is already judged
+against the start number.
 
 Map and quarantine
 ------------------
@@ -88,8 +91,8 @@ In stage 3, with a message that passes checks 1 to 10 called accepted:
   message's own symbol when that message is accepted;
 * an accepted event of a session that is gap-open after it quarantines its
   symbol;
-* a session resync writes a zero row, and when its session was in sequence
-  it first ORs the row into the quarantine vector;
+* a session resync of either form writes a zero row, and when its session
+  was in sequence it first ORs the row into the quarantine vector;
 * a symbol resync with an index below the symbol count clears the symbol's
   quarantine bit.
 
@@ -204,10 +207,13 @@ specification now close both, with no rule for software.
      - A retransmitted message never synchronizes a session. Stage 2 gives
        it ``REPLAY`` and writes no record.
 
-Copies of old messages still in flight on the slower port when a session is
-resynchronized are not retransmissions and can synchronize it in the same
-way. The next live message then opens a gap, which quarantines the symbols of
-the re-applied events, unless the feed has ended.
+Copies of applied messages still in flight on the slower port when a session
+is resynchronized are not retransmissions, and after a resync without the
+start flag they synchronize the session in the same way and are applied a
+second time. A resync with the start flag leaves the session in sequence at
+the start number, so such a copy is below it and is rejected as
+``DUPLICATE``. The specification requires the start flag for a session
+carried on both ports.
 
 Verification
 ------------
@@ -238,6 +244,16 @@ lose_resync               a session in sequence resynchronized after a lost mess
                           quarantined, and a gap-open session's resync quarantines nothing
 resync_replay             a replayed add and heartbeat after a resync are rejected as
                           ``REPLAY`` and leave the session unsynchronized
+start_dual                one session on both ports, port 1 two messages behind, resynced
+                          with the start flag at the next number: the copies on port 1 are
+                          duplicates, every number is applied once, and the row is
+                          quarantined
+clear_dual                the same lag with a resync without the start flag and a start
+                          number in the data: the late copy is applied a second time
+start_states              start resyncs from gap-open and unsynchronized quarantine nothing;
+                          then live and retransmitted messages below, at and above the
+                          start number, heartbeats, a resync in sequence, start numbers 0
+                          and 0xFFFFFFFF, two start resyncs in a row, an index out of range
 skew                      at, and one above, the limit; a 65-bit limit
 panes                     steps of 1, 2, 3, 15, 15 just below the clamp, 16 and far beyond, in
                           consecutive slots, after rephases, with earlier timestamps; 60
@@ -248,8 +264,8 @@ silence                   thirty seconds without traffic, a single far-future ti
 epochs                    a new allowance alone, a new width, new seeds, a new key mode, epochs
                           marked once, and a rephase in the slot after a restart
 random                    6,000 slots over 8 sessions and 24 symbols with gaps, duplicates,
-                          replays, rejects, resyncs, reads and commits, at pane widths of 32
-                          to 96 ns
+                          replays, rejects, resyncs of both forms (start numbers within 3 of
+                          the next number), reads and commits, at pane widths of 32 to 96 ns
 reset                     a reset with slots in flight, then a slot in the first cycle after
                           the sweep
 ========================  ======================================================================
@@ -258,10 +274,10 @@ All three runs pass. Each run takes under a second in the simulator, and
 the testbench also runs under Verilator.
 
 Synthesis of ``vq_sequencer`` at full size (``make synth-vq_sequencer``)
-gives 44,509 cells, 12,517 of them registers, and 16 register-file macros for
-the map. It meets the 1,739 ps clock at the slow corner with 43.5 ps of slack
-before layout, on a path of the pane stage from the pending width to the
-multiples. The low halves of the skew limit are added in quarters because a
-single 32-bit add missed the clock by 11 ps, and the differences to the pane
-end are carry-select subtractions because a plain 66-bit subtraction missed
-it by 130 ps.
+gives 45,049 cells, 12,517 of them registers, and 16 register-file macros for
+the map. It meets the 1,739 ps clock at the slow corner with 137.0 ps of slack
+before layout, on all paths and between registers alike, on a path of the
+pane stage from the pane end back to the pane end. The low halves of the skew
+limit are added in quarters because a single 32-bit add missed the clock by
+11 ps, and the differences to the pane end are carry-select subtractions
+because a plain 66-bit subtraction missed it by 130 ps.

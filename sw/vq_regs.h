@@ -133,6 +133,11 @@
 #define VQ_OP_TABLE_READ     3u
 #define VQ_OP_TABLE_WRITE    4u
 
+/* session resync: TBL_WDATA0 holds the start number, used when the start
+   flag in TBL_WDATA1 is set */
+#define VQ_RESYNC_START_WORD 1u
+#define VQ_RESYNC_START_FLAG (1u << 0)
+
 #define VQ_TABLE_LIMITS      0u
 #define VQ_TABLE_SESSION     1u
 #define VQ_TABLE_SYMBOL      2u

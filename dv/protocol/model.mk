@@ -5,11 +5,15 @@ MODEL_CFLAGS := -O2 -mcx16 -std=gnu11
 MODEL_RUMUR := rumur --deadlock-detection stuck
 
 # the session model runs twice: one session on two symbols, and two sessions
-# sharing one symbol
+# sharing one symbol. In the second run a start resync waits until no copy of
+# the session is in a port, which keeps it under five minutes, so the cover of
+# a start resync with a copy in a port is taken out there.
 MODEL_SESSION_PAIR := -e 's/^  SESSIONS: 1;/  SESSIONS: 2;/' \
   -e 's/^  SYMBOLS: 2;/  SYMBOLS: 1;/' \
   -e 's/^  LAST_SEQ: 3;/  LAST_SEQ: 2;/' \
-  -e 's/^  PORT_DEPTH: 2;/  PORT_DEPTH: 1;/'
+  -e 's/^  PORT_DEPTH: 2;/  PORT_DEPTH: 1;/' \
+  -e 's/^  START_WITH_COPIES: true;/  START_WITH_COPIES: false;/' \
+  -e '/cover "start resync with an applied copy in a port"/d'
 
 MODELS := vq_session vq_session_pair vq_seq_pipe vq_pane
 MODEL_TARGETS += $(addprefix model-,$(MODELS))
@@ -18,6 +22,7 @@ $(MODEL_DIR)/vq_session_pair.m: dv/protocol/vq_session.m
 	@mkdir -p $(MODEL_DIR)
 	sed $(MODEL_SESSION_PAIR) $< > $@
 	@grep -q '^  SESSIONS: 2;' $@ || { echo "model size substitution failed"; exit 1; }
+	@grep -q '^  START_WITH_COPIES: false;' $@ || { echo "model start substitution failed"; exit 1; }
 
 $(MODEL_DIR)/%.m: dv/protocol/%.m
 	@mkdir -p $(MODEL_DIR)

@@ -7,12 +7,14 @@ const
   MAX_QTY: 2;
   REPLAYS: 1;
   HEARTBEATS: 1;
+  START_WITH_COPIES: true;
 
 type
   session_t: scalarset(SESSIONS);
   symbol_t: scalarset(SYMBOLS);
   seq_t: 0..LAST_SEQ + 1;
   number_t: 1..LAST_SEQ;
+  start_t: 1..LAST_SEQ + 1;
   qty_t: 1..MAX_QTY;
   port_t: 0..1;
   fill_t: 0..PORT_DEPTH;
@@ -108,6 +110,20 @@ begin
   for p: port_t do
     for i: 0..PORT_DEPTH - 1 do
       if i < port[p].count & port[p].entry[i].session = s then
+        return true;
+      end;
+    end;
+  end;
+  return false;
+end;
+
+-- a copy of a message that the block has applied, still in a port
+function stale_copy(s: session_t): boolean;
+begin
+  for p: port_t do
+    for i: 0..PORT_DEPTH - 1 do
+      if i < port[p].count & port[p].entry[i].session = s & !port[p].entry[i].heartbeat
+         & !port[p].entry[i].retrans & port[p].entry[i].seq <= consumed[s] then
         return true;
       end;
     end;
@@ -354,24 +370,49 @@ end;
 
 -- software
 
+procedure quarantine_row(s: session_t);
+begin
+  -- a loss just before the resync would otherwise never show as a gap
+  if state[s] = IN_SEQ then
+    for x: symbol_t do
+      if row[s][x] then
+        quarantined[x] := true;
+      end;
+    end;
+  end;
+  for x: symbol_t do
+    row[s][x] := false;
+  end;
+end;
+
+-- without the start flag, only while no copy of the session is in a port
 ruleset s: session_t do
   rule "session resync"
     state[s] != UNSYNC & !in_flight(s)
   ==>
   begin
-    -- a loss just before the resync would otherwise never show as a gap
-    if state[s] = IN_SEQ then
-      for x: symbol_t do
-        if row[s][x] then
-          quarantined[x] := true;
-        end;
-      end;
-    end;
+    quarantine_row(s);
     state[s] := UNSYNC;
     expected[s] := 0;
-    for x: symbol_t do
-      row[s][x] := false;
-    end;
+  end;
+end;
+
+-- with the start flag, at any time; the start number is the lowest one that
+-- software may give, one above the last applied number, or the exchange's
+-- next number
+ruleset s: session_t; n: start_t do
+  rule "session resync with a start number"
+    n > consumed[s] & (n = consumed[s] + 1 | n = next_seq[s])
+    & (START_WITH_COPIES | !in_flight(s))
+  ==>
+  begin
+    cover "start resync with an applied copy in a port" stale_copy(s);
+    cover "start resync of a gap-open session" state[s] = GAP_OPEN;
+    cover "start resync of an unsynchronized session" state[s] = UNSYNC;
+    quarantine_row(s);
+    state[s] := IN_SEQ;
+    expected[s] := n;
+    collect();
   end;
 end;
 

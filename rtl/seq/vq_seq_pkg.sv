@@ -15,6 +15,14 @@ package vq_seq_pkg;
     logic [31:0]    expected;
   } vq_sess_rec_t;
 
+  // data of a session resync, low bits of the command data
+  typedef struct packed {
+    logic        start;
+    logic [31:0] number;
+  } vq_resync_t;
+
+  localparam int unsigned RESYNC_W = $bits(vq_resync_t);
+
   // pane arithmetic: multiples 0 to 2 x PANES - 2 of the pane width, and
   // pane ends one bit wider than a timestamp
   localparam int unsigned MULTS = 2 * PANES - 1;

@@ -134,12 +134,13 @@ module vq_sequencer
   end
 
   // stage 2: sequence rules
-  logic             s2_heartbeat;
-  logic             s2_sequenced;
-  logic             s2_resync;
-  logic             s2_gap;
-  vq_cause_e        s2_cause;
-  logic      [31:0] s2_expected_next;
+  logic              s2_heartbeat;
+  logic              s2_sequenced;
+  logic              s2_resync;
+  vq_resync_t        s2_resync_data;
+  logic              s2_gap;
+  vq_cause_e         s2_cause;
+  logic       [31:0] s2_expected_next;
 
   assign s2_session = session_of(
       s2_q.kind, s2_q.msg.session[SESSION_W-1:0], s2_q.cmd.index[SESSION_W-1:0]
@@ -149,6 +150,7 @@ module vq_sequencer
   assign s2_resync = command(
       s2_q.kind, s2_q.cmd.op, CMD_SESSION_RESYNC
   ) && s2_q.cmd.index < SESSIONS;
+  assign s2_resync_data = vq_resync_t'(s2_q.cmd.data[RESYNC_W-1:0]);
   assign s2_expected_next = s2_heartbeat ? s2_q.msg.seq : s2_next_seq_q;
 
   always_comb begin
@@ -175,6 +177,10 @@ module vq_sequencer
       end else begin
         s2_cause = s2_q.msg.retrans ? CAUSE_REPLAY : CAUSE_DUPLICATE;
       end
+    end else if (s2_resync && s2_resync_data.start) begin
+      record_d.state = SESS_IN_SEQ;
+      record_d.expected = s2_resync_data.number;
+      record_write = 1'b1;
     end else if (s2_resync) begin
       record_d.state = SESS_UNSYNC;
       record_d.expected = '0;
@@ -288,6 +294,13 @@ module vq_sequencer
   assign s3_session = session_of(
       s3_q.kind, s3_q.msg.session[SESSION_W-1:0], s3_q.cmd.index[SESSION_W-1:0]
   );
+
+  // record that a start resync in stage 3 has just written
+  vq_resync_t   s3_resync_data;
+  vq_sess_rec_t s3_start_record;
+
+  assign s3_resync_data  = vq_resync_t'(s3_q.cmd.data[RESYNC_W-1:0]);
+  assign s3_start_record = '{state: SESS_IN_SEQ, expected: s3_resync_data.number};
 
   // the row written in the cycle before is not yet in the ram's answer
   logic                 last_we_q;
@@ -456,6 +469,8 @@ module vq_sequencer
              s2_sequenced && s2_q.msg.retrans && s2_record_q.state == SESS_UNSYNC |-> !record_write)
   `VQ_ASSERT(a_seq_resp_with_slot, clk_i, rst_ni, tbl_resp_o.valid |-> slot_o.kind == SLOT_COMMAND)
   `VQ_ASSERT(a_seq_record_state, clk_i, rst_ni, record_write |-> record_d.state != 2'd3)
+  `VQ_ASSERT(a_seq_start_resync, clk_i, rst_ni,
+             s3_resync_q && s3_resync_data.start |-> records_q[s3_session] == s3_start_record)
   `VQ_ASSERT_KNOWN(a_seq_out_known, clk_i, rst_ni, {slot_o.kind, gap_o, accepted_any_o})
 
 endmodule

@@ -194,8 +194,13 @@ module tb_seq;
         CMD_SESSION_RESYNC: begin
           if (in.cmd.index < SESSIONS) begin
             if (m_state[in.cmd.index] == IN_SEQ) m_quarantine = m_quarantine | m_row[in.cmd.index];
-            m_state[in.cmd.index] = UNSYNC;
-            m_expected[in.cmd.index] = '0;
+            if (in.cmd.data[32]) begin
+              m_state[in.cmd.index] = IN_SEQ;
+              m_expected[in.cmd.index] = in.cmd.data[31:0];
+            end else begin
+              m_state[in.cmd.index] = UNSYNC;
+              m_expected[in.cmd.index] = '0;
+            end
             m_row[in.cmd.index] = '0;
           end
         end
@@ -232,6 +237,7 @@ module tb_seq;
   int unsigned     restarts_seen = 0;
   int unsigned     sketch_restarts_seen = 0;
   int unsigned     step_seen                [PANES+1];
+  int unsigned     applied                  [longint unsigned];
   longint unsigned last_busy = 0;
   logic            drive_enable = 1'b0;
   longint unsigned commit_clear_at = 0;
@@ -322,6 +328,8 @@ module tb_seq;
              ));
       cause_seen[b.cause]++;
       if (b.gap) gaps_seen++;
+      if (a.cause == CAUSE_NONE && a.msg.msg_type != MSG_HEARTBEAT)
+        applied[{a.msg.session, a.msg.seq}]++;
     end
     if (a.kind == SLOT_COMMAND && a.cmd != b.cmd) fail("command changed");
     if (a.pane != b.pane) fail($sformatf("pane %0d, expected %0d", a.pane, b.pane));
@@ -401,6 +409,22 @@ module tb_seq;
     s.cmd.table_id = table_id;
     s.cmd.index = index;
     s.cmd.data = {$urandom, $urandom, $urandom, $urandom};
+    if (op == CMD_SESSION_RESYNC) s.cmd.data[32] = 1'b0;
+    s.stream_time = now_ns;
+    send(s);
+  endtask
+
+  // session resync with the start flag; the other data bits are random
+  task automatic resync_start(input logic [31:0] session, input logic [31:0] number);
+    vq_slot_t s;
+    s = '0;
+    s.kind = SLOT_COMMAND;
+    s.cmd.op = CMD_SESSION_RESYNC;
+    s.cmd.table_id = vq_table_e'($urandom);
+    s.cmd.index = session;
+    s.cmd.data = {$urandom, $urandom, $urandom, $urandom};
+    s.cmd.data[32] = 1'b1;
+    s.cmd.data[31:0] = number;
     s.stream_time = now_ns;
     send(s);
   endtask
@@ -814,6 +838,149 @@ module tb_seq;
     if (m_quarantine[47]) fail("replay case quarantined");
   endtask
 
+  // every number of a range applied exactly once at the sequencer's output
+  task automatic expect_applied_once(input int unsigned session, input logic [31:0] first,
+                                     input logic [31:0] last);
+    for (logic [32:0] n = 33'(first); n <= 33'(last); n++) begin
+      longint unsigned key = {8'(session), n[31:0]};
+      int unsigned times = applied.exists(key) ? applied[key] : 0;
+      if (times != 1) fail($sformatf("session %0d seq %0d applied %0d times", session, n, times));
+    end
+  endtask
+
+  // one session on both ports, port 1 two messages behind; a start resync at
+  // the recovery point while port 1 still holds copies of applied messages
+  task automatic phase_start_dual();
+    vq_slot_t m;
+    now_ns = 64'd6_500_000;
+    for (int n = 1; n <= 4; n++) begin
+      m = event_slot(MSG_ADD, 24, n, 32 + n, now_ns);
+      m.port = 1'b0;
+      send(m);
+      if (n >= 3) begin
+        m = event_slot(MSG_ADD, 24, n - 2, 30 + n, now_ns);
+        m.port = 1'b1;
+        send(m);
+      end
+    end
+    resync_start(24, 5);
+    for (int n = 3; n <= 6; n++) begin
+      if (n >= 5) begin
+        m = event_slot(MSG_ADD, 24, n, 32 + n, now_ns);
+        m.port = 1'b0;
+        send(m);
+      end
+      m = event_slot(MSG_ADD, 24, n, 32 + n, now_ns);
+      m.port = 1'b1;
+      send(m);
+      if (n == 3) read_session(24);
+    end
+    read_session(24);
+    read_symbol(33);
+    read_symbol(37);
+    drain();
+    expect_state(24, IN_SEQ, 7);
+    expect_applied_once(24, 1, 6);
+    if (!m_quarantine[33] || !m_quarantine[36] || m_quarantine[37])
+      fail("start resync in sequence did not quarantine its row alone");
+  endtask
+
+  // the flag-clear form with the same lag: the late copy synchronizes the
+  // session and is applied again, and the start number bits are ignored
+  task automatic phase_clear_dual();
+    vq_slot_t m;
+    now_ns = 64'd6_600_000;
+    for (int n = 1; n <= 3; n++) begin
+      m = event_slot(MSG_ADD, 30, n, 21 + n, now_ns);
+      m.port = 1'b0;
+      send(m);
+    end
+    command(CMD_SESSION_RESYNC, TBL_SESSION, 30);
+    m = event_slot(MSG_ADD, 30, 3, 24, now_ns);
+    m.port = 1'b1;
+    send(m);
+    read_session(30);
+    drain();
+    expect_state(30, IN_SEQ, 4);
+    if (applied[{8'd30, 32'd3}] != 2) fail("flag-clear resync changed");
+  endtask
+
+  // start resyncs from gap-open and unsynchronized quarantine nothing; the
+  // rules then hold around the start number
+  task automatic phase_start_states();
+    now_ns = 64'd6_700_000;
+    // from gap-open
+    add(25, 1, 14, now_ns);
+    add(25, 3, 15, now_ns);  // gap
+    command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 14);
+    command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 15);
+    resync_start(25, 100);
+    add(25, 99, 16, now_ns);  // live below: duplicate, in the next slot
+    read_session(25);
+    read_symbol(14);
+    read_symbol(15);
+    send(event_slot(MSG_ADD, 25, 98, 16, now_ns, 1'b1));  // replay
+    send(event_slot(MSG_ADD, 25, 100, 17, now_ns, 1'b1));  // retransmitted, equal: in sequence
+    add(25, 101, 18, now_ns);
+    read_symbol(17);
+    add(25, 103, 19, now_ns);  // gap quarantines the row since the resync
+    read_symbol(16);
+    read_symbol(17);
+    read_symbol(18);
+    read_session(25);
+    drain();
+    expect_state(25, GAP, 104);
+    if (m_quarantine[14] || m_quarantine[15] || m_quarantine[16] || !m_quarantine[17]
+        || !m_quarantine[19])
+      fail("gap-open start resync off its plan");
+
+    // from unsynchronized, after a flag-clear resync has quarantined the row
+    add(26, 7, 25, now_ns);
+    command(CMD_SESSION_RESYNC, TBL_SESSION, 26);
+    command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 25);
+    resync_start(26, 200);
+    read_symbol(25);
+    beat(26, 199, now_ns);  // heartbeat below: duplicate
+    beat(26, 200, now_ns);  // at the start number
+    send(event_slot(MSG_CANCEL, 26, 199, 26, now_ns, 1'b1));  // replay
+    add(26, 200, 26, now_ns);
+    add(26, 200, 26, now_ns);  // duplicate of the first after the resync
+    beat(26, 203, now_ns);  // heartbeat gap
+    read_symbol(26);
+    read_session(26);
+    drain();
+    expect_state(26, GAP, 203);
+    if (m_quarantine[25] || !m_quarantine[26]) fail("unsynchronized start resync off its plan");
+
+    // from in sequence the row is quarantined first, as without the flag
+    add(27, 1, 27, now_ns);
+    resync_start(27, 1000);
+    add(27, 2, 28, now_ns);  // live below the start number
+    read_symbol(27);
+    read_symbol(28);
+    read_session(27);
+    drain();
+    expect_state(27, IN_SEQ, 1000);
+    if (!m_quarantine[27] || m_quarantine[28]) fail("in-sequence start resync off its plan");
+
+    // start numbers at both ends of the range, back to back with a resync
+    resync_start(28, 32'hFFFF_FFFF);
+    add(28, 32'hFFFF_FFFF, 29, now_ns);
+    add(28, 32'd0, 29, now_ns);  // expected wrapped
+    resync_start(29, 32'd0);
+    resync_start(29, 32'd10);  // a second start resync replaces the first
+    add(29, 32'd0, 39, now_ns);  // now below
+    add(29, 32'd10, 39, now_ns);
+    resync_start(SESSIONS + 2, 5);  // out of range: nothing
+    read_session(28);
+    read_session(29);
+    drain();
+    expect_state(28, IN_SEQ, 1);
+    expect_state(29, IN_SEQ, 11);
+    if (cause_seen[CAUSE_DUPLICATE] == 0 || cause_seen[CAUSE_REPLAY] == 0)
+      fail("start resync rejects not seen");
+  endtask
+
   // random traffic over a few sessions and symbols
   task automatic phase_random(input int unsigned slots);
     logic [63:0] t;
@@ -851,7 +1018,8 @@ module tb_seq;
              cause
              ));
       end else if (r < 73) begin
-        command(CMD_SESSION_RESYNC, TBL_SESSION, s);
+        if ($urandom % 2 == 0) command(CMD_SESSION_RESYNC, TBL_SESSION, s);
+        else resync_start(s, next_seq[s] + 32'($urandom % 7) - 32'd3);
       end else if (r < 76) begin
         command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, $urandom % 24);
       end else if (r < 80) begin
@@ -886,29 +1054,35 @@ module tb_seq;
 
     do_reset();
     direct_load(6_250_000, 1_000_000);
-    $display("phase rules at %0d", cycle);
+    $display("phase rules at %0d, %0d errors before", cycle, errors);
     phase_rules();
-    $display("phase numbered at %0d", cycle);
+    $display("phase numbered at %0d, %0d errors before", cycle, errors);
     phase_numbered();
-    $display("phase quarantine at %0d", cycle);
+    $display("phase quarantine at %0d, %0d errors before", cycle, errors);
     phase_quarantine();
-    $display("phase back_to_back at %0d", cycle);
+    $display("phase back_to_back at %0d, %0d errors before", cycle, errors);
     phase_back_to_back();
-    $display("phase dual_feed at %0d", cycle);
+    $display("phase dual_feed at %0d, %0d errors before", cycle, errors);
     phase_dual_feed();
-    $display("phase lose_resync at %0d", cycle);
+    $display("phase lose_resync at %0d, %0d errors before", cycle, errors);
     phase_lose_resync();
-    $display("phase resync_replay at %0d", cycle);
+    $display("phase resync_replay at %0d, %0d errors before", cycle, errors);
     phase_resync_replay();
-    $display("phase skew at %0d", cycle);
+    $display("phase start_dual at %0d, %0d errors before", cycle, errors);
+    phase_start_dual();
+    $display("phase clear_dual at %0d, %0d errors before", cycle, errors);
+    phase_clear_dual();
+    $display("phase start_states at %0d, %0d errors before", cycle, errors);
+    phase_start_states();
+    $display("phase skew at %0d, %0d errors before", cycle, errors);
     phase_skew();
-    $display("phase panes at %0d", cycle);
+    $display("phase panes at %0d, %0d errors before", cycle, errors);
     phase_panes();
-    $display("phase silence at %0d", cycle);
+    $display("phase silence at %0d, %0d errors before", cycle, errors);
     phase_silence();
-    $display("phase epochs at %0d", cycle);
+    $display("phase epochs at %0d, %0d errors before", cycle, errors);
     phase_epochs();
-    $display("phase random at %0d", cycle);
+    $display("phase random at %0d, %0d errors before", cycle, errors);
     phase_random(6000);
 
     // reset with slots in flight, then a slot in the first cycle it allows
