@@ -30,7 +30,7 @@ builds in the simulator and in Verilator (``--timing --assert``) alike.
      - one MAC port: own clock, own reset, frame files sent beat by beat, message ends recorded for latency
    * - ``vq_tb_apb``
      - ``vq_tb_apb.sv``
-     - APB4 master with read and write tasks
+     - APB4 master with read and write tasks, transfers back to back, and assertions of the APB4 rules on both sides of the bus
    * - ``vq_tb_dma``
      - ``vq_tb_dma.sv``
      - record sink with programmable backpressure, AXI4-Stream rule checks and record capture
@@ -97,6 +97,11 @@ The testbench fails the run on any of the following:
 * a script line that does not parse, a missing frame file, or a script
   without ``END``
 * an unknown ``pslverr``, unknown read data or an unknown interrupt outside
+  reset
+* an APB4 rule broken on either side of the bus: an access phase that does not
+  follow a setup phase, a request that changes before the transfer completes,
+  ``pready`` or ``prdata`` unknown in an access phase, ``pslverr`` unknown at
+  completion or high outside an access phase, or ``pready`` high during core
   reset
 * a DMA beat that changes or is withdrawn before it is taken, ``tkeep`` not
   all ones, ``tvalid`` high during core reset, or a record whose length
@@ -224,6 +229,9 @@ Tests
    * - ``throughput_full``
      - ``throughput`` at full size (117,964 orders)
      - throughput target at full size
+   * - ``apb_stress``
+     - APB at its fastest legal rate while both ports carry traffic: writes each followed at once by a read of the same register, a commit and a second commit that is refused, ``STATUS`` read until the commit is applied at the next pane advance, table commands followed at once by ``STATUS``, ``TBL_STATUS`` and ``TBL_RDATA`` reads, interrupt enable, status and clear in consecutive transfers, counter reads, unmapped addresses and writes to read-only registers, then a random mix of these with idle gaps of 0 to 20 cycles. After a drain, counters read in the transfer after ``COUNTER_CLEAR``, a port register written in the transfer after its enable is set, and a table command refused while a symbol resynchronization waits for the scrubber
+     - APB interface, register map, configuration commit
 
 Cover points
 ------------

@@ -17,6 +17,7 @@ from vq_model import (  # noqa: E402
 )
 
 READ_LAG = 400
+PORT_COUNT_LEAD = 40
 STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 4
@@ -823,12 +824,142 @@ class Checker:
             self.fail(f"{tally['undecided']} adds that the window's timing leaves free are not decided by "
                       f"an OVERFLOW_FULL read")
 
+    # reads made while traffic runs
+    def watch_live(self):
+        """Keeps the register view before every merge-log entry when the script
+        has live reads, because such a read may see any state of the last
+        READ_LAG cycles."""
+        self.live_reads = None
+        with open(self.path("stim.txt")) as handle:
+            wanted = [int(line.split()[1], 16) for line in handle if line.startswith("APBL ")]
+        if not wanted:
+            return
+        self.live_reads, self.live_summary = parse_live(self.path("apb_live.log"))
+        if [read[2] for read in self.live_reads] != wanted:
+            raise LogError(f"apb_live.log has {len(self.live_reads)} reads, stim.txt {len(wanted)} APBL lines")
+        self.live_addrs = sorted(set(wanted) | {0x014, 0x018})
+        self.live_views = []
+        process = self.process
+
+        def watched(position, entry):
+            self.live_views.append(self.live_view())
+            process(position, entry)
+
+        self.process = watched
+
+    def live_view(self):
+        return {addr: self.model.apb_read(addr) for addr in self.live_addrs}
+
+    def check_live(self):
+        if self.live_reads is None:
+            return
+        views = self.live_views + [self.live_view()]
+        cycles = [entry[1] for entry in self.entries]
+        written = {}
+        for position, entry in enumerate(self.entries):
+            if entry[0] == "A":
+                written.setdefault(entry[2], []).append((entry[1], position, entry[3]))
+
+        def last_write(addrs, cycle):
+            """Position after the latest write to one of addrs before cycle, its cycle and data."""
+            best = (0, -1, 0)
+            for addr in addrs:
+                entries = written.get(addr, [])
+                at = bisect.bisect_left(entries, (cycle,)) - 1
+                if at >= 0 and entries[at][1] + 1 > best[0]:
+                    best = (entries[at][1] + 1, entries[at][0], entries[at][2])
+            return best
+
+        checked = ranged = unchecked = 0
+        last_value = {}
+        done_after = None
+        for setup, done, addr, data, error, irq in self.live_reads:
+            where = f"APB live read cycle {done} {register_name(addr)}"
+            last = bisect.bisect_left(cycles, done)
+            first = bisect.bisect_left(cycles, done - READ_LAG)
+            expected, expected_error = views[last][addr]
+            if error != expected_error:
+                self.fail(f"{where}: error {error}, model {expected_error}", "live")
+                continue
+            command_at, _, command = last_write((0x300,), done)
+            if addr == 0x320 and data & 3 == 2:
+                done_after = command_at
+            if 0x340 <= addr <= 0x35C:
+                # the response is defined once the command is seen done, for reads, and
+                # as zero for resynchronizations; the model keeps the last response for both
+                if done_after == command_at and command & 7 in (1, 2, 3) and not error:
+                    if command & 7 != 3:
+                        expected = 0
+                    checked += 1
+                    if data != expected:
+                        self.fail(f"{where}: {data:08x} after the command was seen done, model {expected:08x}",
+                                  "live")
+                else:
+                    unchecked += 1
+                continue
+            if error:
+                checked += 1
+                continue
+            for mask, resets in live_fields(addr):
+                if resets is None:
+                    if data & mask != expected & mask:
+                        self.fail(f"{where}: {data & mask:08x} under mask {mask:08x}, model {expected & mask:08x}",
+                                  "live")
+                    continue
+                start = max(first, last_write(resets, done)[0])
+                values = [views[position][addr][0] & mask for position in range(start, last + 1)]
+                if 0x500 <= addr <= 0x57C:
+                    # the core counts a message as it reads it, a few cycles before the merge
+                    port, index = divmod((addr - 0x500) // 4, 16)
+                    ahead = bisect.bisect_left(cycles, done + PORT_COUNT_LEAD)
+                    values += [views[position][addr][0] for position in range(last + 1, ahead + 1)]
+                    low, high = min(values), max(values) + self.slack[port][index]
+                    if not low <= data <= high:
+                        self.fail(f"{where}: {data}, model {low} to {high} from {READ_LAG} cycles before "
+                                  f"to {PORT_COUNT_LEAD} after", "live")
+                elif data & mask not in values:
+                    shown = sorted(set(values))
+                    shown = " ".join(f"{value:08x}" for value in shown) if len(shown) < 5 \
+                        else f"{shown[0]:08x} to {shown[-1]:08x}"
+                    self.fail(f"{where}: {data & mask:08x} under mask {mask:08x}, model {shown} "
+                              f"since cycle {cycles[start - 1] if start else 0}", "live")
+                if len(set(values)) > 1:
+                    ranged += 1
+            if 0x400 <= addr <= 0x57C:
+                cleared = last_write((0x01C,), done)[0]
+                before, since = last_value.get(addr, (0, cleared))
+                if since == cleared and data < before:
+                    self.fail(f"{where}: {data} is below the {before} read before", "live")
+                last_value[addr] = (data, cleared)
+            checked += 1
+
+            # the interrupt output, once the last enable or status write has had time to reach it
+            _, write_cycle, _ = last_write((0x014, 0x018), done)
+            if done - write_cycle >= 4:
+                start = max(first, last_write((0x014, 0x018), done)[0])
+                levels = {int(views[position][0x014][0] & views[position][0x018][0] != 0)
+                          for position in range(start, last + 1)}
+                if irq not in levels:
+                    self.fail(f"{where}: irq_o {irq}, model {' or '.join(map(str, sorted(levels)))}", "live")
+
+        transfers, back_to_back, waits, held = self.live_summary
+        needed = int(stimulus_targets(self.directory).get("back_to_back", 1))
+        if back_to_back < needed:
+            self.fail(f"{back_to_back} APB transfers started right after the one before, the test needs {needed}")
+        if waits and not self.stimulus.events:
+            self.fail(f"{waits} APB wait cycles where no reset was made, and the specification allows none")
+        self.note(f"APB: {transfers} transfers, {back_to_back} back to back, {waits} wait cycles, "
+                  f"pslverr high outside a completing access in {held} cycles")
+        self.note(f"APB live reads: {checked} checked ({ranged} against more than one model state), "
+                  f"{unchecked} TBL_RDATA reads before the command was seen done or after a write command")
+
     def check(self):
         try:
             self.load()
             self.place_resets()
             self.time_frames()
             self.align()
+            self.watch_live()
             self.run()
         except (LogError, ingest.FrameFileError, ingest.StimError, OSError) as error:
             self.fail(str(error))
@@ -839,8 +970,48 @@ class Checker:
         self.check_records()
         self.check_latency()
         self.check_sketch()
+        self.check_live()
         self.report_table()
         self.report_window()
+
+
+def parse_live(path):
+    """Reads made while traffic runs (R lines) and the transfer counts (S line)."""
+    reads = []
+    summary = None
+    name = os.path.basename(path)
+    for number, parts in read_lines(path):
+        where = f"{name}:{number}"
+        try:
+            if parts[0] == "R" and len(parts) == 7 and parts[5] in ("0", "1") and parts[6] in ("0", "1"):
+                reads.append((hex_field(parts[1], 16, where), hex_field(parts[2], 16, where),
+                              hex_field(parts[3], 3, where), hex_field(parts[4], 8, where),
+                              int(parts[5]), int(parts[6])))
+            elif parts[0] == "S" and len(parts) == 5:
+                summary = tuple(int(part) for part in parts[1:])
+            else:
+                raise ValueError
+        except (ValueError, IndexError):
+            raise LogError(f"{where}: cannot parse '{' '.join(parts)}'") from None
+    if summary is None:
+        raise LogError(f"{name} has no transfer counts")
+    return reads, summary
+
+
+def live_fields(addr):
+    """Fields of a register read during traffic, each with the writes after
+    which its value is certain, or None where only writes change it."""
+    if addr == 0x00C:
+        return [(0x1, None), (0x2, (0x010,)), (0x4, (0x300,))]
+    if addr == 0x320:
+        return [(0x3, (0x300,))]
+    if addr == 0x014:
+        return [(MASK32, (0x014,))]
+    if 0x200 <= addr <= 0x264:
+        return [(MASK32, (0x010,))]
+    if 0x400 <= addr <= 0x4A8 or 0x500 <= addr <= 0x57C:
+        return [(MASK32, (0x01C,))]
+    return [(MASK32, None)]
 
 
 def stimulus_targets(directory):

@@ -202,8 +202,12 @@ class Script:
     def set_limits(self, symbol, low, high, quantity):
         self.table(OP_WRITE, TABLE_LIMITS, symbol, (low, high, quantity))
 
-    def session_resync(self, session):
-        self.table(OP_SESSION_RESYNC, TABLE_SESSION, session)
+    def session_resync(self, session, start=None):
+        """Without a start number the session becomes unsynchronized. The data
+        words are always written, because a table read may have left bit 0 of
+        the second one set, which would read as the start flag."""
+        words = (0, 0) if start is None else (start & MASK32, 1)
+        self.table(OP_SESSION_RESYNC, TABLE_SESSION, session, words)
 
     def symbol_resync(self, symbol):
         self.table(OP_SYMBOL_RESYNC, TABLE_SYMBOL, symbol)
@@ -1576,6 +1580,75 @@ def test_resync_loss(g):
                  alerts=[(trader, 12), (trader, 13)])
 
 
+def lagging_pair(g, frames, lag_frames, gap, lost=None, before=(), keep=0):
+    """The same frames on both ports, port 1 starting lag_frames frames behind
+    port 0 and after the frames before. Port 1 holds back its last keep frames,
+    which are returned with the length of port 0's share in MAC cycles."""
+    lead, late = g.ports
+    begin = lead.position
+    for index, msgs in enumerate(frames):
+        lead.frame(msgs, gap=gap, fault="ip_checksum" if index == lost else None)
+    length = lead.position - begin
+    late.position = max(late.position, begin)
+    for msgs in before:
+        late.frame(msgs, gap=gap)
+    late.idle(length * lag_frames // len(frames))
+    for index, msgs in enumerate(frames[:len(frames) - keep]):
+        late.frame(msgs, gap=gap, fault="ip_checksum" if index == lost else None)
+    g.send()
+    return length, frames[len(frames) - keep:]
+
+
+@test
+def test_resync_inflight(g):
+    clean_setup(g, RATE_ON=5, RATE_OFF=2)
+    feed = g.feed
+    script = g.script
+
+    # restart at the next number while the lagging port still carries copies
+    session = feed.session(40, range(6), range(8))
+    length, held = lagging_pair(g, copies(g, [session], 12, 3), 5, 40, keep=2)
+    script.wait(length * MAC_PS // CORE_PS + 150)
+    start = session.seq
+    script.session_resync(40, start)
+
+    # two copies held back arrive after the command whatever the timing
+    lagging_pair(g, copies(g, [session], 10, 3), 1, 40, before=held)
+    g.drain()
+    g.notes.append(f"session 40 restarted at {start:08x}")
+    script.table_read(TABLE_SESSION, 40)
+    script.counters()
+
+    # a loss on both ports leaves the session gap-open, and it restarts at a later number
+    session = feed.session(41, range(8, 14), range(8, 16))
+    lagging_pair(g, copies(g, [session], 8, 3), 2, 40, lost=3)
+    g.drain()
+    script.table_read(TABLE_SESSION, 41)
+    for symbol in session.symbols:
+        script.symbol_resync(symbol)
+        feed.forget_symbol(symbol)
+    feed.skip(session, 3)
+    script.session_resync(41, session.seq)
+    script.table_read(TABLE_SESSION, 41)
+    for symbol in session.symbols:
+        script.table_read(TABLE_SYMBOL, symbol)
+    lagging_pair(g, copies(g, [session], 8, 3), 2, 40)
+    g.drain()
+
+    # without the flag, on one port, after a read that leaves bit 0 of the flag word set
+    session = feed.session(42, range(16, 22), range(16, 24))
+    g.stream(0, [session], 30, per_frame=(3, 8), limit=40)
+    g.drain()
+    script.table_read(TABLE_ORDER, 0, (1, 41))
+    script.session_resync(42)
+    script.table_read(TABLE_SESSION, 42)
+    feed.skip(session, 1000)
+    g.stream(0, [session], 30, per_frame=(3, 8), limit=40)
+    g.drain()
+    g.read_state(sessions=(40, 41, 42), symbols=range(24), participants=range(24),
+                 alerts=range(24))
+
+
 def bucket_tuple(key, bits):
     return tuple(((key * WAY_MULTIPLIERS[way]) & MASK32) >> (32 - bits) for way in range(WAYS))
 
@@ -1820,6 +1893,209 @@ def test_throughput(g, preload_fraction=0.9, frames=100):
     g.notes.append("target relocating_percent 10")
     g.read_state(sessions=range(16), symbols=range(0, g.size["symbols"], 4), participants=(),
                  orders=6, levels=False)
+
+
+@test
+def test_apb_stress(g):
+    """APB at its fastest legal rate, with traffic on both ports throughout."""
+    g.notes.append("target back_to_back 400")
+    clean_setup(g, PANE_NS=2_000_000, SKEW_NS=50_000_000, CLASS_ENABLE=0)
+    script = g.script
+    rng = g.rng
+    symbols = range(8)
+    participants = range(16)
+    sessions = [g.feed.session(number, symbols, participants) for number in range(8)]
+    pane = g.config["PANE_NS"]
+    shadows = [name for name in CONFIG if name not in ("PANE_NS", "SKEW_NS", "CLASS_ENABLE")]
+    status_reads = (STATUS, TBL_STATUS, IRQ_STATUS)
+    counter_reads = [0x400, 0x424, 0x480, 0x4A4, 0x4A8, 0x500, 0x504, 0x540, 0x544]
+    unmapped = [0x002, 0x020, 0x03C, 0x060, 0x0FC, 0x11C, 0x168, 0x21C, 0x268, 0x308, 0x324,
+                0x360, 0x444, 0x4AC, 0x580, 0x600, 0x7FC, 0xFFC]
+    read_only = [ID, VERSION, STATUS, TBL_STATUS, TBL_RDATA, TBL_RDATA + 0x1C, 0x200, 0x264,
+                 0x400, 0x480, 0x500, 0x57C]
+
+    def live(addr):
+        script.add(f"APBL {addr:03x}", 3)
+
+    def gap():
+        cycles = rng.choice((0, 0, 0, 1, 2, 3, rng.randint(4, 20)))
+        if cycles:
+            script.wait(cycles)
+
+    def traffic(count):
+        g.stream(0, sessions[:4], count, per_frame=(8, 46), gap=(0, 8), limit=50)
+        g.stream(1, sessions[4:], count, per_frame=(8, 46), gap=(0, 8), limit=50)
+        g.send()
+
+    def write_read(addr, data):
+        script.write(addr, data)
+        live(addr)
+
+    def shadow_pair():
+        name = rng.choice(shadows)
+        write_read(CONFIG[name][0], rng.getrandbits(32))
+
+    def plain_pair():
+        choice = rng.randrange(5)
+        if choice == 0:
+            write_read(IRQ_ENABLE, rng.getrandbits(32))
+        elif choice == 1:
+            write_read(TBL_INDEX, rng.getrandbits(32))
+        elif choice == 2:
+            write_read(TBL_WDATA + 4 * rng.randrange(4), rng.getrandbits(32))
+        elif choice == 3:
+            # traffic stays on, so the value written is the one in force
+            write_read(CTRL, g.ctrl)
+        else:
+            # a port register while its port is enabled is refused
+            write_read(PORT_BASE[rng.randrange(2)] + 4 * rng.randrange(4), rng.getrandbits(32))
+
+    def double_write():
+        first, second = (CONFIG[name][0] for name in rng.sample(shadows, 2))
+        if rng.random() < 0.5:
+            second = first
+        script.write(first, rng.getrandbits(32))
+        script.write(second, rng.getrandbits(32))
+        live(first)
+        live(second)
+
+    def error_access():
+        if rng.random() < 0.5:
+            live(rng.choice(unmapped))
+        else:
+            addr = rng.choice(read_only + unmapped)
+            write_read(addr, rng.getrandbits(32))
+
+    def counters():
+        for addr in rng.sample(counter_reads, rng.randint(1, 4)):
+            live(addr)
+            gap()
+
+    def irq_sequence():
+        write_read(IRQ_ENABLE, rng.getrandbits(7))
+        live(IRQ_STATUS)
+        script.write(IRQ_STATUS, rng.choice((MASK32, 1 << 6, 1 << 5, rng.getrandbits(7))))
+        live(IRQ_STATUS)
+        live(IRQ_ENABLE)
+        script.write(IRQ_ENABLE, 0x7F)
+        gap()
+        live(IRQ_STATUS)
+
+    def table_command(kind):
+        if kind == "limits":
+            symbol = rng.randrange(32, 64)
+            low = rng.randrange(0, 1000)
+            words = (low, low + rng.randrange(1, 1 << 20), rng.randrange(1, 1 << 30))
+            command = (OP_WRITE, TABLE_LIMITS, symbol, words)
+        elif kind == "session":
+            command = (OP_READ, TABLE_SESSION, rng.randrange(8), ())
+        elif kind == "participant":
+            command = (OP_READ, TABLE_PARTICIPANT, rng.choice(participants), ())
+        elif kind == "order":
+            session = rng.choice(sessions)
+            order_id = session.next_id - 1 - rng.randrange(8)
+            command = (OP_READ, TABLE_ORDER, 0, (order_id & MASK32, session.number))
+        else:
+            command = (OP_READ, TABLE_LIMITS, rng.randrange(32, 64), ())
+        op, table, index, words = command
+        script.write(TBL_INDEX, index)
+        for number, word in enumerate(words):
+            script.write(TBL_WDATA + 4 * number, word)
+        script.write(TBL_CTRL, op | (table << 4))
+        live(STATUS)
+        live(TBL_STATUS)
+        for number in range(TABLE_WORDS.get(table, 2)):
+            live(TBL_RDATA + 4 * number)
+        for _ in range(rng.randint(4, 24)):
+            live(rng.choice((STATUS, TBL_STATUS)))
+            gap()
+        script.poll(TBL_STATUS, 3, 2)
+        live(TBL_STATUS)
+        for number in range(TABLE_WORDS.get(table, 2)):
+            live(TBL_RDATA + 4 * number)
+        live(STATUS)
+
+    def commit_cycle(reads):
+        for name in rng.sample(shadows, 6):
+            write_read(CONFIG[name][0], rng.getrandbits(32))
+        script.write(COMMIT, 1)
+        # a second commit while the first waits for its epoch is refused
+        script.write(COMMIT, 1)
+        live(STATUS)
+        write_read(CONFIG[rng.choice(shadows)][0], rng.getrandbits(32))
+        for _ in range(reads):
+            live(STATUS)
+            gap()
+        # only a pane advance applies the commit
+        g.jump(pane)
+        traffic(120)
+        for _ in range(reads):
+            live(rng.choice((STATUS, STATUS, 0x200 + rng.choice(range(0x08, 0x68, 4)))))
+            gap()
+        script.poll(STATUS, STATUS_COMMIT_PENDING, 0)
+        live(STATUS)
+        for name in shadows:
+            live(CONFIG[name][0] + ACTIVE_OFFSET)
+
+    def quiet_checks():
+        """Writes whose effect on traffic the model cannot order, made after a drain."""
+        g.drain()
+        script.write(COUNTER_CLEAR, 1)
+        for addr in rng.sample(counter_reads, 4):
+            live(addr)
+        port = rng.randrange(2)
+        base = PORT_BASE[port]
+        values = (wire.mac_value(ADDRESSES[port].mac) >> 32, wire.mac_value(ADDRESSES[port].mac) & MASK32,
+                  wire.ip_value(ADDRESSES[port].ip), ADDRESSES[port].udp)
+        offset = rng.randrange(4)
+        script.write(CTRL, g.ctrl & ~(1 << port))
+        write_read(base + 4 * offset, values[offset])
+        script.write(CTRL, g.ctrl)
+        write_read(base + 4 * offset, values[offset] ^ 1)
+        # a start while a symbol resynchronization waits for the scrubber is refused
+        script.table(OP_SYMBOL_RESYNC, TABLE_SYMBOL, rng.randrange(32, 48))
+        script.write(TBL_INDEX, rng.randrange(48, 64))
+        script.write(TBL_CTRL, OP_SYMBOL_RESYNC | (TABLE_SYMBOL << 4))
+        script.write(TBL_CTRL, OP_READ | (TABLE_LIMITS << 4))
+        live(TBL_STATUS)
+        live(STATUS)
+        script.poll(TBL_STATUS, 3, 2)
+        live(TBL_STATUS)
+        for number in range(4):
+            live(TBL_RDATA + 4 * number)
+
+    # back-to-back pairs with traffic running
+    traffic(200)
+    for _ in range(40):
+        rng.choice((shadow_pair, plain_pair))()
+        gap()
+    counters()
+    for _ in range(12):
+        error_access()
+
+    commit_cycle(60)
+    quiet_checks()
+    traffic(150)
+    for kind in ("limits", "limits-read", "session", "participant", "order"):
+        table_command(kind)
+    irq_sequence()
+    irq_sequence()
+
+    # random mix
+    actions = (shadow_pair, plain_pair, double_write, error_access, counters, irq_sequence)
+    for round_number in range(6):
+        traffic(150)
+        for _ in range(30):
+            rng.choice(actions)()
+            gap()
+        table_command(rng.choice(("limits", "limits-read", "session", "participant", "order")))
+        if round_number == 3:
+            commit_cycle(30)
+
+    g.drain()
+    g.read_active()
+    g.read_state(sessions=range(8), symbols=symbols, participants=participants, orders=8,
+                 levels=False)
 
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")

@@ -1098,6 +1098,91 @@ def test_session_resync_in_sequence_quarantines_its_row():
     assert not symbols[5].quarantined and not symbols[6].quarantined
 
 
+START = 1 << 32
+
+
+def test_session_resync_with_start_number_drops_late_copies():
+    feed = Feed()
+    model = feed.model
+    session = model.sessions[1]
+    for seq in (1, 2, 3):
+        feed.send(ADD, session=1, seq=seq, order_id=seq, symbol=2 + seq, price=10, qty=1)
+    model.command(1, 0, 1, START | 4)
+    assert (session.state, session.expected, session.symbols) == (1, 4, set())
+    assert [model.symbols[number].quarantined for number in (3, 4, 5)] == [True] * 3
+    assert feed.table(1, 1) == 1 | (4 << 32)
+
+    # copies still in flight are duplicates, retransmissions replays
+    for seq in (2, 3):
+        result = feed.send(ADD, session=1, seq=seq, order_id=seq, symbol=2 + seq, price=10, qty=1)
+        assert feed.cause(result) == "DUPLICATE"
+    result = feed.send(ADD, session=1, seq=3, retrans=1, order_id=3, symbol=5, price=10, qty=1)
+    assert feed.cause(result) == "REPLAY"
+    assert len(model.orders) == 3 and session.expected == 4
+
+    # the start number is in sequence, and a heartbeat at it consumes nothing
+    assert feed.cause(feed.send(HEARTBEAT, session=1, seq=4)) == "ACCEPTED"
+    result = feed.send(ADD, session=1, seq=4, order_id=4, symbol=7, price=10, qty=1)
+    assert feed.cause(result) == "ACCEPTED" and not result.gap
+    assert (session.state, session.expected, session.symbols) == (1, 5, {7})
+    assert feed.read(0x480) == 0 and not model.symbols[7].quarantined
+    assert feed.read(0x400 + 4 * 9) == 2 and feed.read(0x400 + 4 * 10) == 1
+
+
+def test_session_resync_with_start_number_above_it_opens_a_gap():
+    feed = Feed()
+    model = feed.model
+    feed.send(ADD, session=2, seq=7, order_id=1, symbol=3, price=10, qty=1)
+    model.command(1, 0, 2, START | 20)
+    model.command(2, 0, 3, 0)
+    result = feed.send(ADD, session=2, seq=22, order_id=2, symbol=4, price=10, qty=1)
+    assert feed.cause(result) == "ACCEPTED" and result.gap
+    assert (model.sessions[2].state, model.sessions[2].expected) == (2, 23)
+    assert feed.read(0x480) == 1
+    assert model.symbols[4].quarantined and not model.symbols[3].quarantined
+
+
+def test_session_resync_with_start_number_from_gap_open_and_unsynchronized():
+    feed = Feed()
+    model = feed.model
+    symbols = model.symbols
+
+    # gap-open: its row was quarantined at the gap, the command quarantines nothing
+    feed.send(ADD, session=3, seq=1, order_id=1, symbol=8, price=10, qty=1)
+    feed.send(ADD, session=3, seq=5, order_id=2, symbol=9, price=10, qty=1)
+    assert model.sessions[3].state == 2
+    for number in (8, 9):
+        model.command(2, 0, number, 0)
+    feed.send(ADD, session=3, seq=6, order_id=3, symbol=10, price=10, qty=1)
+    model.command(2, 0, 10, 0)
+    model.command(1, 0, 3, START | 100)
+    assert not any(symbols[number].quarantined for number in (8, 9, 10))
+    assert (model.sessions[3].state, model.sessions[3].expected) == (1, 100)
+    assert feed.cause(feed.send(ADD, session=3, seq=6, order_id=4, symbol=8, price=10, qty=1)) == "DUPLICATE"
+    assert feed.cause(feed.send(ADD, session=3, seq=100, order_id=5, symbol=8, price=10, qty=1)) == "ACCEPTED"
+    assert not symbols[8].quarantined
+
+    # unsynchronized: nothing to quarantine, and the session starts at the number
+    model.command(1, 0, 4, START | 0xFFFFFFFF)
+    assert (model.sessions[4].state, model.sessions[4].expected) == (1, 0xFFFFFFFF)
+    result = feed.send(ADD, session=4, seq=0xFFFFFFFF, order_id=1, symbol=11, price=10, qty=1)
+    assert feed.cause(result) == "ACCEPTED" and model.sessions[4].expected == 0
+
+
+def test_session_resync_ignores_data_beyond_the_flag():
+    feed = Feed()
+    model = feed.model
+    feed.send(ADD, session=5, seq=30, order_id=1, symbol=12, price=10, qty=1)
+    model.command(1, 0, 5, (0xFFFF_FFFE << 32) | (0xFF << 64) | 55)
+    assert (model.sessions[5].state, model.sessions[5].expected) == (0, 0)
+    assert model.symbols[12].quarantined
+    model.command(1, 0, 5, (0xFFFF_FFFF << 32) | (0xFF << 96) | 55)
+    assert (model.sessions[5].state, model.sessions[5].expected) == (1, 55)
+    # an index out of range changes nothing, flag or not
+    model.command(1, 0, 64, START | 9)
+    assert all(session.state != 1 or session.expected != 9 for session in model.sessions)
+
+
 def test_far_add_during_a_move_follows_the_design():
     feed = Feed()
     model = feed.model
@@ -1269,3 +1354,19 @@ def test_move_schedule_matches_a_walk_over_busy_cycles():
             while expected in busy:
                 expected += 1
         assert checker.schedule_steps(cycle, steps) == expected
+
+
+def test_live_log_needs_its_transfer_counts(tmp_path):
+    from check import LogError, live_fields, parse_live
+
+    path = tmp_path / "apb_live.log"
+    path.write_text("R 0000000000000010 0000000000000011 00c 00000003 0 1\nS 5 4 0 1\n")
+    reads, summary = parse_live(str(path))
+    assert reads == [(0x10, 0x11, 0x00C, 3, 0, 1)]
+    assert summary == (5, 4, 0, 1)
+    path.write_text("R 0000000000000010 0000000000000011 00c 00000003 0 1\n")
+    with pytest.raises(LogError):
+        parse_live(str(path))
+    # the commit and command flags of STATUS are certain only after their writes
+    assert live_fields(0x00C) == [(0x1, None), (0x2, (0x010,)), (0x4, (0x300,))]
+    assert live_fields(0x130) == [(0xFFFFFFFF, None)]

@@ -253,6 +253,8 @@ def read_stimulus(directory):
             elif word == "APBR":
                 int(parts[1], 16)
                 reads += 1
+            elif word == "APBL":
+                int(parts[1], 16)
             elif word == "POLL":
                 addr, mask, value = (int(x, 16) for x in parts[1:4])
                 if addr == 0x00C and mask & 1 and value & 1:

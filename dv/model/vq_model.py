@@ -1392,8 +1392,13 @@ class Model:
                 if session.state == IN_SEQUENCE:
                     for symbol in session.symbols:
                         self.symbols[symbol].quarantined = True
-                session.state = UNSYNCED
-                session.expected = 0
+                # data bit 32 is the start flag, bits 31:0 the start number
+                if (data >> 32) & 1:
+                    session.state = IN_SEQUENCE
+                    session.expected = data & MASK32
+                else:
+                    session.state = UNSYNCED
+                    session.expected = 0
                 session.symbols = set()
         elif op == CMD_SYMBOL_RESYNC:
             if index < self.sizes.symbols:

@@ -165,7 +165,9 @@ module tb;
 
   vq_tb_apb u_apb (
     .clk_i    (clk),
+    .rst_ni   (rst_n),
     .cycle_i  (cycle),
+    .irq_i    (irq),
     .psel_o   (psel),
     .penable_o(penable),
     .pwrite_o (pwrite),
@@ -495,6 +497,14 @@ module tb;
             $fatal(1, "tb: stim.txt line %0d not parsed: %s", line_number, line);
           end
           u_apb.read(addr, 1'b1, data);
+        end
+
+        "APBL": begin
+          fields = $sscanf(line, "APBL %h", addr);
+          if (fields != 1) begin
+            $fatal(1, "tb: stim.txt line %0d not parsed: %s", line_number, line);
+          end
+          u_apb.read_live(addr);
         end
 
         "POLL": begin
