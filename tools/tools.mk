@@ -33,7 +33,7 @@ time_run = mkdir -p $(2) && $(SYNTH) tools/time_top.tcl $(1) $(2) $(5) '$(3)' '$
 # $(call pnr_run,FLOWDIR,CONFIG,NETLIST,VARIABLES,TARGETS) runs the layout flow
 # of OpenROAD-flow-scripts on laypnr in FLOWDIR, from a netlist of synthesis
 pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
-  OPENROAD_EXE=$(shell command -v $(PNR)) SYNTH_NETLIST_FILES=$(abspath $(3)) $(4) $(5)
+  OPENROAD_EXE=$(shell command -v $(PNR)) SYNTH_NETLIST_FILES=$(abspath $(3)) PRE_CTS_TCL=$(abspath tools/pnr_align.tcl) $(4) $(5)
 
 # $(call pnr_check,RESULTS,OUTDIR,LEFS,SLOW_LIBS,FAST_LIBS) times the routed
 # design at both corners and checks its wiring and design rules
