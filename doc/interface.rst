@@ -838,8 +838,11 @@ Table  Name             Index, data                      Response
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number
-of the command slot. Operations and tables not listed, and resynchronizations
-and reads of an index out of range, change nothing and read as zero. A best price is meaningful only while its valid bit is set.
+of the command slot. A best price is meaningful only while its valid bit is
+set. Every command leaves its response in ``TBL_RDATA``, which is zero for a
+resynchronization, a table write, an operation or table not listed and a read
+of an index out of range. Operations and tables not listed, and commands with
+an index out of range, change nothing.
 
 Limits table reset values are minimum price 0, maximum price 0xFFFFFFFF and
 maximum quantity 0xFFFFFFFF.

@@ -885,11 +885,8 @@ class Checker:
             if addr == 0x320 and data & 3 == 2:
                 done_after = command_at
             if 0x340 <= addr <= 0x35C:
-                # the response is defined once the command is seen done, for reads, and
-                # as zero for resynchronizations; the model keeps the last response for both
-                if done_after == command_at and command & 7 in (1, 2, 3) and not error:
-                    if command & 7 != 3:
-                        expected = 0
+                # the response is defined once the command is seen done
+                if done_after == command_at and command & 7 in (1, 2, 3, 4) and not error:
                     checked += 1
                     if data != expected:
                         self.fail(f"{where}: {data:08x} after the command was seen done, model {expected:08x}",

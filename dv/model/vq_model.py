@@ -1412,8 +1412,9 @@ class Model:
                 symbol.max_price = (data >> 32) & MASK32
                 symbol.max_qty = (data >> 64) & MASK32
         self.heavy_slot()
-        if response is not None:
-            self.rdata = [(response >> (32 * i)) & MASK32 for i in range(8)]
+        # every command other than a read leaves zero
+        words = 0 if response is None else response
+        self.rdata = [(words >> (32 * i)) & MASK32 for i in range(8)]
         self.table_busy = False
         self.table_done = True
         self.raise_irq(IRQ_CMD_DONE)
