@@ -1297,7 +1297,10 @@ def test_crossed(g):
     cancel = feed.cancel(left, resting.order_id)
     crossing.timestamp = g.stamp(g.ports[1].position)
     cancel.timestamp = crossing.timestamp + 500
+    # the crossing must reach the merge first, whatever the ports' relative
+    # timing, so the cancel waits for it
     g.ports[1].frame([crossing])
+    g.drain()
     g.ports[0].frame([cancel])
     g.drain()
     g.ports[0].frame([feed.add(left, 4, 41, BID, 1990, 10)])
