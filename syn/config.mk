@@ -19,7 +19,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# floorplan
+# floorplan; the whole design needs room for the wiring between the units
+ifeq ($(DESIGN_NAME),vq_top)
+export CORE_UTILIZATION ?= 25
+export PLACE_DENSITY ?= 0.45
+endif
 export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
