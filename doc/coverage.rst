@@ -82,14 +82,14 @@ The figures below were measured with ``make coverage``.
      - Lines
      - Branches
    * - ``alert``
-     - 633 of 635 (99.7%)
-     - 207 of 210 (98.6%)
+     - 471 of 471 (100%)
+     - 138 of 138 (100%)
    * - ``book``
      - 540 of 542 (99.6%)
      - 215 of 222 (96.8%)
    * - ``csr``
-     - 128 of 131 (97.7%)
-     - 74 of 74 (100%)
+     - 139 of 141 (98.6%)
+     - 72 of 72 (100%)
    * - ``front``
      - 68 of 68 (100%)
      - 48 of 48 (100%)
@@ -97,32 +97,34 @@ The figures below were measured with ``make coverage``.
      - 148 of 149 (99.3%)
      - 151 of 152 (99.3%)
    * - ``lib``
-     - 8 of 8 (100%)
      - 12 of 12 (100%)
+     - 20 of 20 (100%)
    * - ``order``
-     - 510 of 511 (99.8%)
-     - 236 of 246 (95.9%)
+     - 418 of 418 (100%)
+     - 185 of 188 (98.4%)
    * - ``seq``
-     - 123 of 123 (100%)
+     - 127 of 127 (100%)
      - 78 of 78 (100%)
    * - ``sketch``
-     - 381 of 390 (97.7%)
-     - 206 of 206 (100%)
+     - 295 of 304 (97.0%)
+     - 158 of 158 (100%)
    * - ``top``
      - 5 of 5 (100%)
      - none
    * - ``window``
-     - 258 of 258 (100%)
-     - 170 of 170 (100%)
+     - 192 of 192 (100%)
+     - 104 of 104 (100%)
    * - Total
-     - 2,802 of 2,820 (99.4%)
-     - 1,397 of 1,418 (98.5%)
+     - 2,415 of 2,429 (99.4%)
+     - 1,169 of 1,180 (99.1%)
 
 Every one of the 64 cover properties was hit (the test plan lists the counts),
-and the three points in the exclusions file are not measured. The run took 27
-minutes on 8 cores that were shared with other work (a load average of about
-24), against a goal of about 12 minutes on an idle machine. It was not timed
-on an idle machine.
+and the three points in the exclusions file are not measured. The run took 20
+minutes on 8 cores that were shared with a layout run, against a goal of
+about 12 minutes on an idle machine. It was not timed on an idle machine. The
+unit test of the RAM wrappers (``make test-ram``) is not part of the run,
+because coverage is measured without the macro define, under which the
+wrappers are plain register arrays.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the

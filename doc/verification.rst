@@ -226,6 +226,9 @@ Tests
    * - ``resync_loss``
      - a frame of a session in sequence is lost and the session is resynchronized before its next message, so its symbols stay quarantined until their own resynchronization
      - session rules
+   * - ``resync_inflight``
+     - one session on both ports with the second port a few frames behind, resynchronized with the start flag at its next number while copies of applied messages are still on their way, then live traffic on both ports; a session on both ports that loses a frame on both, goes gap-open and is resynchronized with the start flag above its next number; and a flag-clear resynchronization after an order read that left data bit 32 set
+     - session rules, start number
    * - ``throughput_full``
      - ``throughput`` at full size (117,964 orders)
      - throughput target at full size
@@ -279,7 +282,7 @@ cause.
      - ``c_payload_lane2_port0``, ``c_payload_lane6_port0``,
        ``c_payload_lane2_port1``, ``c_payload_lane6_port1``
      - ``line_rate``, ``errors``
-     - 54,593, 6,316, 53,475, 5,492
+     - 54,613, 6,316, 53,543, 5,492
    * - ``FIFO_FULL`` and ``PORT_RESET``
      - ``c_drop_fifo_full``, ``c_drop_port_reset``
      - ``errors``, ``port_reset``
@@ -287,7 +290,7 @@ cause.
    * - every message reject cause
      - ``c_reject_crc`` and one property for each of the other 13 causes
      - ``errors``, ``stash``
-     - 3 to 37 each
+     - 4 to 37 each
    * - gap, duplicate on each port, replay
      - ``c_gap``, ``c_duplicate_port0``, ``c_duplicate_port1``, ``c_replay``
      - ``errors``, ``dual_loss``
@@ -328,7 +331,7 @@ cause.
    * - ``OVERFLOW_FULL``, re-centering, a replace beyond the window
      - ``c_overflow_full``, ``c_recenter``, ``c_replace_beyond_window``
      - ``replace_window``
-     - 9, 2,651, 37
+     - 9, 2,659, 37
    * - crossed book beyond the grace, healed within it, and made by a gap
      - ``c_crossed_beyond_grace``, ``c_crossed_healed_within_grace``,
        ``c_crossed_by_gap``
@@ -420,6 +423,10 @@ Test                   Result  Measured
 ``resync_loss``        pass    1 alert, every counter as the model gives
 ``throughput_full``    pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
                                518 relocations for the 4,600 adds after the preload (11.3%)
+``resync_inflight``    pass    10 alerts, worst latency 64 cycles, late copies counted as
+                               duplicates
+``apb_stress``         pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live
+                               reads as the model gives
 =====================  ======  ==============================================================
 
 In ``stash`` 80 adds are accepted and 8 refused, then 8 accepted and 1
