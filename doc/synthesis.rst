@@ -180,49 +180,83 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 ``vq_port``           10,716     2,765      2,216        7       700.5     907.6       373.6   246
 ``vq_front``          20,241     5,589      10,544       32      127.5     127.5       \-      8
-``vq_sequencer``      45,104     12,517     11,530       16      148.7     148.7       \-      22
-``vq_order_table``    366,491    37,765     1,343,527    5,632   25.5      25.5        \-      14
+``vq_sequencer``      45,049     12,517     11,533       16      137.0     137.0       \-      23
+``vq_order_table``    364,200    37,765     1,343,376    5,632   51.9      51.9        \-      10
 ``vq_book``           395,416    25,335     1,271,984    5,328   22.3      22.3        \-      41
 ``vq_window_bank``    24,062     2,857      106,232      448     44.6      44.6        \-      12
 ``vq_pdir``           177,383    22,529     567,956      2,368   3.4       3.4         \-      -12
 ``vq_sketch``         119,462    20,266     428,669      1,792   -274.3    37.5        \-      8
 ``vq_heavy``          228,022    40,870     47,824       66      144.0     144.0       \-      55
 ``vq_alert``          126,087    28,600     401,436      1,664   31.0      31.0        \-      41
-``vq_csr``            19,960     5,453      3,436        0       140.9     140.9       \-      9
-``vq_top``            1,520,655  204,460    4,091,483    16,912  -175.0    3.4         177.1   \-
+``vq_csr``            19,952     5,486      3,441        0       164.1     164.1       \-      8
+``vq_top``            1,518,301  204,493    4,091,339    16,912  3.4       3.4         177.1   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
 words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 ``vq_sketch`` starts at its slot input, which comes from a register in
-``vq_top``. The worst path of ``vq_top`` runs from ``penable_i`` under the
-input budget through the control unit's access-phase write strobe, which
-drives 652 loads and is timed with the wire estimate of the whole die. The
-same path has 286 ps of slack in ``vq_csr`` alone. The MAC column of ``vq_top`` is the worse of
+``vq_top``. The worst path of ``vq_top``, with the wire estimate of the
+whole die, is that of ``vq_pdir`` alone, and no path from an input of
+``vq_top`` is worse. The MAC column of ``vq_top`` is the worse of
 the two MAC clocks, which are alike. The whole design has no estimate after
 layout, because it is timed as written rather than synthesized.
 
 Layout
 ------
 
-``make pnr`` synthesizes the reduced build from ``rtl/vq_reduced.f`` with the
-same constraints, then runs the flow of OpenROAD-flow-scripts with
-``syn/config.mk`` from the netlist to GDS. ``PNR_TOP`` names a unit top to lay
-out one unit alone, with its own file list and the reduced package. The
-flow's settings that are not the platform's defaults:
+The reduced ``vq_top`` is 686,372 cells and 785 tiles after synthesis
+(``make pnr-synth``), far past the 40,000 cells above which the specification
+allows a block to be laid out unit by unit, and it is laid out unit by unit.
+``make pnr PNR_TOP=<unit>`` synthesizes one unit top with its own file list
+and the reduced package, then runs the flow of OpenROAD-flow-scripts with
+``syn/config.mk`` and the constraints of ``syn/vq_top.sdc`` from the netlist
+to GDS. ``make pnr`` without ``PNR_TOP`` takes the whole ``vq_top`` through
+the same flow, which routes it but misses hold at BC on output ports (see
+below). The netlist tests of the whole reduced ``vq_top`` run on its
+synthesized netlist.
+
+The flow's settings that are not the platform's defaults:
 
 ========================  =====================  ====================================================
 Setting                   Value                  Reason
 ========================  =====================  ====================================================
 ``CORNERS``               WC BC                  sign-off at both corners, WC for optimization
-``CORE_UTILIZATION``      35%                    room for the macros' halos and the repair buffers
-``PLACE_DENSITY``         0.55
+``CORE_UTILIZATION``      35%, ``vq_top`` 25%    room for the macros' halos and the repair buffers,
+                                                 and for the wiring between the units
+``PLACE_DENSITY``         0.55, ``vq_top`` 0.45
 ``MACRO_PLACE_HALO``      2 um by 2 um           the tiles are 8 um wide, so the default wastes area
 ``HOLD_SLACK_MARGIN``     20 ps                  the macros' 50 ps hold is met only narrowly at BC
-``PRE_`` and              ``unplaced.sdc``,      recovery and removal are left out before placement
-``POST_FLOORPLAN_TCL``    ``placed.sdc``
+``PRE_`` and              ``unplaced.sdc``,      recovery and removal are left out before placement,
+``POST_FLOORPLAN_TCL``    ``placed.sdc``         ports move to virtual clocks after it
 ========================  =====================  ====================================================
+
+Port clocks
+~~~~~~~~~~~
+
+After the floorplan, ``syn/placed.sdc`` moves every port delay to a virtual
+clock of the same period (``core_ports``, and ``mac_ports`` or
+``mac0_ports`` and ``mac1_ports`` where the block has MAC ports), with the
+same budgets, and constrains the crossings between the virtual clocks and the
+other domain as between the real ones. From the clock tree on, each virtual
+clock takes as its source latency the arrival of its real clock at the
+block's registers, early and late, as ``tools/README.rst`` describes. Inside
+``vq_top`` a unit's inputs come from registers of its neighbours behind the
+same kind of tree, so this is the condition the unit meets there. Timed from
+the ideal edge instead, every input looked early by the whole tree delay, and
+hold repair padded every input path by that much. The book then carried
+47,748 hold buffers and missed setup at WC by 28.0 ps on an input path into
+``u_header.u_header_ram``.
+
+A virtual clock has one latency for both corners, so its early value is the
+tree's earliest arrival at BC and its late value the latest at WC. Outputs
+must hold past the late value and inputs may change from the early one, so
+ports are padded for the spread between the corners as well. The small units
+carry more hold buffers than with the ideal edge for that reason (the ingest
+port 1,984 against 356, the front end 10,133 against 3,041).
+
+Checks
+~~~~~~
 
 After the flow, ``make pnr`` makes these checks, each of which fails the
 target:
@@ -254,12 +288,54 @@ from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
 Results
 ~~~~~~~
 
-The reduced ``vq_top`` is 578,795 cells, 157,089 of them registers, and 785
-tiles after synthesis (``make pnr-synth``), far past the 40,000 cells above
-which the specification allows a block to be laid out unit by unit. It is
-laid out whole, because that also routes the wiring between the units, and
-unit by unit where the whole does not finish. The netlist tests ran on the
-RTL of the time and passed:
+Every unit top of the design passed ``make pnr PNR_TOP=<top>`` with the
+present RTL and constraints. Slacks, unrouted nets and violations are from
+its ``make pnr-check``, and the proof from its ``make pnr-equiv``. Cells and
+tiles are those of synthesis, before the buffers of layout, and the hold
+buffers those of the routed netlist. Every port of these units has a minimum
+and a maximum delay in the final SDC. The window bank is laid out within the
+participant directory and the sketch engine, which hold its instances.
+
+==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======  ======
+Top                 Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed   Hold
+                                               WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist  buffers
+==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======  ======
+``vq_port``         10,716   7      86 x 86    629.2    34.6     841.8    16.9     0         0           equal    1,984
+``vq_front``        19,356   2      105 x 105  58.8     34.9     346.6    21.7     0         0           equal    10,133
+``vq_csr``          19,916   0      103 x 103  175.2    33.6     409.4    20.2     0         0           equal    9,968
+``vq_sequencer``    47,654   0      158 x 158  264.8    48.2     726.7    22.8     0         0           equal    15,160
+``vq_alert``        80,972   16     227 x 227  107.1    33.3     352.2    18.7     0         0           equal    21,152
+``vq_pdir``         77,842   148    368 x 368  121.2    38.3     580.1    19.5     0         0           equal    27,832
+``vq_sketch``       69,617   112    328 x 328  101.4    41.4     518.8    19.0     0         0           equal    25,022
+``vq_heavy``        140,427  0      248 x 248  298.1    45.5     694.0    20.4     0         0           equal    3,522
+``vq_order_table``  115,382  160    409 x 409  179.3    35.2     582.8    9.5      0         0           equal    23,109
+``vq_book``         140,870  333    530 x 530  35.1     43.1     389.2    16.6     0         0           equal    34,186
+==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======  ======
+
+At reduced size the heavy-hitter tracker's pane RAMs are below the macro size
+and are built from registers, so it has no tiles.
+
+The whole reduced ``vq_top`` was also taken through the flow with the
+present RTL (``make pnr-check``), at 25% utilization and a placement density
+of 0.45, which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of
+1,074 x 1,074 um it was routed in 51 minutes with no unrouted net, no wiring
+fault and no design rule violation. Setup slack is 31.7 ps at WC and 357.6 ps
+at BC, and hold slack 31.5 ps at WC, but hold misses at BC by 99.0 ps on the
+DMA data outputs (``dma_tdata_o``) and the MAC ``tready`` outputs. Its output
+ports are timed against the virtual clock's late latency (the tree at WC,
+949 ps) in the BC check as well, so an output must hold 783 ps past the edge
+at BC while its register is clocked at about 430 ps. The earlier attempt, at
+35% utilization with an older RTL and ports timed from the ideal edge, was
+stopped in global routing with 14,509 tracks of overflow. The routed netlist
+of the whole has not been put through the equivalence check. The whole
+``vq_top`` therefore has no sign-off, and the top's own logic (reset
+synchronizers and sideband registers, about 1,100 cells) and the wiring
+between the units are signed off only in this run's routing and setup
+figures.
+
+The synthesized netlist of the whole reduced ``vq_top`` (686,372 cells,
+168,816 of them registers, and 785 tiles, ``make pnr-synth``) passed both
+netlist tests with the present RTL:
 
 ============================================  ==========================  ==========================
 Figure                                        Value                       Measured by
@@ -267,74 +343,6 @@ Figure                                        Value                       Measur
 top-level test ``smoke`` on the netlist       passed                      make pnr-gates
 control outputs known after reset from X      on all 40,000 cycles        make pnr-reset
 ============================================  ==========================  ==========================
-
-The layout of the whole reduced ``vq_top``, with an earlier state of the
-RTL, has not finished. On a die of
-887 x 887 um it was placed and its clock tree built (``make pnr-layout``).
-After the repair that follows the clock tree, the worst setup slack at WC was
--20.2 ps on three endpoints in ``u_alert.u_state``, with 21,179 hold buffers.
-Global routing left 14,509 tracks of overflow on 10,301 gcell edges after 30
-iterations, most of them in a region of about 100 x 240 um at the top of the
-die, whose cause has not been analysed. The run was stopped in the repair
-after global routing, so there is no routed figure, no sign-off and no proof
-of the whole.
-
-Units laid out alone with the reduced package, the present RTL (arrays of
-more than 64 words in 64 x 64 tiles) and synthesis with its 8% margin.
-Each was run by ``make pnr PNR_TOP=<top>``. Slacks, unrouted nets and
-violations are from its ``make pnr-check PNR_TOP=<top>``, and the proof
-from its ``make pnr-equiv PNR_TOP=<top>``:
-
-==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
-Top                 Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
-                                               WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
-==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
-``vq_book``         140,870  333    530 x 530  -28.0    43.1     541.9    20.1     0         0           equal
-``vq_port``         10,716   7      86 x 86    798.2    27.8     884.5    14.8     0         0           equal
-``vq_front``        19,356   2      105 x 105  67.1     44.8     538.3    21.7     0         0           equal
-``vq_csr``          19,959   0      103 x 103  353.7    46.7     591.3    38.0     0         0           equal
-``vq_sequencer``    47,614   0      158 x 158  277.8    49.7     914.9    22.1     0         0           equal
-``vq_alert``        80,972   16     227 x 227  286.9    38.9     576.4    17.1     0         0           equal
-``vq_pdir``         77,842   148    368 x 368  158.2    44.8     748.8    18.9     0         0           equal
-``vq_order_table``  115,541  160    409 x 409  229.9    35.6     776.7    17.2     0         0           equal
-==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
-
-Cells and tiles are those of synthesis (``make pnr-synth PNR_TOP=<top>``),
-before the buffers of layout. Every port of these units has a minimum and a
-maximum delay in the final SDC. The proofs compare the tiles at their
-pins.
-
-The book misses setup at WC by 28.0 ps, so its ``make pnr-check`` fails.
-The worst path runs from the slot input (``slot_i[430]``) to the read enable
-of a tile of ``u_header.u_header_ram`` and carries about 850 ps of hold
-buffers. The book's clock tree reaches its registers and tiles about 410 ps
-after the clock port at BC (425 ps at WC), while an input may change 87 ps
-after the edge, so hold repair delays every input path by about the
-difference. The routed netlist of ``make pnr-layout PNR_TOP=vq_book`` holds
-47,748 hold buffers. Inside ``vq_top`` the same inputs come from registers
-behind a clock tree of similar delay, so these buffers follow from laying
-out a unit alone with port delays taken from the ideal clock edge.
-Referring the port delays of a unit to the clock at its registers would
-remove them, and has not been done. The register-to-register path from
-``u_side.op2_q`` to ``u_side.res3_q``, which missed by 163.5 ps with the
-netlist before the synthesis margin, no longer appears among the failing
-paths.
-
-The number of hold buffers grows with the delay of the clock tree. At BC
-the clock reaches the registers 56 ps after the port in ``vq_port``, 98 to
-241 ps in the front end, control unit, sequencer, alert engine, participant
-directory and order table, and 409 ps in the book, and their routed
-netlists hold 356, 3,041 to 20,630 and 47,748 hold buffers. The clock
-delays are those of the hold paths of ``make pnr-check`` and the counts
-those of the netlists of ``make pnr-layout``.
-
-The heavy-hitter tracker (``vq_heavy``) has not been laid out with this RTL.
-
-The sketch engine (``PNR_TOP=vq_sketch``, 69,506 cells and 112 tiles on a
-die of 328 x 328 um) passed with 64 x 64 tiles and the netlist of the
-synthesis before its margin: setup slack 48.3 ps and hold slack 29.4 ps at
-WC, 693.7 ps and 18.0 ps at BC, no unrouted net and no violation, and the
-routed netlist equal to the RTL (``make pnr PNR_TOP=vq_sketch``).
 
 With ``fakeregfile_128x64`` tiles, the sketch engine alone
 (``PNR_TOP=vq_sketch``, 56 tiles) left 7,964 design rule violations after
