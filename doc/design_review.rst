@@ -192,10 +192,13 @@ and the tests after the plan was fixed.
      - A live copy of a message is still in the slower port when its session
        is resynchronized. It synchronizes the session on its own number and
        is applied a second time, and no gap follows if the feed has ended.
-     - medium
-     - None in this release. The specification states the case.
-     - the session protocol model with its in-flight condition removed, run
-       by hand; no test
+     - high
+     - A session resynchronization can carry a start number. With its start
+       flag the session is in sequence at that number, so a late copy is a
+       duplicate. The flag-clear form keeps the case, and the specification
+       requires the start flag for a session carried on both ports.
+     - ``test-seq`` (``start_dual``, ``start_states``),
+       ``test-top-resync_inflight``, ``make model``
    * - 20
      - An add makes a new far price while the overflow row is full and a
        re-centering move is under way. Whether the level fits, and so
@@ -293,3 +296,53 @@ and the tests after the plan was fixed.
        specification bounds no relocation latency, so the test holds its own
        bound of 100 cycles.
      - ``test-order`` (drain)
+   * - 32
+     - A table read leaves data bit 32 set, and a later session
+       resynchronization that does not write the data words again becomes
+       one with the start flag.
+     - medium
+     - None in the design. The specification requires software to write the
+       start flag with every session resynchronization.
+     - ``test-top-resync_inflight`` (a flag-clear resynchronization after an
+       order read)
+   * - 33
+     - With the whole design timed from the unit netlists, ``penable_i``
+       reached the write strobe of the control unit, which drives 652 loads,
+       and missed the input budget by 175 ps.
+     - medium
+     - Each write strobe is decided in the setup phase and registered, since
+       APB always follows a setup phase with an access phase. ``penable_i``
+       reaches eight registers. The address, data and read data registers
+       load in every cycle.
+     - ``make synth``, ``test-csr``, ``test-top-apb_stress``
+   * - 34
+     - A counter read in the transfer right after a ``COUNTER_CLEAR`` write
+       returned the value from before the clear.
+     - medium
+     - Counters read as zero in the cycle in which the clear is applied.
+     - ``test-csr``, ``test-top-apb_stress``
+   * - 35
+     - The error response was held in a register into the setup phase of the
+       next transfer.
+     - low
+     - ``pslverr_o`` is high only in the access phase of the failing
+       transfer.
+     - ``test-top-apb_stress`` (testbench assertion of the APB protocol)
+   * - 36
+     - The arrays on register-file macros were never simulated or linted,
+       because simulation and lint ran without the macro define, so a wrong
+       bank select or write mask would have reached the netlist unseen.
+     - medium
+     - One tile array serves both RAM wrappers. A unit test runs the wrappers
+       with the macro models against the testbench's own array, and lint
+       reads every build with the macros as well.
+     - ``test-ram``, ``make lint``
+   * - 37
+     - A unit laid out alone took its port delays from the ideal clock edge
+       while its own clock tree reached the registers up to 570 ps later, so
+       hold repair padded every input path and the book missed setup on one
+       of them.
+     - high
+     - The layout constraints time the ports against virtual clocks that take
+       the clock tree's arrival at the registers.
+     - ``make pnr PNR_TOP=<unit>``
