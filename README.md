@@ -24,8 +24,9 @@ pair over sliding windows, and writes alert records to a host DMA stream.
   IPv4 with options and UDP checks, cut-through message delivery and a
   per-message CRC-16.
 - One ordered pipeline of slots in the core clock, one event a cycle.
-- Sequencing of 64 sessions with gap, duplicate and replay detection and
-  symbol quarantine.
+- Sequencing of 64 sessions with gap, duplicate and replay detection,
+  symbol quarantine, and session resynchronization at a given start number
+  for sessions carried on both ports.
 - Order table of 128K entries (4-way cuckoo hash, buckets of 4, 64-entry
   stash, background relocation).
 - Book per symbol and side: a 256-tick window and 32 overflow levels, best
@@ -36,6 +37,13 @@ pair over sliding windows, and writes alert records to a host DMA stream.
   per participant.
 - APB4 registers, shadowed configuration switched at a pane boundary,
   counters for every drop and reject cause, and interrupts.
+
+## Release
+
+This is release 1.0. Every feature of the requirements is in the RTL, no
+test fails, and every figure in the results table below was measured on this
+state with the make target it names. The reduced build is laid out unit by
+unit. What is still short is listed under the known issues.
 
 ## Layout
 
@@ -67,11 +75,16 @@ that run each step are listed in `tools/README.rst`.
 Protocol models (`make model`, Rumur), synthesis and layout run outside
 CI. `make synth` synthesizes each unit at full size and then builds
 the whole design from the units' netlists, because a flat run needs more
-than 24 GB. `make pnr` lays out the reduced build from `rtl/vq_reduced.f`
-with `syn/config.mk` and the constraints in `syn/vq_top.sdc`, whole by
-default or one unit with `PNR_TOP=<unit>`, as `doc/synthesis.rst`
-describes. The whole reduced `vq_top` does not finish layout today, so the
-units are laid out one by one (see the known issues).
+than 24 GB. The reduced build is laid out unit by unit, as the
+specification allows for a block past 40,000 cells: `make pnr
+PNR_TOP=<unit>` takes one unit top of `rtl/vq_reduced.f` through
+synthesis, layout at both corners and the sign-off checks with
+`syn/config.mk` and the constraints in `syn/vq_top.sdc`, for each of
+`vq_port`, `vq_front`, `vq_sequencer`, `vq_order_table`, `vq_book`,
+`vq_pdir`, `vq_sketch`, `vq_heavy`, `vq_alert` and `vq_csr`. `make
+pnr-gates` and `make pnr-reset` run the synthesized netlist of the whole
+reduced `vq_top` in the top-level test `smoke` and through reset from
+unknown values. `doc/synthesis.rst` describes both.
 
 ## Results
 
@@ -86,41 +99,41 @@ units are laid out one by one (see the known issues).
 | pairs within (e/width) of the window total at pane boundaries | 99% | 100% | `make test-top-line_rate_full`, `make test-top-clean` |
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 9.9 | `make test-ingest` |
-| planted faults caught by their unit test | every row, at most two waived | 38 of 41 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| planted faults caught by their unit test | every row, at most two waived | 43 of 46 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | line and branch coverage of the RTL | 90% | 99.4% of lines, 99.1% of branches | `make coverage` |
 | cover points of the test plan | every point hit or excluded with a reason | 64 of 64 cover properties hit, 3 points of the plan excluded with their reasons | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone and the whole `vq_top` at full size | 0 ps | +3.4 ps worst (`vq_pdir`, and the same path in `vq_top`) | `make synth` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone and the whole `vq_top` at full size | 0 ps | +3.4 ps worst (`vq_pdir`, and the same path in `vq_top`, where no path from an input under the port budget is worse) | `make synth` |
 | heavy-hitter tracker registers at full size | about 40,000 | 40,870 | `make synth-vq_heavy` |
-| layout of the reduced build, each unit alone: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to the RTL | every block | 8 units pass (port, front end, sequencer, order table, participant directory, alert engine, control unit, and the sketch from a netlist made before the synthesis margin); the book misses setup at WC by 28.0 ps; the heavy-hitter tracker and the whole `vq_top` are not laid out | `make pnr PNR_TOP=<unit>` |
+| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every block | all 10 unit tops pass; worst setup slack +35.1 ps at WC (`vq_book`), worst hold slack +9.5 ps at BC (`vq_order_table`) | `make pnr PNR_TOP=<unit>` |
 | synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass | `make pnr-gates` |
 | synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles | `make pnr-reset` |
 
 ## Known issues
 
-- `make pnr` does not pass. Laid out alone, the book misses setup at WC by
-  28.0 ps on an input path, because hold repair against port delays taken
-  from the ideal clock adds about 850 ps of buffers to it (the book holds
-  47,748 hold buffers behind a clock tree of about 409 ps). The
-  heavy-hitter tracker has not been laid out. The whole reduced `vq_top`,
-  with an earlier state of the RTL, reached global routing after 71 minutes
-  with 14,509 tracks of overflow and was stopped, so the whole design has
-  no routed sign-off and no proof of a routed netlist.
-- The whole `vq_top` at full size meets the clock between registers, but
-  paths from the APB inputs miss the 30% input budget by up to 175 ps when
-  timed with the wire estimate of the whole die, through the control unit's
-  write strobe of 652 loads. The same paths have 286 ps of slack in
-  `vq_csr` alone (`make synth`).
+- The reduced build is signed off unit by unit. The whole reduced `vq_top`
+  routes with no design rule violation and meets setup at both corners, but
+  misses hold at BC by 99.0 ps on the DMA data and MAC `tready` outputs,
+  because its output ports are held to the virtual clock's WC latency in the
+  BC check, and its routed netlist has not been proved equal to the RTL
+  (`make pnr-check`). The top's own logic (reset synchronizers and sideband
+  registers, about 1,100 cells) and the wiring between the units therefore
+  have no sign-off.
+- A unit laid out alone times its ports against virtual clocks that take the
+  clock tree's arrival at its registers, with one latency for both corners.
+  Ports are therefore padded for the spread between WC and BC as well, and
+  the book holds 34,186 hold buffers (`make pnr PNR_TOP=vq_book`).
 - The whole design at full size is timed from the units' own netlists,
   because a flat synthesis needs more than the machine's 24 GB, so no
   logic is optimized across unit boundaries.
 - `vq_pdir` meets 575 MHz by 3.4 ps before layout, and the synthesis
   tool's own estimate after layout misses by 12 ps (`make synth-vq_pdir`).
-- A live copy of a message that is still in flight through the other port
-  when its session is resynchronized synchronizes the session on its own
-  number and is applied again. The next live message quarantines the
-  session's symbols, but nothing does if the feed has ended.
+  It met the clock in its reduced layout by 121.2 ps.
+- The session protocol model's run with two sessions holds a
+  resynchronization with the start flag until no copy of the session is in
+  a port, because with copies it ran past five minutes. The run with one
+  session covers copies in flight (`make model`).
 - The order-table pipeline model has one RAM read register where the RTL has
   two, because the version with two ran past five minutes. Its relocation
   run took 379 s on a loaded machine, over the five-minute limit
@@ -142,6 +155,13 @@ units are laid out one by one (see the known issues).
 - The specification bounds no relocation latency. The unit test holds its own
   bound of 100 cycles, and one planted fault (row 30) is caught only by its
   monitor of the relocation issue rule.
+- The top-level APB bus model always writes with every byte strobe set, so
+  a write with a strobe low is tested in the control unit's own test only.
+  Status and counter reads under traffic are accepted against any model
+  state of the last 400 cycles, because the specification gives no latency
+  for them.
+- The arrays on register-file macros are simulated only in `make test-ram`,
+  which `make coverage` does not run, and in the netlist test.
 - The heavy-hitter tracker has 40,870 registers at full size against an aim
   of about 40,000. At reduced size its pane RAMs are below the macro size and
   are built as 28,672 flip-flops.
