@@ -94,7 +94,7 @@ Wrapper          Words x bits           Read latency   Built from, with macros
                                                        two unrelated clocks
 ===============  =====================  =============  =======================
 
-With seed 1 each build compared 1,300,017 cycles of read output and found no
+With seed 1 each build compared 1,300,004 cycles of read output and found no
 difference (``make test-ram``). The test does not cover reads and writes of
 one address in the same instant in ``vq_ram_dc``, which the message FIFO
 never makes.

@@ -43,13 +43,7 @@ module tb_ram_1r1w_check #(
       .rdata_o(rdata)
   );
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int unsigned part = 0; part < (WIDTH + 31) / 32; part++) begin
-      word = (word << 32) | WIDTH'($urandom());
-    end
-    return word;
-  endfunction
+  initial if (WIDTH > tb_ram_pkg::RANDOM_W) $fatal(1, "word wider than the random source");
 
   function automatic logic [ADDR_W-1:0] random_address();
     return ADDR_W'($urandom_range(DEPTH - 1, 0));
@@ -114,7 +108,7 @@ module tb_ram_1r1w_check #(
       @(negedge clk);
       we = 1'b1;
       waddr = ADDR_W'(address);
-      wdata = random_word();
+      wdata = WIDTH'(tb_ram_pkg::random_bits());
     end
 
     // random reads and writes, with reads of the word written in the same
@@ -124,7 +118,7 @@ module tb_ram_1r1w_check #(
       if (we) last_waddr = waddr;
       we = ($urandom_range(99, 0) < 60);
       waddr = random_address();
-      wdata = random_word();
+      wdata = WIDTH'(tb_ram_pkg::random_bits());
       re = ($urandom_range(99, 0) < 65);
       pick = $urandom_range(7, 0);
       case (pick)

@@ -44,13 +44,7 @@ module tb_ram_dc_check #(
       .rdata_o(rdata)
   );
 
-  function automatic logic [WIDTH-1:0] random_word();
-    logic [WIDTH-1:0] word = '0;
-    for (int unsigned part = 0; part < (WIDTH + 31) / 32; part++) begin
-      word = (word << 32) | WIDTH'($urandom());
-    end
-    return word;
-  endfunction
+  initial if (WIDTH > tb_ram_pkg::RANDOM_W) $fatal(1, "word wider than the random source");
 
   // reference, written in the write clock and read in the read clock
   always @(posedge wclk) begin
@@ -92,7 +86,7 @@ module tb_ram_dc_check #(
       @(negedge wclk);
       we = 1'b1;
       waddr = ADDR_W'(address);
-      wdata = random_word();
+      wdata = WIDTH'(tb_ram_pkg::random_bits());
     end
     @(negedge wclk);
     we = 1'b0;
@@ -101,7 +95,7 @@ module tb_ram_dc_check #(
       @(negedge wclk);
       we = ($urandom_range(99, 0) < 60);
       waddr = ADDR_W'($urandom_range(DEPTH - 1, 0));
-      wdata = random_word();
+      wdata = WIDTH'(tb_ram_pkg::random_bits());
     end
   end
 
