@@ -391,6 +391,14 @@ module tb_seq;
     to_send.push_back(s);
   endtask
 
+  task automatic add_on_port(input logic port, input int unsigned session, input logic [31:0] seq,
+                             input int unsigned symbol, input logic [63:0] timestamp);
+    vq_slot_t s;
+    s = event_slot(MSG_ADD, session, seq, symbol, timestamp);
+    s.port = port;
+    send(s);
+  endtask
+
   task automatic add(input int unsigned session, input logic [31:0] seq, input int unsigned symbol,
                      input logic [63:0] timestamp, input vq_cause_e cause = CAUSE_NONE);
     send(event_slot(MSG_ADD, session, seq, symbol, timestamp, 1'b0, cause));
@@ -759,18 +767,13 @@ module tb_seq;
   // one session on both ports, with a message lost on the port that leads:
   // the gap opens, and the other port's copies are duplicates
   task automatic phase_dual_feed();
-    vq_slot_t m;
     now_ns = 64'd6_000_000;
     for (int n = 1; n <= 6; n++) begin
       if (n != 3) begin
-        m = event_slot(MSG_ADD, 22, n, 48 + n % 2, now_ns);
-        m.port = 1'b0;
-        send(m);
+        add_on_port(1'b0, 22, n, 48 + n % 2, now_ns);
       end
       if (n >= 2) begin
-        m = event_slot(MSG_ADD, 22, n - 1, 48 + (n - 1) % 2, now_ns);
-        m.port = 1'b1;
-        send(m);
+        add_on_port(1'b1, 22, n - 1, 48 + (n - 1) % 2, now_ns);
       end
     end
     read_session(22);
@@ -851,28 +854,19 @@ module tb_seq;
   // one session on both ports, port 1 two messages behind; a start resync at
   // the recovery point while port 1 still holds copies of applied messages
   task automatic phase_start_dual();
-    vq_slot_t m;
     now_ns = 64'd6_500_000;
     for (int n = 1; n <= 4; n++) begin
-      m = event_slot(MSG_ADD, 24, n, 32 + n, now_ns);
-      m.port = 1'b0;
-      send(m);
+      add_on_port(1'b0, 24, n, 32 + n, now_ns);
       if (n >= 3) begin
-        m = event_slot(MSG_ADD, 24, n - 2, 30 + n, now_ns);
-        m.port = 1'b1;
-        send(m);
+        add_on_port(1'b1, 24, n - 2, 30 + n, now_ns);
       end
     end
     resync_start(24, 5);
     for (int n = 3; n <= 6; n++) begin
       if (n >= 5) begin
-        m = event_slot(MSG_ADD, 24, n, 32 + n, now_ns);
-        m.port = 1'b0;
-        send(m);
+        add_on_port(1'b0, 24, n, 32 + n, now_ns);
       end
-      m = event_slot(MSG_ADD, 24, n, 32 + n, now_ns);
-      m.port = 1'b1;
-      send(m);
+      add_on_port(1'b1, 24, n, 32 + n, now_ns);
       if (n == 3) read_session(24);
     end
     read_session(24);
@@ -888,17 +882,12 @@ module tb_seq;
   // the flag-clear form with the same lag: the late copy synchronizes the
   // session and is applied again, and the start number bits are ignored
   task automatic phase_clear_dual();
-    vq_slot_t m;
     now_ns = 64'd6_600_000;
     for (int n = 1; n <= 3; n++) begin
-      m = event_slot(MSG_ADD, 30, n, 21 + n, now_ns);
-      m.port = 1'b0;
-      send(m);
+      add_on_port(1'b0, 30, n, 21 + n, now_ns);
     end
     command(CMD_SESSION_RESYNC, TBL_SESSION, 30);
-    m = event_slot(MSG_ADD, 30, 3, 24, now_ns);
-    m.port = 1'b1;
-    send(m);
+    add_on_port(1'b1, 30, 3, 24, now_ns);
     read_session(30);
     drain();
     expect_state(30, IN_SEQ, 4);
