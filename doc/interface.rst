@@ -33,6 +33,8 @@ panes per window               16        16
 window ticks per book side     256       256
 overflow levels per book side  32        32
 message FIFO entries per port  32        32
+pattern table sets             2,048     64
+pattern table ways per set     4         4
 =============================  ========  =======
 
 Ports
@@ -381,8 +383,8 @@ with ``STALE_ORDER`` when its message carries the stale symbol, and with
 ``UNKNOWN_ORDER`` otherwise. The cause does not depend on whether an old entry
 of the key is still in the table. A background scrubber removes the entries
 that are not live. A symbol resynchronization command waits in the command
-register until the scrubber has finished one pass after the previous symbol
-resynchronization.
+register until the scrubber, and the pattern tracker's scrubber, have each
+finished one pass after the previous symbol resynchronization.
 
 Book
 ~~~~
@@ -539,6 +541,117 @@ the value the tracker's replacement uses. After a pane advance it keeps the
 counts of the panes that left the window until a background re-rank reaches
 the slot, at a point in the event stream that the chapter defines.
 
+Spoofing and layering
+~~~~~~~~~~~~~~~~~~~~~
+
+The pattern tracker looks for a participant that rests orders on one side of
+a book without meaning to trade them, trades on the other side, and then
+pulls the resting orders. It keeps an episode per participant ``p``, symbol
+``s`` and trade side ``B``. An execution of one of ``p``'s orders on side
+``B`` opens or extends the episode, and ``p``'s cancels and replaces on the
+other side ``A`` are counted against it while it is open. Spoofing is a large
+pulled quantity against a small traded one. Layering is a pulled quantity
+spread over several price levels.
+
+Tracker clock. Episode times are kept on a clock ``C`` of the tracker, 0
+after a core reset. When a message raises stream time from ``T`` to ``T'``,
+``C`` grows by ``min(T' - T, 2^30)`` ns, and no other slot changes it. The
+pattern window is below 2^30 ns, so a limited step closes every open
+episode, and within an open episode differences of ``C`` are differences of
+stream time. The outcomes below are those of exact arithmetic on ``C``.
+
+An episode holds its start ``S``, last trade ``L``, deadline ``D``, the
+symbol generation ``g`` at its opening, the traded quantity ``X``, the
+pulled quantity ``Q``, the pulled order count ``N``, a 32-bit level map
+``M`` and two fired bits, one for each pattern class. It is open when it has
+been opened, ``C <= D``, and ``g`` equals the current generation of ``s``.
+Otherwise it is closed, and a closed episode holds nothing. ``W`` is the
+pattern window ``PATTERN_NS`` of the active configuration at the event.
+
+The tracker sees every accepted add, cancel, partial cancel, replace and
+execute. Adds change no episode. An event on a symbol that is suspect or
+quarantined, with the flags after the event's own updates as for alert
+suppression, changes no episode and raises no pattern class.
+
+=========  ===============================================================================
+Event      Effect on the episode ``(p, s, B)``
+=========  ===============================================================================
+trade      An execute of ``p``'s order on side ``B``, quantity ``q``. When the episode is
+           open and ``C - S <= W``, then ``X = min(X + q, 2^32 - 1)``, ``L = C`` and
+           ``D = C + W``. Otherwise the episode is opened anew with ``S = L = C``,
+           ``D = C + W``, ``g`` the symbol's current generation, ``X = q``, ``Q``,
+           ``N`` and ``M`` zero and both fired bits clear.
+pull       A cancel, partial cancel or replace of ``p``'s order on side ``A``, the side
+           opposite ``B``. Nothing happens unless the episode is open. The event
+           withdraws ``w`` as defined below. When ``w > 0``, then
+           ``Q = min(Q + w, 2^32 - 1)``, ``N = min(N + 1, 65535)``, bit ``P mod 32``
+           of ``M`` is set, and the class tests are made.
+=========  ===============================================================================
+
+A price ``x`` is within the layer distance when side ``A`` had a best price
+``b`` before the event (before the first book operation of a replace) and
+``x + LAYER_TICKS >= b`` for a bid or ``x <= b + LAYER_TICKS`` for an ask,
+compared without wrap. A price better than the best is therefore within it.
+With the stored price ``P`` and resting quantity ``R`` of the order before the
+event:
+
+==============  =================================================================================
+Event           Withdrawn quantity ``w``
+==============  =================================================================================
+cancel          ``R`` when ``P`` is within the distance, else 0
+partial cancel  the cancelled quantity when ``P`` is within the distance, else 0
+replace         0 when ``P`` is not within the distance. Otherwise ``R`` when the new price is
+                not within it, else ``R`` minus the new quantity when that is positive, else 0
+==============  =================================================================================
+
+Requoting at the touch therefore withdraws nothing, and an event that
+withdraws nothing marks no level.
+
+After every counted pull the enabled pattern classes are tested on the
+episode's totals after the pull. A class whose fired bit is set is not
+tested again in the episode.
+
+=======  ===================================================================
+Class    Test
+=======  ===================================================================
+spoof    ``Q >= SPOOF_MIN`` and ``Q * SPOOF_DEN > X * SPOOF_NUM``
+layer    at least ``LAYER_LEVELS`` bits of ``M`` set and ``Q >= LAYER_MIN``
+=======  ===================================================================
+
+A class that passes is raised by the event and its fired bit is set, whether
+or not the alert engine then queues a record. A pattern alert that is
+suppressed by the rate limit or dropped on a full alert FIFO is therefore
+counted under its cause and not raised again in its episode, unlike the rate
+classes, which are raised again by the next qualifying event. The pattern
+classes have no on and off state bits. A disabled class is not tested and
+its fired bit stays as it is. An episode opened before a symbol
+resynchronization is closed after it.
+
+Pair table. The episodes are held in a table of 4 ways per set. A way holds
+one pair and its two episodes, one per trade side. A way whose episodes are
+both closed is free, whether or not the tracker has cleared it. The set of
+pair ``(p, s)`` is::
+
+    k        = (p << 16) | s                               (32 bits)
+    set(k)   = ((k * 0xCC9E2D51) mod 2^32) >> (32 - Z)     (Z = 11 full, 6 reduced)
+
+The pair's way is the way of its set that holds ``(p, s)`` and is not free.
+There is at most one. A pull of a pair without a way changes nothing. A trade
+of a pair without a way takes the lowest free way of the set. When no way is
+free it takes the way whose deadline is earliest, the deadline of a way being
+the later of its open episodes' deadlines, and the lowest such way on a tie.
+The episodes of the way taken are discarded, which is counted under
+``PATTERN_EVICTIONS`` when any of them was open. The new pair's other episode
+starts closed.
+
+Every outcome above is a function of the slots alone. A background scrubber
+clears free ways in slots that carry no event so that stored times stay in
+range, and it changes no outcome. The initialization sweep after a core
+reset clears the whole table. A symbol resynchronization also waits, as
+described under Order table, until the tracker's scrubber has finished one
+pass after the previous symbol resynchronization, so that a generation cannot
+come round to an old episode.
+
 Alerts
 ~~~~~~
 
@@ -559,12 +672,16 @@ fleeting    ``F > FLEET_ON``                          ``F <= FLEET_OFF``
 pair        ``S > PAIR_ON``                           ``S <= PAIR_OFF``
 ==========  ========================================  ========================================
 
+The spoof and layer classes of the tracker join these five in the event's
+mask when the tracker raises them, as described under Spoofing and layering.
+
 The suspect and quarantine flags are those after the event's own updates,
 for the away lane and for alert suppression alike. Each participant has a
 state bit per class (the pair class keeps its bit per sketch key, as the
 alert chapter of the microarchitecture describes). For each enabled class whose bit
 is set, a passing off test clears the bit. The classes that are enabled, whose
-bit was clear and whose on test passes form the event's mask. When the mask
+bit was clear and whose on test passes, and the pattern classes that the
+tracker raised at the event, form the event's mask. When the mask
 is not zero:
 
 #. If the symbol is suspect or quarantined, the alert is counted under
@@ -573,8 +690,8 @@ is not zero:
    under ``SUPPRESSED_RATE``.
 #. Otherwise, if the alert FIFO is full, it is counted under
    ``ALERT_DROPPED``.
-#. Otherwise one alert record is queued with the mask, the bits of the mask
-   are set, and ``ALERTS`` is counted.
+#. Otherwise one alert record is queued with the mask, the state bits of the
+   mask's rate classes are set, and ``ALERTS`` is counted.
 
 The bits are set only when a record is queued, so an alert that was
 suppressed is raised by the next qualifying event. The rate limit is a token
@@ -587,7 +704,8 @@ allows no alert.
 
 The alert is measured from the last byte of the message at the MAC port to
 the first beat of its record on the DMA stream, and is at most 120 core
-cycles while the alert FIFO holds no more than 4 records ahead of it.
+cycles while the alert FIFO holds no more than 3 records ahead of it. An
+alert record is 12 beats long, and the stream sends one beat a cycle.
 
 Records
 -------
@@ -599,12 +717,12 @@ record boundary, so an alert waits for at most one statistics record in
 progress. A record that finds its FIFO full is dropped and counted. The core
 never waits for the DMA stream.
 
-Alert record, type 0x01, 9 beats:
+Alert record, type 0x01, 12 beats:
 
 ====  =================================================================================
 Beat  Contents
 ====  =================================================================================
-0     63:56 type, 55:48 length, 44:40 class mask, 31:16 participant, 15:0 symbol
+0     63:56 type, 55:48 length, 46:40 class mask, 31:16 participant, 15:0 symbol
 1     63:56 session, 55:52 message type, 31:0 sequence
 2     63:32 order ID, 31:0 pane number
 3     message timestamp
@@ -613,7 +731,14 @@ Beat  Contents
 6     63:32 cancels, 31:0 executions
 7     63:32 fleeting, 31:0 away
 8     63:32 pair estimate, 31:0 zero
+9     63:32 traded quantity ``X``, 31:0 pulled quantity ``Q``
+10    63:48 pulled orders ``N``, 40 trade side, 37:32 bits set in ``M``, 31:0 level map ``M``
+11    ``C - L``, the time since the episode's last trade in ns
 ====  =================================================================================
+
+The class mask has bit 0 rate, 1 cancel, 2 order, 3 fleeting, 4 pair, 5 spoof
+and 6 layer. Beats 9 to 11 give the episode that raised a pattern class,
+after the event. They are zero when the mask holds neither pattern class.
 
 Pane record, type 0x02, 5 beats, queued for every slot that advances the pane
 number when pane statistics are enabled:
@@ -664,7 +789,7 @@ second cycle after the reset.
 Address     Name                 Type  Description
 ==========  ===================  ====  ==========================================================
 0x000       ``ID``               RO    0x56515344
-0x004       ``VERSION``          RO    0x00010000
+0x004       ``VERSION``          RO    0x00010100
 0x008       ``CTRL``             RW    0 port 0 enable, 1 port 1 enable, 2 pane statistics
                                        enable, 3 heavy-hitter statistics enable, 4 merge pause
 0x00C       ``STATUS``           RO    0 initialization done, 1 commit pending, 2 command busy
@@ -683,7 +808,8 @@ Address     Name                 Type  Description
 0x108       ``FLEETING_NS``      RW    fleeting-order lifetime in ns
 0x10C       ``AWAY_TICKS``       RW    away-from-touch distance in ticks
 0x110       ``CROSS_GRACE_NS``   RW    crossed-book grace in ns
-0x114       ``CLASS_ENABLE``     RW    4:0 enables of rate, cancel, order, fleeting, pair
+0x114       ``CLASS_ENABLE``     RW    6:0 enables of rate, cancel, order, fleeting, pair,
+                                       spoof, layer
 0x118       ``KEY_MODE``         RW    0 participant-symbol, 1 participant-session
 0x120-12C   ``SEED0`` - ``SEED3``  RW  sketch row seeds
 0x130       ``RATE_ON``          RW
@@ -700,7 +826,14 @@ Address     Name                 Type  Description
 0x15C       ``PAIR_OFF``         RW
 0x160       ``TOKEN_NS``         RW    rate-limit token period in ns
 0x164       ``TOKEN_DEPTH``      RW    7:0 rate-limit bucket depth
-0x200-264   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
+0x168       ``SPOOF_MIN``        RW    smallest pulled quantity of a spoof
+0x16C       ``SPOOF_NUM``        RW    15:0 spoof numerator
+0x170       ``SPOOF_DEN``        RW    15:0 spoof denominator
+0x174       ``LAYER_LEVELS``     RW    5:0 fewest marked levels of a layer
+0x178       ``LAYER_MIN``        RW    smallest pulled quantity of a layer
+0x17C       ``LAYER_TICKS``      RW    4:0 layer distance in ticks
+0x180       ``PATTERN_NS``       RW    29:0 pattern window in ns
+0x200-280   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
 0x300       ``TBL_CTRL``         RW    2:0 operation, 7:4 table; a write starts the command;
                                        an error while a command is busy
 0x304       ``TBL_INDEX``        RW    command index
@@ -708,7 +841,7 @@ Address     Name                 Type  Description
 0x320       ``TBL_STATUS``       RO    0 busy, 1 done since the last start
 0x340-35C   ``TBL_RDATA0-7``     RO    read response, bits 31:0 at 0x340
 0x400-440   message counters     RO    see Counters
-0x480-4A8   event counters       RO    see Counters
+0x480-4AC   event counters       RO    see Counters
 0x500-53C   port 0 counters      RO    see Counters
 0x540-57C   port 1 counters      RO    see Counters
 ==========  ===================  ====  ==========================================================
@@ -716,14 +849,15 @@ Address     Name                 Type  Description
 Bits outside a register's fields read as zero, and write-only registers read
 as zero. Reset values are zero except ``ID``, ``VERSION``, ``PANE_NS`` (6,250,000),
 ``SKEW_NS`` (1,000,000), ``TOKEN_NS`` (1,000), ``TOKEN_DEPTH`` (4),
-``CANCEL_DEN`` and ``ORDER_DEN`` (1), ``SEED0`` to ``SEED3`` (0x2545F491,
-0x9E3779B9, 0x7FEB352D, 0x846CA68B) and every ``*_ON``, ``*_OFF`` and ``*_MIN``
-register (0xFFFFFFFF, with the numerators 0xFFFF).
+``CANCEL_DEN``, ``ORDER_DEN`` and ``SPOOF_DEN`` (1), ``SEED0`` to ``SEED3`` (0x2545F491,
+0x9E3779B9, 0x7FEB352D, 0x846CA68B), ``LAYER_LEVELS`` (63), ``PATTERN_NS``
+(1,000,000) and every ``*_ON``, ``*_OFF`` and ``*_MIN`` register (0xFFFFFFFF,
+with the numerators 0xFFFF).
 
 Configuration
 ~~~~~~~~~~~~~
 
-The registers from 0x100 to 0x164 are shadows. A commit copies all of them at
+The registers from 0x100 to 0x180 are shadows. A commit copies all of them at
 once into a pending set. The sequencer marks the next slot that advances the
 pane number as an epoch, and each unit loads its active copy from the pending
 set as that slot reaches it, so that slot and every later one see only the
@@ -780,6 +914,8 @@ Address    Counter
 0x4A0      ``CROSSED``
 0x4A4      ``SUSPECT_SYMBOLS``, symbols that became suspect
 0x4A8      ``RELOCATIONS``, stash entries moved into free way entries
+0x4AC      ``PATTERN_EVICTIONS``, pattern table ways taken from a pair with an open
+           episode
 0x500 +    port 0, at 0x500 + 4 x index: 0 ``MESSAGES`` (read by the core), 1 ``FRAMES``,
            2 ``NOT_IP_UDP``, 3 ``FILTERED``, 4 ``FRAGMENT``, 5 ``OVERSIZE``,
            6 ``IP_CHECKSUM``, 7 ``RUNT``, 8 ``NOT_READY``, 9 ``DISABLED``,
@@ -835,10 +971,17 @@ Table  Name             Index, data                      Response
                                                          127:64 rate-limit time
 9      overflow         symbol; data 0 side, 36:32       31:0 aggregate, 63:32 price, 64 valid,
                         entry                            127:96 window anchor
+10     pattern          set; data 1:0 way, 8 trade side  0 open, 1 spoof fired, 2 layer fired,
+                                                         7:4 generation, 31:16 participant,
+                                                         47:32 symbol, 95:64 traded ``X``,
+                                                         127:96 pulled ``Q``, 143:128 pulled orders
+                                                         ``N``, 191:160 level map ``M``,
+                                                         223:192 ``C - S``, 255:224 ``D - C``
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number
-of the command slot. A best price is meaningful only while its valid bit is
+of the command slot. A pattern read returns the episode as it stands at the
+command slot's tracker clock, and zero when the episode is closed. A best price is meaningful only while its valid bit is
 set. Every command leaves its response in ``TBL_RDATA``, which is zero for a
 resynchronization, a table write, an operation or table not listed and a read
 of an index out of range. Operations and tables not listed, and commands with
@@ -896,4 +1039,9 @@ both ports holding a message in one cycle                round-robin; the order 
                                                          on the merge output
 an APB read of a counter and its increment               the read returns the value before or after,
                                                          free
+a trade and a pull of one pair, or events of two pairs   the second sees the first's result,
+of one pattern set, in consecutive slots                 allocation and eviction included
+a pattern table read and an event on its set in the      the read returns the state after the event
+slot before
+an event and the pattern scrubber on one set             the scrubber changes no outcome
 =======================================================  ===========================================
