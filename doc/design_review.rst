@@ -346,3 +346,71 @@ and the tests after the plan was fixed.
      - The layout constraints time the ports against virtual clocks that take
        the clock tree's arrival at the registers.
      - ``make pnr PNR_TOP=<unit>``
+
+Spoofing and layering detection
+-------------------------------
+
+The addition was reviewed in the same way, from the requirements and the
+whole plan, before its design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A participant whose ask fills every half second under a 1 s window
+       keeps one episode open all day. At 10:00 it pulls 10,000 bids against
+       a 500-lot fill, but the episode holds 360,500 traded, so the ratio
+       fails, and a class that fired once that day never fires again.
+     - high
+     - Each episode keeps its start. A trade more than one window after the
+       start closes the episode and opens a new one with cleared totals and
+       fired bits.
+     - ``test-top-pattern_steady``, ``test-pattern``
+   * - S2
+     - A market maker replaces its 500-lot bid 20 times as the best moves a
+       tick after one ask fill. Counting each replace's old quantity as
+       pulled gives 10,000 pulled and one level per tick, so both classes
+       fire on normal requoting.
+     - high
+     - A replace withdraws only what leaves the layer distance: the old
+       quantity when the new price is outside it, else the old quantity less
+       the new where that is positive. An event that withdraws nothing marks
+       no level.
+     - ``test-top-pattern_requote``, ``test-pattern``
+   * - S3
+     - Whether an expired way is still held depends on whether the scrubber
+       reached its set, which depends on idle slots, so allocation differs
+       from the model, and a window lengthened at an epoch reopens an expired
+       episode in an unswept set.
+     - medium
+     - A way whose episodes are all closed is free whatever the scrubber did.
+       Allocation takes the pair's own way, else the lowest free way, else
+       the earliest deadline with the lowest way on a tie. Each episode keeps
+       the deadline set with the window of its last trade.
+     - ``test-top-pattern_sets``, ``test-pattern``, ``make formal``
+   * - S4
+     - A gap quarantines the symbol and a phantom best makes its book suspect.
+       Pulls against the phantom best fire the spoof class (suppressed), and
+       after the resynchronization the same episode stays open with its fired
+       bit set, so a real spoof is missed.
+     - medium
+     - Events of a suspect or quarantined symbol change no episode. Each
+       episode keeps the generation of its opening trade and reads as closed
+       after a resynchronization, and the wait before a second
+       resynchronization of a symbol covers the tracker's scrubber.
+     - ``test-top-pattern_resync``, ``test-pattern``
+   * - S5
+     - The feeds fall silent for 4.4 s and the next message pulls bids. The
+       low 32 bits of stream time put the 4.4 s old trade 0.105 s back, so a
+       1 s episode reads as open and the spoof class fires.
+     - high
+     - The tracker keeps its own clock, advanced by each message's stream-time
+       step limited to 2^30 ns, with stored times wide enough that no
+       scrubber pass can wrap them.
+     - ``test-top-pattern_silence``, ``test-pattern``
