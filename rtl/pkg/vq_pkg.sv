@@ -14,6 +14,7 @@ package vq_pkg;
   localparam int unsigned TICK_W = $clog2(WINDOW_TICKS);
   localparam int unsigned OVERFLOW_W = $clog2(OVERFLOW_LEVELS);
   localparam int unsigned FIFO_PTR_W = $clog2(MSG_FIFO_DEPTH) + 1;
+  localparam int unsigned PAT_SET_W = $clog2(PAT_SETS);
 
   localparam int unsigned MSG_BYTES = 32;
   localparam int unsigned MSG_BITS = MSG_BYTES * 8;
@@ -30,6 +31,12 @@ package vq_pkg;
   localparam int unsigned TBL_DATA_W = 256;
   localparam int unsigned CMD_DATA_W = 128;
   localparam int unsigned MAX_PANE_STEP = PANES;
+  localparam int unsigned PAT_WAYS = 4;
+  localparam int unsigned PAT_WINDOW_W = 30;
+
+  // slot latencies of the units in series beside the pattern tracker
+  localparam int unsigned PDIR_LATENCY = 7;
+  localparam int unsigned SKETCH_LATENCY = 8;
 
   // message type codes, byte 0 bits 7:4
   typedef enum logic [3:0] {
@@ -139,7 +146,8 @@ package vq_pkg;
     TBL_SKETCH      = 4'd6,
     TBL_HEAVY       = 4'd7,
     TBL_ALERT       = 4'd8,
-    TBL_OVERFLOW    = 4'd9
+    TBL_OVERFLOW    = 4'd9,
+    TBL_PATTERN     = 4'd10
   } vq_table_e;
 
   typedef struct packed {
@@ -244,10 +252,15 @@ package vq_pkg;
     CLASS_CANCEL   = 3'd1,
     CLASS_ORDER    = 3'd2,
     CLASS_FLEETING = 3'd3,
-    CLASS_PAIR     = 3'd4
+    CLASS_PAIR     = 3'd4,
+    CLASS_SPOOF    = 3'd5,
+    CLASS_LAYER    = 3'd6
   } vq_class_e;
 
-  localparam int unsigned CLASSES = 5;
+  // the first five classes keep on and off state; the pattern classes do not
+  localparam int unsigned RATE_CLASSES = 5;
+  localparam int unsigned PATTERN_CLASSES = 2;
+  localparam int unsigned CLASSES = RATE_CLASSES + PATTERN_CLASSES;
 
   typedef enum logic {
     KEY_SYMBOL  = 1'b0,
@@ -280,7 +293,31 @@ package vq_pkg;
     logic [31:0]        pair_off;
     logic [31:0]        token_ns;
     logic [7:0]         token_depth;
+    logic [31:0]        spoof_min;
+    logic [15:0]        spoof_num;
+    logic [15:0]        spoof_den;
+    logic [5:0]         layer_levels;
+    logic [31:0]        layer_min;
+    logic [4:0]         layer_ticks;
+    logic [PAT_WINDOW_W-1:0] pattern_ns;
   } vq_cfg_t;
+
+  // pattern tracker result of one slot, handed to the alert engine beside
+  // the slot; the evidence fields are those of the episode that raised a
+  // class, after the event, and zero when raised is zero
+  typedef struct packed {
+    vq_slot_kind_e               kind;
+    logic                        port;
+    logic [31:0]                 index;
+    logic [PATTERN_CLASSES-1:0]  raised;
+    vq_side_e                    trade_side;
+    logic [QTY_W-1:0]            traded;
+    logic [QTY_W-1:0]            pulled;
+    logic [15:0]                 orders;
+    logic [5:0]                  levels;
+    logic [31:0]                 level_map;
+    logic [31:0]                 since_trade;
+  } vq_pat_result_t;
 
   // port configuration, changed only while the port is disabled
   typedef struct packed {
@@ -298,7 +335,7 @@ package vq_pkg;
     REC_HEAVY = 8'h03
   } vq_record_e;
 
-  localparam int unsigned ALERT_BEATS = 9;
+  localparam int unsigned ALERT_BEATS = 12;
   localparam int unsigned PANE_BEATS = 5;
   localparam int unsigned HEAVY_BEATS = 4;
 

@@ -13,6 +13,7 @@ package vq_cfg_pkg;
 
   localparam int unsigned SKETCH_ROWS = 4;
   localparam int unsigned SKETCH_WIDTH = 256;
+  localparam int unsigned PAT_SETS = 4;
   localparam int unsigned HH_SLOTS = 32;
 
   localparam int unsigned PANES = 16;
