@@ -1,0 +1,4 @@
+rtl/pattern/vq_pattern_pkg.sv
+rtl/pattern/vq_pattern_pairs.sv
+rtl/pattern/vq_pattern_totals.sv
+rtl/pattern/vq_pattern.sv
