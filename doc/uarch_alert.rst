@@ -3,7 +3,8 @@ Alert engine
 
 The alert engine (``vq_alert``) is the last unit of the core pipeline. It
 takes every slot from the sketch engine, tests each evaluated event against
-the enabled alert classes, applies hysteresis and the per-participant rate
+the enabled rate classes, adds the spoof and layer classes that the pattern
+tracker raised at the event, applies hysteresis and the per-participant rate
 limit, and builds alert records. It also builds the pane statistics records,
 takes heavy-hitter records from the tracker, and drives the DMA stream. Like
 every core unit it passes each slot on after a fixed latency and never stalls
@@ -18,41 +19,42 @@ Alerts.
 Ports
 -----
 
-======================= === ================= =============================================
-Port                    Dir Type              Description
-======================= === ================= =============================================
-``clk_i``               in  logic             core clock
-``rst_ni``              in  logic             core reset, active low
-``cfg_pending_i``       in  ``vq_cfg_t``      pending configuration set
-``cfg_load_i``          in  logic             load the pending set now
-``slot_i``              in  ``vq_slot_t``     slot from the sketch engine
-``slot_o``              out ``vq_slot_t``     ``slot_i`` delayed by 9 cycles
-``tbl_resp_o``          out ``vq_tbl_resp_t`` alert state read response
-``init_done_o``         out logic             RAM sweep after reset finished
-``time_ns_i``           in  logic [63:0]      time input, for the detection time
-``pane_stats_en_i``     in  logic             pane records enabled (``CTRL`` bit 2)
-``hh_stats_en_i``       in  logic             heavy-hitter records enabled (``CTRL`` bit 3)
-``hh_valid_i``          in  logic             heavy-hitter record valid
-``hh_rec_i``            in  ``vq_hh_rec_t``   heavy-hitter record
-``hh_ready_o``          out logic             heavy-hitter record taken
-``dma_tdata_o``         out logic [63:0]      record stream data
-``dma_tkeep_o``         out logic [7:0]       all ones
-``dma_tlast_o``         out logic             last beat of a record
-``dma_tvalid_o``        out logic             beat valid, low in reset
-``dma_tready_i``        in  logic             beat taken
-``alert_o``             out logic             pulse, a record was queued (``ALERTS``)
-``suppressed_symbol_o`` out logic             pulse, ``SUPPRESSED_SYMBOL``
-``suppressed_rate_o``   out logic             pulse, ``SUPPRESSED_RATE``
-``alert_dropped_o``     out logic             pulse, ``ALERT_DROPPED``
-``stats_dropped_o``     out logic             pulse, ``STATS_DROPPED``
-======================= === ================= =============================================
+======================= === ===================== =============================================
+Port                    Dir Type                  Description
+======================= === ===================== =============================================
+``clk_i``               in  logic                 core clock
+``rst_ni``              in  logic                 core reset, active low
+``cfg_pending_i``       in  ``vq_cfg_t``          pending configuration set
+``cfg_load_i``          in  logic                 load the pending set now
+``slot_i``              in  ``vq_slot_t``         slot from the sketch engine
+``pattern_i``           in  ``vq_pat_result_t``   pattern tracker's result for the slot on ``slot_i``
+``slot_o``              out ``vq_slot_t``         ``slot_i`` delayed by 9 cycles
+``tbl_resp_o``          out ``vq_tbl_resp_t``     alert state read response
+``init_done_o``         out logic                 RAM sweep after reset finished
+``time_ns_i``           in  logic [63:0]          time input, for the detection time
+``pane_stats_en_i``     in  logic                 pane records enabled (``CTRL`` bit 2)
+``hh_stats_en_i``       in  logic                 heavy-hitter records enabled (``CTRL`` bit 3)
+``hh_valid_i``          in  logic                 heavy-hitter record valid
+``hh_rec_i``            in  ``vq_hh_rec_t``       heavy-hitter record
+``hh_ready_o``          out logic                 heavy-hitter record taken
+``dma_tdata_o``         out logic [63:0]          record stream data
+``dma_tkeep_o``         out logic [7:0]           all ones
+``dma_tlast_o``         out logic                 last beat of a record
+``dma_tvalid_o``        out logic                 beat valid, low in reset
+``dma_tready_i``        in  logic                 beat taken
+``alert_o``             out logic                 pulse, a record was queued (``ALERTS``)
+``suppressed_symbol_o`` out logic                 pulse, ``SUPPRESSED_SYMBOL``
+``suppressed_rate_o``   out logic                 pulse, ``SUPPRESSED_RATE``
+``alert_dropped_o``     out logic                 pulse, ``ALERT_DROPPED``
+``stats_dropped_o``     out logic                 pulse, ``STATS_DROPPED``
+======================= === ===================== =============================================
 
 Pipeline
 --------
 
 Stages are counted from the cycle in which a slot is on ``slot_i`` (stage 0).
-The slot, ``cfg_pending_i`` and ``cfg_load_i`` are registered before any logic
-sees them.
+The slot, ``pattern_i``, ``cfg_pending_i`` and ``cfg_load_i`` are registered
+before any logic sees them.
 
 =====  ==========================================================================
 Stage  Work
@@ -74,9 +76,10 @@ Stage  Work
        state of a source event three or more slots ahead
 6      ratio compares and class tests, state of a source event two or more
        slots ahead
-7      decision, with the previous slot's result forwarded
-8      record queued in the alert FIFO, pair-bit row written, event pulses, new
-       schedule time
+7      decision, with the previous slot's result forwarded and the tracker's
+       raised classes added to the mask
+8      record queued in the alert FIFO with the episode's evidence, pair-bit row
+       written, event pulses, new schedule time
 9      state RAM written, ``slot_o``, table read response
 =====  ==========================================================================
 
@@ -185,23 +188,59 @@ the RAM, clearing stale rows, so a tag cannot wrap onto a live row unless
 Decision
 --------
 
-The steps of the specification are applied in stage 7. For each enabled class
-whose bit is set, a passing off test clears the bit. The enabled classes whose
-bit was clear and whose on test passes form the mask. A non-zero mask is then
-counted under the first of these that applies: suspect or quarantined symbol,
-rate limit, full alert FIFO, or queued. The bits of the mask are set, and
-``T`` is advanced, only when the record is queued, so an alert that was
-suppressed or dropped leaves the participant's state as an event without an
-alert would, and the next qualifying event raises it. A ``TOKEN_DEPTH`` of
-zero allows no alert.
+The steps of the specification are applied in stage 7. For each enabled rate
+class whose bit is set, a passing off test clears the bit. The enabled rate
+classes whose bit was clear and whose on test passes, and the pattern classes
+that the tracker raised (mask bits 5 and 6), form the mask. A non-zero mask is
+then counted under the first of these that applies: suspect or quarantined
+symbol, rate limit, full alert FIFO, or queued. The bits of the mask's rate
+classes are set, and ``T`` is advanced, only when the record is queued, so a
+rate-class alert that was suppressed or dropped leaves the participant's state
+as an event without an alert would, and the next qualifying event raises it.
+A ``TOKEN_DEPTH`` of zero allows no alert.
+
+The pattern classes have no state bits. The tracker applies their enables and
+their fired bits itself, so the engine takes the raised bits as they come and
+gates them with nothing. A pattern alert that is suppressed or dropped is
+counted like any other, and the tracker does not raise it again in its
+episode.
+
+Pattern classes
+---------------
+
+The tracker (``vq_pattern``) takes its slots from the book, beside the
+participant directory and the sketch, and its result is delayed inside the
+tracker by a fixed ``ALIGN`` cycles. ``vq_top`` sets ``ALIGN`` to
+``PDIR_LATENCY + SKETCH_LATENCY``, so the result of a slot is on
+``pattern_i`` in exactly the cycle that the same slot is on ``slot_i``. The
+engine waits for the tracker by this alignment alone, with no handshake, and
+registers ``pattern_i`` with the slot in stage 0. The raised bits travel
+beside the slot to stage 7 and the evidence to stage 8, so the pattern
+classes add no stage and the alert latency is unchanged.
+
+The alignment is checked by assertions. ``vq_alert`` asserts that the kind,
+port and index of ``pattern_i`` equal those of ``slot_i`` whenever
+``slot_i`` is not empty, and that raised bits come only with an event slot of
+cause none. ``vq_top`` asserts in every cycle that the tracker's kind, port
+and index equal those of the sketch's output slot. A change of either unit's
+latency that is not carried into ``ALIGN`` fails these assertions in the
+first test that runs.
 
 Records
 -------
 
 Alert records are queued in stage 8 with the detection time, which is
-``time_ns_i`` in that cycle. The alert FIFO holds 8 records, counting the one
-on the stream, and an entry is reserved at the decision so that a record never
-finds the FIFO full after it was counted as queued.
+``time_ns_i`` in that cycle. The record holds the class mask in beat 0 bits
+46:40 and, when the mask holds a pattern class, the episode's evidence from
+``pattern_i`` in beats 9 to 11. The evidence is taken only under a pattern bit
+of the mask, so a rate-only record has zero in those beats whatever
+``pattern_i`` carried. The alert FIFO holds 8 records, counting the one on the
+stream, and an entry is reserved at the decision so that a record never finds
+the FIFO full after it was counted as queued. The evidence is held in a FIFO
+of its own (8 entries of 151 bits) that is written and popped with the record
+FIFO, because one array of both, 5,200 bits, is larger than the 4,096 bits
+that synthesis builds from registers. An assertion keeps the two counts
+equal.
 
 Pane records are built for every slot of kind event with a non-zero
 ``pane_step`` while ``pane_stats_en_i`` is high. The unit keeps 16 pane
@@ -224,21 +263,22 @@ low, records are taken and discarded. ``hh_ready_o`` is low in reset and
 during the RAM sweep. The statistics FIFO holds 16 records.
 
 The stream takes the alert FIFO first at every record boundary. Beats follow
-each other without a gap, so the stream sustains one alert record every 9
+each other without a gap, so the stream sustains one alert record every 12
 cycles. A pane record that finds the statistics FIFO full is dropped and
 counted.
 
 Alert burst
 ~~~~~~~~~~~
 
-An alert waits for the alert records ahead of it (9 beats each) and for the
+An alert waits for the alert records ahead of it (12 beats each) and for the
 rest of at most one statistics record that started before it was queued (at
 most 4 further beats). With ``n`` alert records ahead, its first beat is at
-most ``10 + 4 + 9n`` cycles after its slot is on ``slot_i``. The upstream units
-take 58 cycles of the 120-cycle target, so the alert FIFO absorbs a burst with
-up to five records ahead of an alert (59 cycles here, 117 in all). The
-specification's bound of four records ahead gives 50 cycles here and 108 in
-all.
+most ``10 + 4 + 12n`` cycles after its slot is on ``slot_i``. The upstream
+units take 58 cycles of the 120-cycle target, and the tracker adds none
+because it runs beside them. The target therefore holds with up to four
+records ahead of an alert (62 cycles here, 120 in all), and the
+specification's bound of three records ahead gives 50 cycles here and 108 in
+all. The FIFO's 8 entries hold those records and the alert itself.
 
 Table reads
 -----------
@@ -276,17 +316,23 @@ Test                                                   Result
 =====================================================  ==================================================
 each class raised, held, cleared and raised again      12 alerts, as counted by hand and by the model
 suppression by suspect or quarantine, then raised      1 alert, 2 suppressed
+spoof, layer and both, a pattern and a rate class in   6 alerts, evidence beats as driven, zero in the
+one record, a rate-only record with stray evidence     rate-only record
+pattern classes under the rate limit, bucket of one    2 alerts, 2 suppressed, state bits unchanged
+pattern alerts on a full alert FIFO, DMA stalled       8 queued, 2 dropped, the dropped rate class raised
+                                                       by the next event
 rate limit with a bucket of one, then raised           2 alerts, 2 suppressed
 saturated distances in stream time                     4 alerts
 pair class on two symbols, restart, session keying     per-key bits, table reads match the model
 back-to-back events of one participant                 model match, table reads match
 pane and heavy-hitter record formats                   every beat matches the model
 latency with empty FIFOs                               10 cycles
-five alerts in consecutive slots behind a pane record  44 cycles for the last
+five alerts in consecutive slots behind a pane record  56 cycles for the last
 full alert FIFO, DMA stalled                           8 queued, 4 dropped, the dropped ones raised later
 full statistics FIFO                                   16 queued, 4 dropped
 alert behind queued statistics                         taken at the first record boundary
-random traffic, 2 x 20,000 slots, with epochs          model match, 4,995 alerts, 1,150 rate-suppressed
+random traffic, 2 x 20,000 slots, with epochs and      model match, 2,285 alerts and 2,901 rate-suppressed
+pattern classes on one event in 20                     from the start of the test
 reset with records in flight                           ``dma_tvalid_o`` low, state cleared
 class tests alone (``vq_alert_eval``), 200,000 random  every on and off result matches exact 64-bit
 inputs, a third with the two products of a ratio       products
@@ -297,23 +343,17 @@ Synthesis
 ---------
 
 The unit was synthesized alone at full size at the slow corner with the
-project's constraints (``make synth-vq_alert``).
+project's constraints (``make synth-vq_alert``), with the pattern classes in.
 
 =========  =========  ===========  ======  =============  ===============
 Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between
                                            paths (ps)     registers (ps)
 =========  =========  ===========  ======  =============  ===============
-126,128    28,600     401,436      1,664   -101.0         -92.3
+133,830    31,054     402,671      1,664   54.4           54.4
 =========  =========  ===========  ======  =============  ===============
 
-The clock is not met. The worst path starts at ``dma_tready_i``, whose port
-budget takes 30% of the period, and ends at the count of the alert FIFO.
-Between registers 22 endpoints miss, by up to 92.3 ps. Each of them is one
-sum between two registers of the rate limit (``tau - TOKEN_NS``, the lower
-half of ``t + TOKEN_NS``, the distance in stream time, the stored schedule
-time less stream time, the offset and the limit of a taken source event) or
-a digit product of the tolerance, with no logic in front of it. The decision
-loop and the ratio tests meet the clock. Synthesis
-reports its own estimate of the layout met on this netlist and builds those
-sums as ripple chains to save area, so these paths miss in the netlist
-although none of them is deeper than a single add.
+The clock is met. The worst path is a digit product of the rate-limit
+tolerance, from the pending set. The record FIFO holds 3,992 bits and the
+evidence FIFO 1,208, both built from registers. The beat multiplexer of the
+DMA stream, with its 12 alert beats, has 184 ps to spare from
+``dma_tready_i``.

@@ -36,11 +36,11 @@ Port                                         Dir Type               Description
 ``cmd_valid_o``                              out logic              command offered to the merge
 ``cmd_o``                                    out ``vq_cmd_t``       command
 ``cmd_ready_i``                              in  logic              command taken into an empty slot
-``resync_ready_i``                           in  logic              a symbol resync may be offered
+``resync_ready_i``                           in  logic              a symbol resync may be offered (order table and pattern tracker)
 ``tbl_resp_i``                               in  ``vq_tbl_resp_t``  OR of every unit's table response
 ``end_slot_i``                               in  ``vq_slot_t``      slot at the end of the pipeline (the alert engine's ``slot_o``)
 ``init_done_i``                              in  logic              every unit's RAM sweep has finished
-``gap_i`` ... ``relocation_i``               in  logic              event pulses, one count each
+``gap_i`` ... ``eviction_i``                 in  logic              event pulses, one count each
 ``stash_full_i``                             in  logic              order-table stash full, level or pulse
 ``port0_count_inc_i``, ``port1_count_inc_i`` in  logic [15:0][15:0] per-cycle increments of the port counters
 ``irq_o``                                    out logic              interrupt, level, from a register
@@ -98,12 +98,16 @@ access phase of the failing access only. A read of a write-only register
 returns zero without an error.
 
 The counter block at 0x400 holds 17 registers, ``ACCEPTED`` and one for each
-of the 16 reject causes, so it ends at 0x440 (``OVER_RESTING``).
+of the 16 reject causes, so it ends at 0x440 (``OVER_RESTING``). The event
+counters at 0x480 are 12 and end at 0x4AC (``PATTERN_EVICTIONS``).
 
 Configuration
 -------------
 
-The shadow registers (0x100 to 0x164) are written by software. A write of 1 to
+The shadow registers (0x100 to 0x180) are written by software. The seven
+pattern registers from 0x168 on hold fields narrower than a word
+(``SPOOF_NUM`` and ``SPOOF_DEN`` 16 bits, ``LAYER_LEVELS`` 6, ``LAYER_TICKS`` 5,
+``PATTERN_NS`` 30), and ``CLASS_ENABLE`` holds the seven class enables. A write of 1 to
 bit 0 of ``COMMIT`` copies all of them into the pending set on
 ``cfg_pending_o`` and sets ``STATUS`` bit 1. The pending set then stays
 unchanged until the commit has been applied, because every unit loads it when
@@ -136,11 +140,16 @@ command is copied into a register, so later writes to ``TBL_INDEX`` or
 ``TBL_WDATA`` do not change it, and ``TBL_RDATA`` is cleared.
 
 ``cmd_valid_o`` is then held with a stable ``cmd_o`` until ``cmd_ready_i``.
-A symbol resync is offered only while ``resync_ready_i`` is high. Once the
+A symbol resync is offered only while ``resync_ready_i`` is high, which
+``vq_top`` forms as the AND of the order table's and the pattern tracker's
+``resync_ready_o``, so the resync waits for both scrubbers' passes. Once the
 command has been taken, the next slot of kind command on ``end_slot_i`` is its
 slot, and the command completes 8 cycles after it, which covers the
 heavy-hitter tracker beside the pipeline. Every valid ``tbl_resp_i`` from the
-start to the completion is ORed into ``TBL_RDATA``. On completion
+start to the completion is ORed into ``TBL_RDATA``. A read of table 10 is
+answered by the pattern tracker no later than the cycle in which its slot
+leaves the sketch, well before the slot reaches ``end_slot_i``, so the command
+engine needs nothing for it beyond the OR. On completion
 ``TBL_STATUS`` bit 0 clears, bit 1 sets and ``CMD_DONE`` is raised.
 
 Counters and interrupts
@@ -172,6 +181,7 @@ Input                                      Counter                          Inte
 ``crossed_i``                              ``CROSSED``
 ``suspect_i``                              ``SUSPECT_SYMBOLS``              ``SUSPECT``
 ``relocation_i``                           ``RELOCATIONS``
+``eviction_i``                             ``PATTERN_EVICTIONS``
 ``stash_full_i``, rising                                                    ``STASH_FULL``
 ``port*_count_inc_i``                      port counters, by the increment
 ``port*_count_inc_i[FIFO_FULL]`` not zero                                   ``FIFO_OVERFLOW``
@@ -194,7 +204,7 @@ specification. It runs again from a random start state.
 =========================================================  ====================================================================
 Test                                                       Result
 =========================================================  ====================================================================
-reset value of every register, by a read of each           141 registers match the specification
+reset value of every register, by a read of each           156 registers match the specification
 every word address read                                    mapped words answer, the rest and misaligned ones are errors
 RW registers written and read back, with a strobe low      writable bits only, strobe errors change nothing
 writes to RO registers and unmapped words                  errors, values unchanged
@@ -202,6 +212,10 @@ port registers while the port is enabled                   errors, while the oth
 commit before the first message                            one load pulse, ``ACTIVE_*`` updated, no epoch request
 commit after the first message                             epoch request, second commit refused, applied at the epoch slot only
 shadow writes after a commit                               reach the pending set only with the next commit
+pattern registers written past their fields, committed     field widths kept, pending set on ``cfg_pending_o``,
+and applied at an epoch slot                               ``ACTIVE_*`` at 0x268 to 0x280 change at the epoch only
+``PATTERN_EVICTIONS`` pulses, back to back, then a clear   4 counted, ``RELOCATIONS`` unchanged, zero in the next
+                                                           transfer, 0x4B0 an error
 table read with ``cmd_ready_i`` held low                   command held and stable, responses ORed, done after the tail
 symbol resync with ``resync_ready_i`` low                  not offered until it rises, other commands not held
 counters under random traffic, 3,000 cycles                every counter matches the model

@@ -5,6 +5,7 @@
 -f rtl/book/book.f
 -f rtl/window/window.f
 -f rtl/sketch/sketch.f
+-f rtl/pattern/pattern.f
 -f rtl/alert/alert.f
 -f rtl/csr/csr.f
 rtl/top/vq_top.sv

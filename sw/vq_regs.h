@@ -4,7 +4,7 @@
 /* Voltaic-QSD register map, byte offsets from the block's APB base */
 
 #define VQ_ID_VALUE      0x56515344u
-#define VQ_VERSION_VALUE 0x00010000u
+#define VQ_VERSION_VALUE 0x00010100u
 
 /* block control */
 #define VQ_REG_ID            0x000u
@@ -84,6 +84,13 @@
 #define VQ_REG_PAIR_OFF       0x15Cu
 #define VQ_REG_TOKEN_NS       0x160u
 #define VQ_REG_TOKEN_DEPTH    0x164u
+#define VQ_REG_SPOOF_MIN      0x168u
+#define VQ_REG_SPOOF_NUM      0x16Cu
+#define VQ_REG_SPOOF_DEN      0x170u
+#define VQ_REG_LAYER_LEVELS   0x174u
+#define VQ_REG_LAYER_MIN      0x178u
+#define VQ_REG_LAYER_TICKS    0x17Cu
+#define VQ_REG_PATTERN_NS     0x180u
 
 /* active copy of a configuration register, read only */
 #define VQ_REG_ACTIVE(shadow) ((shadow) + 0x100u)
@@ -95,7 +102,9 @@
 #define VQ_CLASS_ORDER    (1u << 2)
 #define VQ_CLASS_FLEETING (1u << 3)
 #define VQ_CLASS_PAIR     (1u << 4)
-#define VQ_CLASS_ALL      0x1Fu
+#define VQ_CLASS_SPOOF    (1u << 5)
+#define VQ_CLASS_LAYER    (1u << 6)
+#define VQ_CLASS_ALL      0x7Fu
 
 #define VQ_KEY_MODE_SYMBOL  0u
 #define VQ_KEY_MODE_SESSION 1u
@@ -106,6 +115,20 @@
 #define VQ_NUM_OFF_SHIFT 16u
 #define VQ_DEN_MASK      0x0000FFFFu
 #define VQ_TOKEN_DEPTH_MASK 0x000000FFu
+
+/* pattern registers: fields and reset values */
+#define VQ_SPOOF_NUM_MASK    0x0000FFFFu
+#define VQ_LAYER_LEVELS_MASK 0x0000003Fu
+#define VQ_LAYER_TICKS_MASK  0x0000001Fu
+#define VQ_PATTERN_NS_MASK   0x3FFFFFFFu
+
+#define VQ_SPOOF_MIN_RESET    0xFFFFFFFFu
+#define VQ_SPOOF_NUM_RESET    0x0000FFFFu
+#define VQ_SPOOF_DEN_RESET    0x00000001u
+#define VQ_LAYER_LEVELS_RESET 63u
+#define VQ_LAYER_MIN_RESET    0xFFFFFFFFu
+#define VQ_LAYER_TICKS_RESET  0u
+#define VQ_PATTERN_NS_RESET   1000000u
 
 /* table commands */
 #define VQ_REG_TBL_CTRL     0x300u
@@ -147,12 +170,31 @@
 #define VQ_TABLE_SKETCH      6u
 #define VQ_TABLE_HEAVY       7u
 #define VQ_TABLE_ALERT       8u
+#define VQ_TABLE_OVERFLOW    9u
+#define VQ_TABLE_PATTERN     10u
 
 /* alert state read: TBL_WDATA0 15:0 selects the pair-class key; class bits
    in TBL_RDATA0, rate-limit time in TBL_RDATA2 (low) and TBL_RDATA3 (high) */
 #define VQ_ALERT_STATE_CLASS_MASK   0x0000001Fu
 #define VQ_ALERT_STATE_TIME_LO_WORD 2u
 #define VQ_ALERT_STATE_TIME_HI_WORD 3u
+
+/* pattern read: TBL_INDEX the set, TBL_WDATA0 1:0 the way and 8 the trade
+   side; the episode in TBL_RDATA0 to TBL_RDATA7, zero when it is closed */
+#define VQ_PATTERN_WAY_MASK        0x00000003u
+#define VQ_PATTERN_SIDE_ASK        (1u << 8)
+#define VQ_PATTERN_OPEN            (1u << 0)
+#define VQ_PATTERN_SPOOF_FIRED     (1u << 1)
+#define VQ_PATTERN_LAYER_FIRED     (1u << 2)
+#define VQ_PATTERN_GENERATION(w0)  (((w0) >> 4) & 0xFu)
+#define VQ_PATTERN_PARTICIPANT(w0) (((w0) >> 16) & 0xFFFFu)
+#define VQ_PATTERN_SYMBOL(w1)      ((w1) & 0xFFFFu)
+#define VQ_PATTERN_TRADED_WORD     2u
+#define VQ_PATTERN_PULLED_WORD     3u
+#define VQ_PATTERN_ORDERS(w4)      ((w4) & 0xFFFFu)
+#define VQ_PATTERN_LEVEL_MAP_WORD  5u
+#define VQ_PATTERN_SINCE_START_WORD 6u
+#define VQ_PATTERN_TO_DEADLINE_WORD 7u
 
 /* counters, 32 bits, wrapping */
 #define VQ_CNT_MSG(code)   (0x400u + 4u * (code))
@@ -191,7 +233,8 @@
 #define VQ_EVENT_CROSSED           8u
 #define VQ_EVENT_SUSPECT_SYMBOLS   9u
 #define VQ_EVENT_RELOCATIONS       10u
-#define VQ_EVENT_COUNTERS          11u
+#define VQ_EVENT_PATTERN_EVICTIONS 11u
+#define VQ_EVENT_COUNTERS          12u
 
 #define VQ_PORT_CNT_MESSAGES     0u
 #define VQ_PORT_CNT_FRAMES       1u
@@ -219,15 +262,24 @@
 #define VQ_REC_PANE  0x02u
 #define VQ_REC_HEAVY 0x03u
 
-#define VQ_REC_ALERT_BEATS 9u
+#define VQ_REC_ALERT_BEATS 12u
 #define VQ_REC_PANE_BEATS  5u
 #define VQ_REC_HEAVY_BEATS 4u
 
-#define VQ_ALERT_MASK(beat0)        ((unsigned)((beat0) >> 40) & 0x1Fu)
+#define VQ_ALERT_MASK(beat0)        ((unsigned)((beat0) >> 40) & 0x7Fu)
 #define VQ_ALERT_PARTICIPANT(beat0) ((unsigned)((beat0) >> 16) & 0xFFFFu)
 #define VQ_ALERT_SYMBOL(beat0)      ((unsigned)(beat0) & 0xFFFFu)
 #define VQ_ALERT_SESSION(beat1)     ((unsigned)((beat1) >> 56) & 0xFFu)
 #define VQ_ALERT_MSG_TYPE(beat1)    ((unsigned)((beat1) >> 52) & 0xFu)
 #define VQ_HEAVY_SLOT(beat0)        ((unsigned)((beat0) >> 32) & 0xFFFFu)
+
+/* alert beats 9 to 11, the episode of a spoof or layer alert, zero otherwise;
+   beat 11 is the time since the episode's last trade in ns */
+#define VQ_ALERT_TRADED(beat9)      ((unsigned)((beat9) >> 32))
+#define VQ_ALERT_PULLED(beat9)      ((unsigned)(beat9))
+#define VQ_ALERT_ORDERS(beat10)     ((unsigned)((beat10) >> 48) & 0xFFFFu)
+#define VQ_ALERT_TRADE_SIDE(beat10) ((unsigned)((beat10) >> 40) & 0x1u)
+#define VQ_ALERT_LEVELS(beat10)     ((unsigned)((beat10) >> 32) & 0x3Fu)
+#define VQ_ALERT_LEVEL_MAP(beat10)  ((unsigned)(beat10))
 
 #endif

@@ -5,30 +5,31 @@ module vq_alert
   import vq_pkg::*;
   import vq_alert_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  vq_cfg_t                   cfg_pending_i,
-    input  logic                      cfg_load_i,
-    input  vq_slot_t                  slot_i,
-    output vq_slot_t                  slot_o,
-    output vq_tbl_resp_t              tbl_resp_o,
-    output logic                      init_done_o,
-    input  logic         [TIME_W-1:0] time_ns_i,
-    input  logic                      pane_stats_en_i,
-    input  logic                      hh_stats_en_i,
-    input  logic                      hh_valid_i,
-    input  vq_hh_rec_t                hh_rec_i,
-    output logic                      hh_ready_o,
-    output logic         [      63:0] dma_tdata_o,
-    output logic         [       7:0] dma_tkeep_o,
-    output logic                      dma_tlast_o,
-    output logic                      dma_tvalid_o,
-    input  logic                      dma_tready_i,
-    output logic                      alert_o,
-    output logic                      suppressed_symbol_o,
-    output logic                      suppressed_rate_o,
-    output logic                      alert_dropped_o,
-    output logic                      stats_dropped_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  vq_cfg_t                     cfg_pending_i,
+    input  logic                        cfg_load_i,
+    input  vq_slot_t                    slot_i,
+    input  vq_pat_result_t              pattern_i,
+    output vq_slot_t                    slot_o,
+    output vq_tbl_resp_t                tbl_resp_o,
+    output logic                        init_done_o,
+    input  logic           [TIME_W-1:0] time_ns_i,
+    input  logic                        pane_stats_en_i,
+    input  logic                        hh_stats_en_i,
+    input  logic                        hh_valid_i,
+    input  vq_hh_rec_t                  hh_rec_i,
+    output logic                        hh_ready_o,
+    output logic           [      63:0] dma_tdata_o,
+    output logic           [       7:0] dma_tkeep_o,
+    output logic                        dma_tlast_o,
+    output logic                        dma_tvalid_o,
+    input  logic                        dma_tready_i,
+    output logic                        alert_o,
+    output logic                        suppressed_symbol_o,
+    output logic                        suppressed_rate_o,
+    output logic                        alert_dropped_o,
+    output logic                        stats_dropped_o
 );
 
   localparam int unsigned ALERT_COUNT_W = $clog2(ALERT_DEPTH + 1);
@@ -69,6 +70,45 @@ module vq_alert
   end
 
   assign slot_o = slot_q[ALERT_LATENCY];
+
+  // The tracker's result travels beside its slot, the raised bits to the
+  // decision and the evidence to the queue stage, so that the pattern
+  // classes cost no stage. The evidence moves only behind a raised class,
+  // which keeps its registers still on almost every slot.
+  logic         [PATTERN_CLASSES-1:0] raised_q  [1:STAGE_DECIDE];
+  vq_evidence_t                       evidence_q[ 1:STAGE_QUEUE];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 1; k <= STAGE_DECIDE; k++) begin
+        raised_q[k] <= '0;
+      end
+    end else begin
+      raised_q[1] <= pattern_i.raised;
+      for (int k = 2; k <= STAGE_DECIDE; k++) begin
+        raised_q[k] <= raised_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pattern_i.raised != '0) begin
+      evidence_q[1] <= '{
+          trade_side: pattern_i.trade_side,
+          traded: pattern_i.traded,
+          pulled: pattern_i.pulled,
+          orders: pattern_i.orders,
+          levels: pattern_i.levels,
+          level_map: pattern_i.level_map,
+          since_trade: pattern_i.since_trade
+      };
+    end
+    for (int k = 2; k <= STAGE_QUEUE; k++) begin
+      if (raised_q[k-1] != '0) begin
+        evidence_q[k] <= evidence_q[k-1];
+      end
+    end
+  end
 
   // Rate-limit tolerance (TOKEN_DEPTH - 1) * TOKEN_NS of the pending set, from
   // 8 x 8 digit products over three cycles. The pending set is stable for
@@ -143,8 +183,8 @@ module vq_alert
   end
 
   // class tests
-  logic [CLASSES-1:0] on;
-  logic [CLASSES-1:0] off;
+  logic [RATE_CLASSES-1:0] on;
+  logic [RATE_CLASSES-1:0] off;
 
   vq_alert_eval u_eval (
       .clk_i          (clk_i),
@@ -180,7 +220,7 @@ module vq_alert
   logic                                   full;
   logic               [ALERT_COUNT_W-1:0] reserved_q;
   vq_alert_decision_t                     decision;
-  logic               [      CLASSES-1:0] read_state;
+  logic               [ RATE_CLASSES-1:0] read_state;
   logic               [       TIME_W-1:0] read_time;
 
   assign rate_cfg = '{tau: tau, token_ns: cfg.token_ns, depth_zero: cfg.token_depth == '0};
@@ -193,11 +233,12 @@ module vq_alert
       .participant_i (participant),
       .stream_time_i (slot_q[1].stream_time),
       .rate_cfg_i    (rate_cfg),
-      .class_enable_i(cfg.class_enable),
+      .class_enable_i(cfg.class_enable[RATE_CLASSES-1:0]),
       .pair_source_i (pair_source),
       .pair_bit_i    (pair_bit),
       .on_i          (on),
       .off_i         (off),
+      .raised_i      (raised_q[STAGE_DECIDE]),
       .blocked_i     (slot_q[STAGE_DECIDE].suspect || slot_q[STAGE_DECIDE].quarantined),
       .full_i        (full),
       .decision_o    (decision),
@@ -213,6 +254,11 @@ module vq_alert
   logic          [ALERT_COUNT_W-1:0] alert_count;
   vq_alert_rec_t                     alert_head;
   vq_alert_rec_t                     alert_record;
+  logic                              pattern_alert;
+  vq_evidence_t                      evidence_record;
+  vq_evidence_t                      evidence_head;
+  logic                              evidence_valid;
+  logic          [ALERT_COUNT_W-1:0] evidence_count;
 
   assign full = reserved_q + ALERT_COUNT_W'(decision.queued) >= ALERT_COUNT_W'(ALERT_DEPTH);
 
@@ -223,6 +269,8 @@ module vq_alert
       reserved_q <= reserved_q + ALERT_COUNT_W'(decision.queued) - ALERT_COUNT_W'(alert_pop);
     end
   end
+
+  assign pattern_alert = decision.mask[CLASSES-1:RATE_CLASSES] != '0;
 
   always_comb begin
     alert_record.mask = decision.mask;
@@ -239,6 +287,8 @@ module vq_alert
     alert_record.pair_estimate = slot_q[STAGE_QUEUE].pair_estimate;
   end
 
+  assign evidence_record = pattern_alert ? evidence_q[STAGE_QUEUE] : '0;
+
   vq_alert_fifo #(
       .T    (vq_alert_rec_t),
       .DEPTH(ALERT_DEPTH)
@@ -251,6 +301,23 @@ module vq_alert
       .valid_o(alert_valid),
       .head_o (alert_head),
       .count_o(alert_count)
+  );
+
+  // The evidence has a FIFO of its own beside the records', moved by the same
+  // write and pop, because one array of both would be larger than synthesis
+  // builds from registers.
+  vq_alert_fifo #(
+      .T    (vq_evidence_t),
+      .DEPTH(ALERT_DEPTH)
+  ) u_evidence_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .write_i(decision.queued),
+      .data_i (evidence_record),
+      .pop_i  (alert_pop),
+      .valid_o(evidence_valid),
+      .head_o (evidence_head),
+      .count_o(evidence_count)
   );
 
   // statistics records
@@ -302,6 +369,7 @@ module vq_alert
       .rst_ni       (rst_ni),
       .alert_valid_i(alert_valid),
       .alert_i      (alert_head),
+      .evidence_i   (evidence_head),
       .alert_pop_o  (alert_pop),
       .stats_valid_i(stats_valid),
       .stats_i      (stats_head),
@@ -345,11 +413,23 @@ module vq_alert
     end
   end
 
+  // the tracker's result belongs to the slot beside it
+  logic pattern_aligned;
+
+  assign pattern_aligned = pattern_i.kind == slot_i.kind && pattern_i.port == slot_i.port &&
+      pattern_i.index == slot_i.index;
+
   `VQ_ASSERT(a_alert_reserved_range, clk_i, rst_ni, reserved_q <= ALERT_COUNT_W'(ALERT_DEPTH))
   `VQ_ASSERT(a_alert_reserved_cover, clk_i, rst_ni, reserved_q >= alert_count)
   `VQ_ASSERT_NEVER(a_alert_pop_unreserved, clk_i, rst_ni, alert_pop && reserved_q == '0)
+  `VQ_ASSERT(a_alert_evidence_beside, clk_i, rst_ni,
+             evidence_count == alert_count && evidence_valid == alert_valid)
   `VQ_ASSERT_NEVER(a_alert_tvalid_in_init, clk_i, rst_ni, !init_done && dma_tvalid_o)
+  `VQ_ASSERT(a_alert_pattern_aligned, clk_i, rst_ni, slot_i.kind != SLOT_EMPTY |-> pattern_aligned)
+  `VQ_ASSERT(a_alert_pattern_event, clk_i, rst_ni,
+             pattern_i.raised != '0 |-> slot_i.kind == SLOT_EVENT && slot_i.cause == CAUSE_NONE)
   `VQ_ASSERT_KNOWN(a_alert_slot_kind_known, clk_i, rst_ni, slot_i.kind)
+  `VQ_ASSERT_KNOWN(a_alert_raised_known, clk_i, rst_ni, pattern_i.raised)
   `VQ_ASSERT_KNOWN(a_alert_load_known, clk_i, rst_ni, load)
   `VQ_ASSERT_KNOWN(a_alert_pulses_known, clk_i, rst_ni, {alert_o, suppressed_symbol_o,
                                                          suppressed_rate_o, alert_dropped_o,

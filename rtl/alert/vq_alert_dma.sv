@@ -9,6 +9,7 @@ module vq_alert_dma
     input  logic                   rst_ni,
     input  logic                   alert_valid_i,
     input  vq_alert_rec_t          alert_i,
+    input  vq_evidence_t           evidence_i,
     output logic                   alert_pop_o,
     input  logic                   stats_valid_i,
     input  vq_stats_entry_t        stats_i,
@@ -22,7 +23,11 @@ module vq_alert_dma
 
   localparam int unsigned BEAT_W = 4;
 
-  function automatic logic [63:0] alert_beat(input vq_alert_rec_t rec,
+  if (ALERT_BEATS > (1 << BEAT_W)) begin : g_beat_check
+    $error("record length beyond the beat counter");
+  end
+
+  function automatic logic [63:0] alert_beat(input vq_alert_rec_t rec, input vq_evidence_t evidence,
                                              input logic [BEAT_W-1:0] beat);
     logic [63:0] data;
     data = '0;
@@ -30,7 +35,7 @@ module vq_alert_dma
       4'd0: begin
         data[63:56] = REC_ALERT;
         data[55:48] = 8'(ALERT_BEATS);
-        data[44:40] = rec.mask;
+        data[46:40] = rec.mask;
         data[31:16] = rec.participant;
         data[15:0]  = rec.symbol;
       end
@@ -46,6 +51,14 @@ module vq_alert_dma
       4'd6: data = {rec.counts[LANE_CANCELS], rec.counts[LANE_EXECUTIONS]};
       4'd7: data = {rec.counts[LANE_FLEETING], rec.counts[LANE_AWAY]};
       4'd8: data = {rec.pair_estimate, 32'h0};
+      4'd9: data = {evidence.traded, evidence.pulled};
+      4'd10: begin
+        data[63:48] = evidence.orders;
+        data[40]    = evidence.trade_side;
+        data[37:32] = evidence.levels;
+        data[31:0]  = evidence.level_map;
+      end
+      4'd11: data[31:0] = evidence.since_trade;
       default: data = '0;
     endcase
     return data;
@@ -142,7 +155,7 @@ module vq_alert_dma
     if (!have) begin
       data_next = data_q;
     end else if (from_alert) begin
-      data_next = alert_beat(alert_i, beat);
+      data_next = alert_beat(alert_i, evidence_i, beat);
     end else begin
       data_next = stats_beat(stats_i, beat);
     end

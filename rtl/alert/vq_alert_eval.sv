@@ -5,14 +5,14 @@ module vq_alert_eval
   import vq_pkg::*;
   import vq_alert_pkg::*;
 (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  vq_cfg_t                     cfg_i,
-    input  logic                        valid_i,
-    input  vq_pd_counts_t               counts_i,
-    input  logic          [TOTAL_W-1:0] pair_estimate_i,
-    output logic          [CLASSES-1:0] on_o,
-    output logic          [CLASSES-1:0] off_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  vq_cfg_t                          cfg_i,
+    input  logic                             valid_i,
+    input  vq_pd_counts_t                    counts_i,
+    input  logic          [     TOTAL_W-1:0] pair_estimate_i,
+    output logic          [RATE_CLASSES-1:0] on_o,
+    output logic          [RATE_CLASSES-1:0] off_o
 );
 
   localparam int unsigned DIGIT_W = 8;
@@ -226,16 +226,16 @@ module vq_alert_eval
   // stage 6: ratio compares and class tests. With carries a and b into the
   // upper halves, the left product's upper half exceeds the right one's when
   // d > b - a, and equals it when d == b - a.
-  logic [  TESTS-1:0] greater;
-  logic               cancel_on;
-  logic               cancel_off;
-  logic               order_on;
-  logic               order_off;
-  logic               cancel_enough;
-  logic               order_enough;
-  logic [ PLAINS-1:0] plain_greater;
-  logic [CLASSES-1:0] on_d;
-  logic [CLASSES-1:0] off_d;
+  logic [       TESTS-1:0] greater;
+  logic                    cancel_on;
+  logic                    cancel_off;
+  logic                    order_on;
+  logic                    order_off;
+  logic                    cancel_enough;
+  logic                    order_enough;
+  logic [      PLAINS-1:0] plain_greater;
+  logic [RATE_CLASSES-1:0] on_d;
+  logic [RATE_CLASSES-1:0] off_d;
 
   assign plain_greater = plain_greater_q[STAGE_DECIDE-1];
 

@@ -26,8 +26,9 @@ package vq_alert_pkg;
 
   typedef logic signed [RATE_W-1:0] vq_rate_t;
 
-  // participant state word
-  localparam int unsigned STATE_BITS = CLASSES - 1;
+  // participant state word; of the rate classes all but the pair class,
+  // which keeps its bit per sketch key
+  localparam int unsigned STATE_BITS = RATE_CLASSES - 1;
   localparam int unsigned STATE_WORD_W = STATE_BITS + TIME_W;
 
   // pair-class bits, one per sketch key, packed into rows
@@ -57,7 +58,19 @@ package vq_alert_pkg;
     logic             depth_zero;
   } vq_rate_cfg_t;
 
-  // one alert record as queued; beats are formed on the way out
+  // episode evidence of a pattern alert, beats 9 to 11 of its record
+  typedef struct packed {
+    vq_side_e         trade_side;
+    logic [QTY_W-1:0] traded;
+    logic [QTY_W-1:0] pulled;
+    logic [15:0]      orders;
+    logic [5:0]       levels;
+    logic [31:0]      level_map;
+    logic [31:0]      since_trade;
+  } vq_evidence_t;
+
+  // one alert record as queued, without its evidence; beats are formed on
+  // the way out
   typedef struct packed {
     logic [CLASSES-1:0] mask;
     logic [15:0]        participant;

@@ -5,30 +5,31 @@ module vq_alert_state
   import vq_pkg::*;
   import vq_alert_pkg::*;
 (
-    input  logic                                   clk_i,
-    input  logic                                   rst_ni,
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
     // stage 1
-    input  logic                                   event_i,
-    input  logic                                   read_i,
-    input  logic               [PARTICIPANT_W-1:0] participant_i,
-    input  logic               [       TIME_W-1:0] stream_time_i,
-    input  vq_rate_cfg_t                           rate_cfg_i,
-    input  logic               [      CLASSES-1:0] class_enable_i,
+    input  logic                                     event_i,
+    input  logic                                     read_i,
+    input  logic               [  PARTICIPANT_W-1:0] participant_i,
+    input  logic               [         TIME_W-1:0] stream_time_i,
+    input  vq_rate_cfg_t                             rate_cfg_i,
+    input  logic               [   RATE_CLASSES-1:0] class_enable_i,
     // stage 6
-    input  logic               [       PAIR_FWD:1] pair_source_i,
-    input  logic                                   pair_bit_i,
+    input  logic               [         PAIR_FWD:1] pair_source_i,
+    input  logic                                     pair_bit_i,
     // stage 7
-    input  logic               [      CLASSES-1:0] on_i,
-    input  logic               [      CLASSES-1:0] off_i,
-    input  logic                                   blocked_i,
-    input  logic                                   full_i,
+    input  logic               [   RATE_CLASSES-1:0] on_i,
+    input  logic               [   RATE_CLASSES-1:0] off_i,
+    input  logic               [PATTERN_CLASSES-1:0] raised_i,
+    input  logic                                     blocked_i,
+    input  logic                                     full_i,
     // stage 8
-    output vq_alert_decision_t                     decision_o,
-    output logic                                   pair_bit_o,
+    output vq_alert_decision_t                       decision_o,
+    output logic                                     pair_bit_o,
     // stage 9
-    output logic               [      CLASSES-1:0] read_state_o,
-    output logic               [       TIME_W-1:0] read_time_o,
-    output logic                                   init_done_o
+    output logic               [   RATE_CLASSES-1:0] read_state_o,
+    output logic               [         TIME_W-1:0] read_time_o,
+    output logic                                     init_done_o
 );
 
   localparam int unsigned STAGE_DATA = STAGE_READ + 2;
@@ -108,11 +109,11 @@ module vq_alert_state
   end
 
   // per-slot values of the rate limit
-  logic [ TIME_W-1:0] time_q  [STAGE_SOURCE:STAGE_SOURCE+STATE_FWD];
-  logic [       31:0] token_q [STAGE_SOURCE:STAGE_SOURCE+STATE_FWD];
-  logic [  TAU_W-1:0] tau_q   [          STAGE_SOURCE:STAGE_GATHER];
-  logic               zero_q  [          STAGE_SOURCE:STAGE_DECIDE];
-  logic [CLASSES-1:0] enable_q[          STAGE_SOURCE:STAGE_DECIDE];
+  logic [      TIME_W-1:0] time_q  [STAGE_SOURCE:STAGE_SOURCE+STATE_FWD];
+  logic [            31:0] token_q [STAGE_SOURCE:STAGE_SOURCE+STATE_FWD];
+  logic [       TAU_W-1:0] tau_q   [          STAGE_SOURCE:STAGE_GATHER];
+  logic                    zero_q  [          STAGE_SOURCE:STAGE_DECIDE];
+  logic [RATE_CLASSES-1:0] enable_q[          STAGE_SOURCE:STAGE_DECIDE];
 
   always_ff @(posedge clk_i) begin
     time_q[STAGE_SOURCE] <= stream_time_i;
@@ -393,21 +394,22 @@ module vq_alert_state
   end
 
   // stage 7: decision; the loop through the previous slot's result closes here
-  vq_rate_t                         last_lag;
-  logic                             last_taken;
-  vq_rate_t                         sum_taken;
-  vq_rate_t                         sum_idle;
-  logic                             allowed_taken;
-  logic                             allowed_idle;
-  vq_rate_t                         lag_in;
-  logic                             allowed;
-  logic               [CLASSES-1:0] state_in;
-  logic               [CLASSES-1:0] mask;
-  logic               [CLASSES-1:0] clear;
-  logic               [CLASSES-1:0] state_out;
-  logic                             raise;
-  logic                             taken;
-  vq_alert_decision_t               decision;
+  vq_rate_t                              last_lag;
+  logic                                  last_taken;
+  vq_rate_t                              sum_taken;
+  vq_rate_t                              sum_idle;
+  logic                                  allowed_taken;
+  logic                                  allowed_idle;
+  vq_rate_t                              lag_in;
+  logic                                  allowed;
+  logic               [RATE_CLASSES-1:0] state_in;
+  logic               [RATE_CLASSES-1:0] rate_mask;
+  logic               [     CLASSES-1:0] mask;
+  logic               [RATE_CLASSES-1:0] clear;
+  logic               [RATE_CLASSES-1:0] state_out;
+  logic                                  raise;
+  logic                                  taken;
+  vq_alert_decision_t                    decision;
 
   assign last_lag   = lag_q[STAGE_QUEUE];
   assign last_taken = taken_q[STAGE_QUEUE];
@@ -433,8 +435,10 @@ module vq_alert_state
     state_in[CLASS_PAIR] = pair_adjacent_q ? pair_q[STAGE_QUEUE] : pair_pre_q;
     allowed = allowed && !zero_q[STAGE_DECIDE];
 
-    mask = enable_q[STAGE_DECIDE] & ~state_in & on_i;
+    // the tracker has applied the pattern classes' enables and fired bits
+    rate_mask = enable_q[STAGE_DECIDE] & ~state_in & on_i;
     clear = enable_q[STAGE_DECIDE] & state_in & off_i;
+    mask = {raised_i, rate_mask};
     raise = event_q[STAGE_DECIDE] && (|mask);
     taken = raise && !blocked_i && allowed && !full_i;
 
@@ -443,11 +447,11 @@ module vq_alert_state
     decision.suppressed_rate = raise && !blocked_i && !allowed;
     decision.dropped = raise && !blocked_i && allowed && full_i;
     decision.mask = mask;
-    state_out = (state_in & ~clear) | (taken ? mask : '0);
+    state_out = (state_in & ~clear) | (taken ? rate_mask : '0);
   end
 
-  vq_alert_decision_t               decision_q;
-  logic               [CLASSES-1:0] state_in_q [STAGE_QUEUE:STAGE_STATE_WRITE];
+  vq_alert_decision_t                    decision_q;
+  logic               [RATE_CLASSES-1:0] state_in_q [STAGE_QUEUE:STAGE_STATE_WRITE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

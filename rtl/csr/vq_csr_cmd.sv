@@ -116,7 +116,8 @@ module vq_csr_cmd
     end
   end
 
-  // a symbol resync waits here until the order table's scrubber allows it
+  // a symbol resync waits here until the scrubbers of the order table and
+  // the pattern tracker allow it
   assign cmd_valid_o = state_q == CMD_OFFER && (cmd_q.op != CMD_SYMBOL_RESYNC || resync_ready_i);
   assign cmd_o = cmd_q;
   assign busy_o = state_q != CMD_IDLE;

@@ -4,7 +4,7 @@ package vq_csr_pkg;
   import vq_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h5651_5344;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   // cycles from a commit to the load or epoch request, so that units can
   // derive values from the pending set before they load it
@@ -74,6 +74,16 @@ package vq_csr_pkg;
   localparam logic [7:0] CFG_PAIR_OFF = 8'h5C;
   localparam logic [7:0] CFG_TOKEN_NS = 8'h60;
   localparam logic [7:0] CFG_TOKEN_DEPTH = 8'h64;
+  localparam logic [7:0] CFG_SPOOF_MIN = 8'h68;
+  localparam logic [7:0] CFG_SPOOF_NUM = 8'h6C;
+  localparam logic [7:0] CFG_SPOOF_DEN = 8'h70;
+  localparam logic [7:0] CFG_LAYER_LEVELS = 8'h74;
+  localparam logic [7:0] CFG_LAYER_MIN = 8'h78;
+  localparam logic [7:0] CFG_LAYER_TICKS = 8'h7C;
+  localparam logic [7:0] CFG_PATTERN_NS = 8'h80;
+
+  // words from the first configuration register to the last
+  localparam int unsigned CFG_SPAN = int'(CFG_PATTERN_NS) / 4 + 1;
 
   // CTRL bits
   localparam int unsigned CTRL_PORT0_ENABLE = 0;
@@ -95,10 +105,11 @@ package vq_csr_pkg;
     EVENT_AGG_OVERFLOW      = 4'd7,
     EVENT_CROSSED           = 4'd8,
     EVENT_SUSPECT_SYMBOLS   = 4'd9,
-    EVENT_RELOCATIONS       = 4'd10
+    EVENT_RELOCATIONS       = 4'd10,
+    EVENT_PATTERN_EVICTIONS = 4'd11
   } vq_event_count_e;
 
-  localparam int unsigned EVENT_COUNTS = 11;
+  localparam int unsigned EVENT_COUNTS = 12;
 
   // interrupt status bits
   typedef enum logic [2:0] {
@@ -136,7 +147,7 @@ package vq_csr_pkg;
   endfunction
 
   function automatic logic cfg_mapped(input logic [7:0] offset);
-    return offset <= CFG_TOKEN_DEPTH && offset != 8'h1C;
+    return offset <= CFG_PATTERN_NS && offset != 8'h1C;
   endfunction
 
   function automatic vq_access_e access_of(input logic [11:0] addr);
@@ -155,9 +166,9 @@ package vq_csr_pkg;
         access = ACCESS_W1C;
       end else if (in_range(addr, ADDR_PORT0, 8) || in_range(addr, ADDR_TBL_WDATA, 4)) begin
         access = ACCESS_RW;
-      end else if (in_range(addr, ADDR_SHADOW, 26) && cfg_mapped(addr[7:0])) begin
+      end else if (in_range(addr, ADDR_SHADOW, CFG_SPAN) && cfg_mapped(addr[7:0])) begin
         access = ACCESS_RW;
-      end else if (in_range(addr, ADDR_ACTIVE, 26) && cfg_mapped(addr[7:0])) begin
+      end else if (in_range(addr, ADDR_ACTIVE, CFG_SPAN) && cfg_mapped(addr[7:0])) begin
         access = ACCESS_RO;
       end else if (in_range(
               addr, ADDR_TBL_RDATA, 8
@@ -199,6 +210,12 @@ package vq_csr_pkg;
     cfg.seed[1] = 32'h9E37_79B9;
     cfg.seed[2] = 32'h7FEB_352D;
     cfg.seed[3] = 32'h846C_A68B;
+    cfg.spoof_min = '1;
+    cfg.spoof_num = '1;
+    cfg.spoof_den = 16'd1;
+    cfg.layer_levels = 6'd63;
+    cfg.layer_min = '1;
+    cfg.pattern_ns = PAT_WINDOW_W'(1_000_000);
     return cfg;
   endfunction
 
@@ -231,6 +248,13 @@ package vq_csr_pkg;
       CFG_PAIR_OFF: data = cfg.pair_off;
       CFG_TOKEN_NS: data = cfg.token_ns;
       CFG_TOKEN_DEPTH: data[7:0] = cfg.token_depth;
+      CFG_SPOOF_MIN: data = cfg.spoof_min;
+      CFG_SPOOF_NUM: data[15:0] = cfg.spoof_num;
+      CFG_SPOOF_DEN: data[15:0] = cfg.spoof_den;
+      CFG_LAYER_LEVELS: data[5:0] = cfg.layer_levels;
+      CFG_LAYER_MIN: data = cfg.layer_min;
+      CFG_LAYER_TICKS: data[4:0] = cfg.layer_ticks;
+      CFG_PATTERN_NS: data[PAT_WINDOW_W-1:0] = cfg.pattern_ns;
       default: data = '0;
     endcase
     return data;
@@ -252,7 +276,7 @@ package vq_csr_pkg;
     select.commit = addr == ADDR_COMMIT;
     select.counter_clear = addr == ADDR_COUNTER_CLEAR;
     select.port = in_range(addr, ADDR_PORT0, 8);
-    select.shadow = in_range(addr, ADDR_SHADOW, 26);
+    select.shadow = in_range(addr, ADDR_SHADOW, CFG_SPAN);
     select.table_block = in_range(addr, ADDR_TBL_CTRL, 8);
     return select;
   endfunction
@@ -287,6 +311,13 @@ package vq_csr_pkg;
       CFG_PAIR_OFF: next.pair_off = data;
       CFG_TOKEN_NS: next.token_ns = data;
       CFG_TOKEN_DEPTH: next.token_depth = data[7:0];
+      CFG_SPOOF_MIN: next.spoof_min = data;
+      CFG_SPOOF_NUM: next.spoof_num = data[15:0];
+      CFG_SPOOF_DEN: next.spoof_den = data[15:0];
+      CFG_LAYER_LEVELS: next.layer_levels = data[5:0];
+      CFG_LAYER_MIN: next.layer_min = data;
+      CFG_LAYER_TICKS: next.layer_ticks = data[4:0];
+      CFG_PATTERN_NS: next.pattern_ns = data[PAT_WINDOW_W-1:0];
       default: next = cfg;
     endcase
     return next;

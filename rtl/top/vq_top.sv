@@ -81,6 +81,8 @@ module vq_top
   logic         cmd_valid;
   vq_cmd_t      cmd;
   logic         cmd_ready;
+  logic         order_resync_ready;
+  logic         pattern_resync_ready;
   logic         resync_ready;
   logic         core_ready;
 
@@ -154,6 +156,7 @@ module vq_top
   vq_tbl_resp_t pdir_resp;
   vq_tbl_resp_t sketch_resp;
   vq_tbl_resp_t heavy_resp;
+  vq_tbl_resp_t pattern_resp;
   vq_tbl_resp_t alert_resp;
   vq_tbl_resp_t tbl_resp;
 
@@ -164,12 +167,14 @@ module vq_top
   logic pdir_init_done;
   logic sketch_init_done;
   logic heavy_init_done;
+  logic pattern_init_done;
   logic alert_init_done;
   logic init_done;
 
   logic gap;
   logic stash_full;
   logic relocation;
+  logic eviction;
   logic overflow_full;
   logic agg_overflow;
   logic crossed;
@@ -186,6 +191,8 @@ module vq_top
   logic       hh_valid;
   vq_hh_rec_t hh_rec;
   logic       hh_ready;
+
+  vq_pat_result_t pattern_result;
 
   vq_front u_front (
     .clk_i        (clk_i),
@@ -235,7 +242,7 @@ module vq_top
     .init_done_o   (order_init_done),
     .stash_full_o  (stash_full),
     .relocation_o  (relocation),
-    .resync_ready_o(resync_ready)
+    .resync_ready_o(order_resync_ready)
   );
 
   vq_book u_book (
@@ -292,12 +299,30 @@ module vq_top
     .hh_dropped_o (hh_dropped)
   );
 
+  // The tracker works beside the participant directory and the sketch, and
+  // its result is delayed to line up with the sketch's output slot.
+  vq_pattern #(
+    .ALIGN(PDIR_LATENCY + SKETCH_LATENCY)
+  ) u_pattern (
+    .clk_i         (clk_i),
+    .rst_ni        (core_rst_n),
+    .cfg_pending_i (cfg_pending),
+    .cfg_load_i    (cfg_load),
+    .slot_i        (book_slot),
+    .result_o      (pattern_result),
+    .tbl_resp_o    (pattern_resp),
+    .init_done_o   (pattern_init_done),
+    .resync_ready_o(pattern_resync_ready),
+    .eviction_o    (eviction)
+  );
+
   vq_alert u_alert (
     .clk_i              (clk_i),
     .rst_ni             (core_rst_n),
     .cfg_pending_i      (cfg_pending),
     .cfg_load_i         (cfg_load),
     .slot_i             (sketch_slot),
+    .pattern_i          (pattern_result),
     .slot_o             (end_slot),
     .tbl_resp_o         (alert_resp),
     .init_done_o        (alert_init_done),
@@ -320,15 +345,18 @@ module vq_top
   );
 
   // table responses, each gated by its own valid
-  vq_tbl_resp_t [7:0] unit_resp;
+  localparam int unsigned RESPONDERS = 9;
+
+  vq_tbl_resp_t [RESPONDERS-1:0] unit_resp;
 
   assign unit_resp = {
-    front_resp, seq_resp, order_resp, book_resp, pdir_resp, sketch_resp, heavy_resp, alert_resp
+    front_resp, seq_resp, order_resp, book_resp, pdir_resp, sketch_resp, heavy_resp, pattern_resp,
+    alert_resp
   };
 
   always_comb begin
     tbl_resp = '0;
-    for (int unit = 0; unit < 8; unit++) begin
+    for (int unit = 0; unit < RESPONDERS; unit++) begin
       tbl_resp.valid = tbl_resp.valid | unit_resp[unit].valid;
       tbl_resp.data  = tbl_resp.data | (unit_resp[unit].valid ? unit_resp[unit].data : '0);
     end
@@ -336,8 +364,11 @@ module vq_top
 
   // initialization sweeps
   assign init_done = front_init_done & seq_init_done & order_init_done & book_init_done
-      & pdir_init_done & sketch_init_done & heavy_init_done & alert_init_done;
+      & pdir_init_done & sketch_init_done & heavy_init_done & pattern_init_done & alert_init_done;
   assign core_ready = init_done;
+
+  // a symbol resync waits for both scrubbers' passes
+  assign resync_ready = order_resync_ready & pattern_resync_ready;
 
   vq_csr u_csr (
     .clk_i              (clk_i),
@@ -380,6 +411,7 @@ module vq_top
     .crossed_i          (crossed),
     .suspect_i          (suspect),
     .relocation_i       (relocation),
+    .eviction_i         (eviction),
     .stash_full_i       (stash_full),
     .port0_count_inc_i  (port0_count_inc),
     .port1_count_inc_i  (port1_count_inc),
@@ -389,6 +421,9 @@ module vq_top
   `VQ_ASSERT(a_merge_kind, clk_i, core_rst_n, merge_valid |-> (merge_slot.kind != SLOT_EMPTY))
   `VQ_ASSERT(a_no_message_before_init, clk_i, core_rst_n,
             (merge_valid && merge_slot.kind == SLOT_EVENT) |-> init_done)
+  `VQ_ASSERT(a_pattern_aligned, clk_i, core_rst_n,
+            pattern_result.kind == sketch_slot.kind && pattern_result.port == sketch_slot.port &&
+            pattern_result.index == sketch_slot.index)
   `VQ_ASSERT_KNOWN(a_dma_valid_known, clk_i, core_rst_n, dma_tvalid_o)
   `VQ_ASSERT_KNOWN(a_irq_known, clk_i, core_rst_n, irq_o)
 

@@ -9,7 +9,9 @@ module tb_alert;
   localparam int unsigned ALERT_RECORDS = 8;
   localparam int unsigned STATS_RECORDS = 16;
   localparam int unsigned LATENCY_TARGET = 22;
-  localparam int unsigned BURST_LATENCY_LIMIT = 50;
+  localparam int unsigned RECORD_BEATS = 12;
+  // four alert records ahead of the last, behind the rest of a pane record
+  localparam int unsigned BURST_LATENCY_LIMIT = 14 + 4 * RECORD_BEATS;
   localparam int unsigned INIT_CYCLES_MAX = 40_000;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam logic [63:0] TIME_BASE = 64'h0000_0007_0000_0000;
@@ -35,6 +37,7 @@ module tb_alert;
   vq_cfg_t             cfg_pending_i;
   logic                cfg_load_i;
   vq_slot_t            slot_i;
+  vq_pat_result_t      pattern_i;
   vq_slot_t            slot_o;
   vq_tbl_resp_t        tbl_resp_o;
   logic                init_done_o;
@@ -63,6 +66,7 @@ module tb_alert;
       .cfg_pending_i      (cfg_pending_i),
       .cfg_load_i         (cfg_load_i),
       .slot_i             (slot_i),
+      .pattern_i          (pattern_i),
       .slot_o             (slot_o),
       .tbl_resp_o         (tbl_resp_o),
       .init_done_o        (init_done_o),
@@ -108,7 +112,7 @@ module tb_alert;
   } part_state_t;
 
   typedef struct {
-    logic [63:0]     beats[9];
+    logic [63:0]     beats[RECORD_BEATS];
     longint unsigned drive_cycle;
   } exp_alert_t;
 
@@ -177,7 +181,7 @@ module tb_alert;
   function automatic vq_cfg_t test_cfg();
     vq_cfg_t cfg;
     cfg = base_cfg();
-    cfg.class_enable = 5'b11111;
+    cfg.class_enable = 7'h7F;
     cfg.rate_on = 32'd100;
     cfg.rate_off = 32'd80;
     cfg.cancel_den = 16'd3;
@@ -252,10 +256,10 @@ module tb_alert;
     return (cfg.key_mode == KEY_SESSION) ? int'(s.msg.session) : int'(s.msg.symbol);
   endfunction
 
-  function automatic void expect_alert(input vq_slot_t s, input logic [4:0] mask,
-                                       input longint unsigned drive_cycle);
+  function automatic void expect_alert(input vq_slot_t s, input vq_pat_result_t p,
+                                       input logic [6:0] mask, input longint unsigned drive_cycle);
     exp_alert_t e;
-    e.beats[0] = {8'h01, 8'd9, 3'b000, mask, 8'h00, s.msg.participant, s.msg.symbol};
+    e.beats[0] = {8'h01, 8'(RECORD_BEATS), 1'b0, mask, 8'h00, s.msg.participant, s.msg.symbol};
     e.beats[1] = {s.msg.session, 4'(s.msg.msg_type), 20'h0, s.msg.seq};
     e.beats[2] = {s.msg.order_id, s.pane};
     e.beats[3] = s.msg.timestamp;
@@ -264,18 +268,30 @@ module tb_alert;
     e.beats[6] = {s.counts[LANE_CANCELS], s.counts[LANE_EXECUTIONS]};
     e.beats[7] = {s.counts[LANE_FLEETING], s.counts[LANE_AWAY]};
     e.beats[8] = {s.pair_estimate, 32'h0};
+    e.beats[9] = '0;
+    e.beats[10] = '0;
+    e.beats[11] = '0;
+    // episode evidence only when a pattern class is in the mask
+    if (mask[6:5] != '0) begin
+      e.beats[9] = {p.traded, p.pulled};
+      e.beats[10] = {
+        p.orders, 7'h0, 1'(p.trade_side), 2'b00, 6'($countones(p.level_map)), p.level_map
+      };
+      e.beats[11] = {32'h0, p.since_trade};
+    end
     e.drive_cycle = drive_cycle;
     exp_alerts.push_back(e);
   endfunction
 
-  function automatic void model_evaluate(input vq_slot_t s, input longint unsigned drive_cycle);
+  function automatic void model_evaluate(input vq_slot_t s, input vq_pat_result_t p,
+                                         input longint unsigned drive_cycle);
     int                  participant;
     longint              key;
     part_state_t         state;
     logic        [  4:0] bits;
     logic        [  4:0] on;
     logic        [  4:0] off;
-    logic        [  4:0] mask;
+    logic        [  6:0] mask;
     logic        [  4:0] clear;
     bit                  queued;
     logic        [127:0] limit;
@@ -292,8 +308,9 @@ module tb_alert;
     end
     on = class_tests(s, model_cfg, 1'b0);
     off = class_tests(s, model_cfg, 1'b1);
-    mask = model_cfg.class_enable & ~bits & on;
-    clear = model_cfg.class_enable & bits & off;
+    // pattern classes come raised from the tracker and keep no state bit
+    mask = {p.raised, model_cfg.class_enable[4:0] & ~bits & on};
+    clear = model_cfg.class_enable[4:0] & bits & off;
     queued = 1'b0;
     t = s.stream_time;
     if (mask != '0) begin
@@ -310,11 +327,11 @@ module tb_alert;
           queued = 1'b1;
           alert_occupancy++;
           exp_alert_count++;
-          expect_alert(s, mask, drive_cycle);
+          expect_alert(s, p, mask, drive_cycle);
         end
       end
     end
-    bits = (bits & ~clear) | (queued ? mask : 5'b0);
+    bits = (bits & ~clear) | (queued ? mask[4:0] : 5'b0);
     state.bits = bits[3:0];
     model_part[participant] = state;
     model_pair[key] = bits[4];
@@ -384,14 +401,15 @@ module tb_alert;
     exp_tables.push_back(e);
   endfunction
 
-  function automatic void model_slot(input vq_slot_t s, input longint unsigned drive_cycle);
+  function automatic void model_slot(input vq_slot_t s, input vq_pat_result_t p,
+                                     input longint unsigned drive_cycle);
     if (s.kind == SLOT_EVENT && (s.restart_sketch || s.restart_all)) begin
       model_pair.delete();
     end
     if (s.kind == SLOT_EVENT) begin
       model_stats(s);
       if (s.cause == CAUSE_NONE && s.msg.msg_type != MSG_HEARTBEAT) begin
-        model_evaluate(s, drive_cycle);
+        model_evaluate(s, p, drive_cycle);
       end
     end
     if (s.kind == SLOT_COMMAND && s.cmd.op == CMD_TABLE_READ && s.cmd.table_id == TBL_ALERT) begin
@@ -408,19 +426,24 @@ module tb_alert;
 
   bit              throttle = 1'b1;
 
-  task automatic apply(input vq_slot_t s, input bit load);
+  // the tracker's result names its slot in every cycle
+  task automatic apply(input vq_slot_t s, input bit load, input vq_pat_result_t p = '0);
     if (load || (s.kind != SLOT_EMPTY && s.epoch)) begin
       model_cfg = pending;
     end
+    p.kind = s.kind;
+    p.port = s.port;
+    p.index = s.index;
     cfg_load_i = load;
     slot_i = s;
+    pattern_i = p;
     history[cycle] = s;
-    model_slot(s, cycle);
+    model_slot(s, p, cycle);
   endtask
 
-  task automatic drive(input vq_slot_t s, input bit load = 1'b0);
+  task automatic drive(input vq_slot_t s, input bit load = 1'b0, input vq_pat_result_t p = '0);
     @(negedge clk_i);
-    apply(s, load);
+    apply(s, load, p);
   endtask
 
   task automatic idle(input int cycles);
@@ -461,6 +484,14 @@ module tb_alert;
     int          pane_step;
     bit          epoch;
     bit          restart;
+    logic [1:0]  raised;
+    bit          stray_evidence;
+    logic        trade_side;
+    logic [31:0] traded;
+    logic [31:0] pulled;
+    logic [15:0] orders;
+    logic [31:0] level_map;
+    logic [31:0] since_trade;
   } event_t;
 
   function automatic event_t ev(input int participant, input int symbol = 1);
@@ -510,6 +541,33 @@ module tb_alert;
     return s;
   endfunction
 
+  // The evidence is what the tracker hands over with a raised class. A stray
+  // evidence is driven without one, which the record must not show.
+  function automatic vq_pat_result_t pattern_of(input event_t e);
+    vq_pat_result_t p;
+    p = '0;
+    p.raised = e.raised;
+    if (e.raised != '0 || e.stray_evidence) begin
+      p.trade_side = vq_side_e'(e.trade_side);
+      p.traded = e.traded;
+      p.pulled = e.pulled;
+      p.orders = e.orders;
+      p.levels = 6'($countones(e.level_map));
+      p.level_map = e.level_map;
+      p.since_trade = e.since_trade;
+    end
+    return p;
+  endfunction
+
+  function automatic void set_evidence(ref event_t e);
+    e.trade_side = 1'($urandom_range(1));
+    e.traded = $urandom;
+    e.pulled = $urandom;
+    e.orders = 16'($urandom);
+    e.level_map = $urandom & $urandom;
+    e.since_trade = 32'($urandom_range(1_000_000));
+  endfunction
+
   // the directed tests keep the alert fifo from filling unless they mean to
   task automatic send(input event_t e);
     vq_slot_t s;
@@ -517,7 +575,7 @@ module tb_alert;
       s = '0;
       drive(s);
     end
-    drive(event_slot(e));
+    drive(event_slot(e), 1'b0, pattern_of(e));
   endtask
 
   // heartbeat or rejected message, optionally advancing the pane
@@ -636,7 +694,7 @@ module tb_alert;
           return;
         end
         e = exp_alerts.pop_front();
-        want = new[9];
+        want = new[RECORD_BEATS];
         foreach (want[i]) want[i] = e.beats[i];
         check_beats("alert", beats, want);
         latency = int'(first_present - e.drive_cycle);
@@ -716,7 +774,7 @@ module tb_alert;
         end
         beats.push_back(dma_tdata_o);
         presented = 1'b0;
-        if (beats.size() > 9) begin
+        if (beats.size() > RECORD_BEATS) begin
           fail("record without tlast");
           beats.delete();
         end else if (dma_tlast_o) begin
@@ -773,6 +831,7 @@ module tb_alert;
     @(negedge clk_i);
     rst_ni = 1'b0;
     slot_i = '0;
+    pattern_i = '0;
     cfg_load_i = 1'b0;
     repeat (low_cycles) @(negedge clk_i);
     model_reset();
@@ -950,6 +1009,104 @@ module tb_alert;
     expect_outcome("classes", 12, 0, 0, 0);
   endtask
 
+  // pattern classes from the tracker, alone, together and beside a rate class
+  task automatic test_pattern();
+    vq_cfg_t cfg;
+    event_t  e;
+    load_now(test_cfg());
+    mark();
+
+    // spoof, layer and both, each with the episode's evidence
+    for (int k = 1; k <= 3; k++) begin
+      e = ev(110 + k);
+      e.raised = 2'(k);
+      set_evidence(e);
+      send(e);
+    end
+
+    // a pattern class and a rate class in one record; the next event finds
+    // the rate bit set and raises the pattern class alone
+    e = ev(114);
+    e.messages = 200;
+    e.raised = 2'b01;
+    set_evidence(e);
+    send(e);
+    e.raised = 2'b10;
+    set_evidence(e);
+    send(e);
+    table_read(114, 1);
+
+    // a rate-only record shows no evidence, even where the result carries some
+    e = ev(115);
+    e.fleeting = 200;
+    e.stray_evidence = 1'b1;
+    set_evidence(e);
+    send(e);
+    e = ev(116);
+    e.stray_evidence = 1'b1;
+    set_evidence(e);
+    send(e);
+    expect_outcome("pattern classes", 6, 0, 0, 0);
+
+    // a pattern alert held back by the rate limit is counted and sets no bit
+    cfg = test_cfg();
+    cfg.token_ns = 32'd1000;
+    cfg.token_depth = 8'd1;
+    load_now(cfg);
+    mark();
+    e = ev(117);
+    e.advance_ns = 64'd2000;
+    e.raised = 2'b01;
+    set_evidence(e);
+    send(e);
+    e.advance_ns = 64'd100;
+    e.raised = 2'b10;
+    send(e);
+    e.messages = 200;
+    e.raised = 2'b11;
+    send(e);
+    table_read(117, 1);
+    e.advance_ns = 64'd1000;
+    e.raised = 2'b00;
+    send(e);
+    table_read(117, 1);
+    expect_outcome("pattern rate limit", 2, 0, 2, 0);
+
+    // a pattern alert that finds the alert fifo full is dropped and counted
+    load_now(test_cfg());
+    drain();
+    mark();
+    ready_mode = READY_LOW;
+    throttle   = 1'b0;
+    for (int i = 0; i < 8; i++) begin
+      e = ev(120 + i);
+      e.raised = 2'b01;
+      set_evidence(e);
+      send(e);
+    end
+    e = ev(128);
+    e.raised = 2'b10;
+    set_evidence(e);
+    send(e);
+    e = ev(129);
+    e.messages = 200;
+    e.raised = 2'b11;
+    set_evidence(e);
+    send(e);
+    table_read(129, 1);
+    idle(20);
+    ready_mode = READY_HIGH;
+    throttle   = 1'b1;
+    expect_outcome("pattern fifo full", 8, 0, 0, 2);
+
+    // the dropped rate class is raised by the next event
+    mark();
+    e = ev(129);
+    e.messages = 200;
+    send(e);
+    expect_outcome("rate class after a drop", 1, 0, 0, 0);
+  endtask
+
   task automatic test_suppression();
     vq_cfg_t cfg;
     event_t  e;
@@ -1029,7 +1186,7 @@ module tb_alert;
     vq_cfg_t cfg;
     event_t  e;
     cfg = test_cfg();
-    cfg.class_enable = 5'b10000;
+    cfg.class_enable = 7'b0010000;
     load_now(cfg);
     mark();
     e = ev(30, 1);
@@ -1303,7 +1460,7 @@ module tb_alert;
       // a new pending set now and then, loaded at a later epoch slot
       if (n % 700 == 50) begin
         cfg = test_cfg();
-        cfg.class_enable = 5'($urandom_range(31));
+        cfg.class_enable = 7'($urandom_range(127));
         cfg.rate_on = 32'($urandom_range(60, 120));
         cfg.rate_off = cfg.rate_on - 32'($urandom_range(0, 30));
         cfg.cancel_den = 16'($urandom_range(1, 4));
@@ -1361,6 +1518,13 @@ module tb_alert;
           e.restart = 1'b1;
           pending_epoch = 0;
           epochs++;
+        end
+        // the tracker raises only enabled classes, and none on a blocked symbol
+        if (!e.blocked && $urandom_range(19) == 0) begin
+          logic [6:0] enable;
+          enable = e.epoch ? pending.class_enable : model_cfg.class_enable;
+          e.raised = 2'($urandom_range(1, 3)) & enable[6:5];
+          set_evidence(e);
         end
         send(e);
       end else if (choice < 68) begin
@@ -1426,6 +1590,7 @@ module tb_alert;
     pending = base_cfg();
     cfg_load_i = 1'b0;
     slot_i = '0;
+    pattern_i = '0;
     pane_stats_en_i = 1'b0;
     hh_stats_en_i = 1'b0;
     hh_valid_i = 1'b0;
@@ -1448,6 +1613,7 @@ module tb_alert;
 
     reset_dut(5);
     test_classes();
+    test_pattern();
     test_suppression();
     test_pair_keys();
     test_back_to_back();

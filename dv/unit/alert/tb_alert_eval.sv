@@ -15,8 +15,8 @@ module tb_alert_eval;
   logic                        valid_i;
   vq_pd_counts_t               counts_i;
   logic          [TOTAL_W-1:0] pair_estimate_i;
-  logic          [CLASSES-1:0] on_o;
-  logic          [CLASSES-1:0] off_o;
+  logic          [RATE_CLASSES-1:0] on_o;
+  logic          [RATE_CLASSES-1:0] off_o;
 
   vq_alert_eval u_dut (
       .clk_i          (clk_i),
@@ -36,10 +36,10 @@ module tb_alert_eval;
     return (count * den > executions * num) && (count >= minimum);
   endfunction
 
-  function automatic logic [2*CLASSES-1:0] reference(
+  function automatic logic [2*RATE_CLASSES-1:0] reference(
       input vq_cfg_t cfg, input vq_pd_counts_t counts, input logic [TOTAL_W-1:0] pair);
-    logic [CLASSES-1:0] on;
-    logic [CLASSES-1:0] off;
+    logic [RATE_CLASSES-1:0] on;
+    logic [RATE_CLASSES-1:0] off;
     longint unsigned cancels;
     longint unsigned adds;
     longint unsigned executions;
@@ -121,7 +121,7 @@ module tb_alert_eval;
     pair = $urandom;
   endtask
 
-  logic [2*CLASSES-1:0] expected[$];
+  logic [2*RATE_CLASSES-1:0] expected[$];
   int unsigned errors = 0;
   int unsigned checked = 0;
 
@@ -142,14 +142,14 @@ module tb_alert_eval;
     for (int n = 0; n < SAMPLES + LATENCY; n++) begin
       @(negedge clk_i);
       if (n >= LATENCY) begin
-        logic [2*CLASSES-1:0] want;
+        logic [2*RATE_CLASSES-1:0] want;
         want = expected.pop_front();
         checked++;
         if ({on_o, off_o} !== want) begin
           errors++;
           if (errors <= 10) begin
             $error("sample %0d: on %b off %b, want on %b off %b", n - LATENCY, on_o, off_o,
-                   want[2*CLASSES-1:CLASSES], want[CLASSES-1:0]);
+                   want[2*RATE_CLASSES-1:RATE_CLASSES], want[RATE_CLASSES-1:0]);
           end
         end
       end

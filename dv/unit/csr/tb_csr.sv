@@ -7,6 +7,8 @@ module tb_csr;
   localparam int unsigned CMD_TAIL_CYCLES = 8;
   localparam int unsigned APB_WAIT_MAX = 1;
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
+  localparam int unsigned EVENT_COUNTERS = 12;
+  localparam logic [31:0] VERSION = 32'h0001_0100;
 
   typedef enum int {
     T_RO,
@@ -74,6 +76,7 @@ module tb_csr;
   logic                                 crossed_i;
   logic                                 suspect_i;
   logic                                 relocation_i;
+  logic                                 eviction_i;
   logic                                 stash_full_i;
   logic         [PORT_COUNTS-1:0][15:0] port0_count_inc_i;
   logic         [PORT_COUNTS-1:0][15:0] port1_count_inc_i;
@@ -120,6 +123,7 @@ module tb_csr;
       .crossed_i          (crossed_i),
       .suspect_i          (suspect_i),
       .relocation_i       (relocation_i),
+      .eviction_i         (eviction_i),
       .stash_full_i       (stash_full_i),
       .port0_count_inc_i  (port0_count_inc_i),
       .port1_count_inc_i  (port1_count_inc_i),
@@ -177,7 +181,7 @@ module tb_csr;
     add_cfg(8'h08, "FLEETING_NS", 32'd0, '1);
     add_cfg(8'h0C, "AWAY_TICKS", 32'd0, '1);
     add_cfg(8'h10, "CROSS_GRACE_NS", 32'd0, '1);
-    add_cfg(8'h14, "CLASS_ENABLE", 32'd0, 32'h1F);
+    add_cfg(8'h14, "CLASS_ENABLE", 32'd0, 32'h7F);
     add_cfg(8'h18, "KEY_MODE", 32'd0, 32'h1);
     add_cfg(8'h20, "SEED0", 32'h2545_F491, '1);
     add_cfg(8'h24, "SEED1", 32'h9E37_79B9, '1);
@@ -197,9 +201,16 @@ module tb_csr;
     add_cfg(8'h5C, "PAIR_OFF", '1, '1);
     add_cfg(8'h60, "TOKEN_NS", 32'd1000, '1);
     add_cfg(8'h64, "TOKEN_DEPTH", 32'd4, 32'hFF);
+    add_cfg(8'h68, "SPOOF_MIN", '1, '1);
+    add_cfg(8'h6C, "SPOOF_NUM", 32'hFFFF, 32'hFFFF);
+    add_cfg(8'h70, "SPOOF_DEN", 32'd1, 32'hFFFF);
+    add_cfg(8'h74, "LAYER_LEVELS", 32'd63, 32'h3F);
+    add_cfg(8'h78, "LAYER_MIN", '1, '1);
+    add_cfg(8'h7C, "LAYER_TICKS", 32'd0, 32'h1F);
+    add_cfg(8'h80, "PATTERN_NS", 32'd1_000_000, 32'h3FFF_FFFF);
 
     add(12'h000, "ID", T_RO, 32'h5651_5344, '0);
-    add(12'h004, "VERSION", T_RO, 32'h0001_0000, '0);
+    add(12'h004, "VERSION", T_RO, VERSION, '0);
     add(12'h008, "CTRL", T_RW, 0, 32'h1F);
     add(12'h00C, "STATUS", T_RO, 0, '0);
     add(12'h010, "COMMIT", T_WO, 0, '0);
@@ -227,7 +238,7 @@ module tb_csr;
     add(12'h340 + 12'(4 * i), $sformatf("TBL_RDATA%0d", i), T_RO, 0, '0);
     for (int i = 0; i <= 16; i++)
     add(12'h400 + 12'(4 * i), $sformatf("MSG_COUNTER%0d", i), T_RO, 0, '0);
-    for (int i = 0; i < 11; i++)
+    for (int i = 0; i < EVENT_COUNTERS; i++)
     add(12'h480 + 12'(4 * i), $sformatf("EVENT_COUNTER%0d", i), T_RO, 0, '0);
     for (int i = 0; i < 32; i++)
     add(12'h500 + 12'(4 * i), $sformatf("PORT_COUNTER%0d", i), T_RO, 0, '0);
@@ -464,6 +475,8 @@ module tb_csr;
     // unmapped writes are errors
     write_reg(12'h11C, 32'h1, 1'b1);
     write_reg(12'h21C, 32'h1, 1'b1);
+    write_reg(12'h184, 32'h1, 1'b1);
+    write_reg(12'h284, 32'h1, 1'b1);
     write_reg(12'h600, 32'h1, 1'b1);
     write_reg(12'h00A, 32'h1, 1'b1);
     $display("access types: done");
@@ -535,6 +548,13 @@ module tb_csr;
       8'h5C:   return cfg.pair_off;
       8'h60:   return cfg.token_ns;
       8'h64:   return 32'(cfg.token_depth);
+      8'h68:   return cfg.spoof_min;
+      8'h6C:   return 32'(cfg.spoof_num);
+      8'h70:   return 32'(cfg.spoof_den);
+      8'h74:   return 32'(cfg.layer_levels);
+      8'h78:   return cfg.layer_min;
+      8'h7C:   return 32'(cfg.layer_ticks);
+      8'h80:   return 32'(cfg.pattern_ns);
       default: return 32'hDEAD_BEEF;
     endcase
   endfunction
@@ -778,7 +798,7 @@ module tb_csr;
 
   // counters by cause, events and ports
   longint unsigned message_model  [17];
-  longint unsigned event_model    [11];
+  longint unsigned event_model    [EVENT_COUNTERS];
   longint unsigned port_model     [ 2] [16];
   bit              traffic_on;
   bit              traffic_was_on;
@@ -793,7 +813,7 @@ module tb_csr;
     traffic_was_on <= traffic_on;
     if (traffic_on) begin
       vq_slot_t s;
-      logic [10:0] ev;
+      logic [EVENT_COUNTERS-1:0] ev;
       s = '0;
       if ($urandom_range(3) != 0) begin
         s.kind  = SLOT_EVENT;
@@ -804,10 +824,11 @@ module tb_csr;
         s.cause = vq_cause_e'($urandom_range(16));
       end
       end_slot_i = s;
-      ev = 11'($urandom) & 11'($urandom);
-      {relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i, stats_dropped_i,
-       alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i, gap_i} = ev;
-      for (int i = 0; i < 11; i++) event_model[i] += ev[i];
+      ev = EVENT_COUNTERS'($urandom) & EVENT_COUNTERS'($urandom);
+      {eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i,
+       stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i,
+       gap_i} = ev;
+      for (int i = 0; i < EVENT_COUNTERS; i++) event_model[i] += ev[i];
       for (int i = 0; i < 16; i++) begin
         port0_count_inc_i[i] = ($urandom_range(3) == 0) ? 16'($urandom) : 16'h0;
         port1_count_inc_i[i] = ($urandom_range(3) == 0) ? 16'($urandom_range(3)) : 16'h0;
@@ -816,8 +837,9 @@ module tb_csr;
       end
     end else if (traffic_was_on) begin
       end_slot_i = '0;
-      {relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i, stats_dropped_i,
-       alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i, gap_i} = '0;
+      {eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i,
+       stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i,
+       gap_i} = '0;
       port0_count_inc_i = '0;
       port1_count_inc_i = '0;
     end
@@ -825,7 +847,9 @@ module tb_csr;
 
   task automatic check_counters(input string what);
     for (int i = 0; i <= 16; i++) expect_reg(12'h400 + 12'(4 * i), 32'(message_model[i]), what);
-    for (int i = 0; i < 11; i++) expect_reg(12'h480 + 12'(4 * i), 32'(event_model[i]), what);
+    for (int i = 0; i < EVENT_COUNTERS; i++) begin
+      expect_reg(12'h480 + 12'(4 * i), 32'(event_model[i]), what);
+    end
     for (int i = 0; i < 16; i++) begin
       expect_reg(12'h500 + 12'(4 * i), 32'(port_model[0][i]), what);
       expect_reg(12'h540 + 12'(4 * i), 32'(port_model[1][i]), what);
@@ -864,6 +888,55 @@ module tb_csr;
     clear_models();
     check_counters("counters cleared");
     $display("counters: done");
+  endtask
+
+  // the pattern fields reach the units at the epoch, with their field widths
+  task automatic test_pattern_epoch();
+    vq_slot_t s;
+    accepted_any_i = 1'b1;
+    write_reg(12'h168, 32'd5000);
+    write_reg(12'h16C, 32'hABCD_0003);
+    write_reg(12'h170, 32'hFFFF_0002);
+    write_reg(12'h174, 32'hFFFF_FFC4);
+    write_reg(12'h178, 32'd700);
+    write_reg(12'h17C, 32'hFFFF_FFFF);
+    write_reg(12'h180, 32'hFFFF_FFFF);
+    expect_reg(12'h16C, 32'h0000_0003, "SPOOF_NUM field");
+    expect_reg(12'h174, 32'h0000_0004, "LAYER_LEVELS field");
+    expect_reg(12'h180, 32'h3FFF_FFFF, "PATTERN_NS field");
+    write_reg(12'h010, 32'h1);
+    while (!commit_pending_o) cycles(1);
+    if (cfg_pending_o.spoof_min !== 32'd5000 || cfg_pending_o.spoof_num !== 16'd3 ||
+        cfg_pending_o.spoof_den !== 16'd2 || cfg_pending_o.layer_levels !== 6'd4 ||
+        cfg_pending_o.layer_min !== 32'd700 || cfg_pending_o.layer_ticks !== 5'd31 ||
+        cfg_pending_o.pattern_ns !== 30'h3FFF_FFFF) begin
+      fail("pattern fields of the pending set differ from the writes");
+    end
+    if (cfg_pending_o.class_enable !== 7'(shadow_model[8'h14])) begin
+      fail("CLASS_ENABLE of the pending set");
+    end
+    expect_reg(12'h280, shadow_model[8'h80], "ACTIVE_PATTERN_NS before the epoch");
+    s = '0;
+    s.kind = SLOT_EVENT;
+    s.epoch = 1'b1;
+    send_end_slot(s);
+    cycles(1);
+    expect_reg(12'h268, 32'd5000, "ACTIVE_SPOOF_MIN after the epoch");
+    expect_reg(12'h26C, 32'd3, "ACTIVE_SPOOF_NUM after the epoch");
+    expect_reg(12'h270, 32'd2, "ACTIVE_SPOOF_DEN after the epoch");
+    expect_reg(12'h274, 32'd4, "ACTIVE_LAYER_LEVELS after the epoch");
+    expect_reg(12'h278, 32'd700, "ACTIVE_LAYER_MIN after the epoch");
+    expect_reg(12'h27C, 32'd31, "ACTIVE_LAYER_TICKS after the epoch");
+    expect_reg(12'h280, 32'h3FFF_FFFF, "ACTIVE_PATTERN_NS after the epoch");
+    shadow_model[8'h68] = 32'd5000;
+    shadow_model[8'h6C] = 32'd3;
+    shadow_model[8'h70] = 32'd2;
+    shadow_model[8'h74] = 32'd4;
+    shadow_model[8'h78] = 32'd700;
+    shadow_model[8'h7C] = 32'd31;
+    shadow_model[8'h80] = 32'h3FFF_FFFF;
+    check_active("ACTIVE after the pattern epoch");
+    $display("pattern epoch: done");
   endtask
 
   task automatic pulse(ref logic signal);
@@ -1144,6 +1217,32 @@ module tb_csr;
     $display("back-to-back transfers: done");
   endtask
 
+  // PATTERN_EVICTIONS counts every pulse, back to back included, and clears
+  task automatic test_evictions();
+    apb_step_t     steps    [$];
+    apb_response_t responses[$];
+    write_reg(12'h01C, 32'h1);
+    cycles(3);
+    @(negedge clk_i);
+    eviction_i = 1'b1;
+    cycles(3);
+    eviction_i = 1'b0;
+    cycles(2);
+    eviction_i = 1'b1;
+    @(negedge clk_i);
+    eviction_i = 1'b0;
+    cycles(3);
+    expect_reg(12'h4AC, 32'd4, "PATTERN_EVICTIONS after four pulses");
+    expect_reg(12'h4A8, 32'd0, "RELOCATIONS beside the evictions");
+    steps = '{
+        write_step(12'h01C, 32'h1),
+        read_step(12'h4AC, 32'h0),
+        read_step(12'h4B0, 32'h0, 1'b1)
+    };
+    run_burst(steps, "COUNTER_CLEAR then PATTERN_EVICTIONS", responses);
+    $display("pattern evictions: done");
+  endtask
+
   // pready low in reset, a full access in the first cycle after it, and reset in mid-command
   task automatic test_reset();
     logic [31:0] data;
@@ -1246,9 +1345,9 @@ module tb_csr;
   task automatic test_access_across_reset();
     logic [31:0] data;
     access_around_reset(1'b0, 12'h004, '0, SETUP_BEFORE_RESET, data, "read held across reset");
-    if (data !== 32'h0001_0000) fail("held access read wrong data after reset");
+    if (data !== VERSION) fail("held access read wrong data after reset");
     access_around_reset(1'b0, 12'h004, '0, SETUP_IN_RESET, data, "read set up in reset");
-    if (data !== 32'h0001_0000) fail("read set up in reset returned wrong data");
+    if (data !== VERSION) fail("read set up in reset returned wrong data");
     access_around_reset(1'b0, 12'h000, '0, SETUP_AFTER_RESET, data, "read set up after reset");
     if (data !== 32'h5651_5344) fail("read set up after reset returned wrong data");
     $display("access held across reset: done");
@@ -1288,8 +1387,9 @@ module tb_csr;
     tbl_resp_i = '0;
     end_slot_i = '0;
     init_done_i = 1'b0;
-    {relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i, stats_dropped_i,
-     alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i, gap_i} = '0;
+    {eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i,
+     stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i,
+     gap_i} = '0;
     stash_full_i = 1'b0;
     port0_count_inc_i = '0;
     port1_count_inc_i = '0;
@@ -1310,7 +1410,9 @@ module tb_csr;
     test_direct_commit();
     test_epoch_commit();
     test_commands();
+    test_pattern_epoch();
     test_counters();
+    test_evictions();
     test_interrupts();
     test_back_to_back();
     test_reset();
