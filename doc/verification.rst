@@ -235,6 +235,30 @@ Tests
    * - ``apb_stress``
      - APB at its fastest legal rate while both ports carry traffic: writes each followed at once by a read of the same register, a commit and a second commit that is refused, ``STATUS`` read until the commit is applied at the next pane advance, table commands followed at once by ``STATUS``, ``TBL_STATUS`` and ``TBL_RDATA`` reads, interrupt enable, status and clear in consecutive transfers, counter reads, unmapped addresses and writes to read-only registers, then a random mix of these with idle gaps of 0 to 20 cycles. After a drain, counters read in the transfer after ``COUNTER_CLEAR``, a port register written in the transfer after its enable is set, and a table command refused while a symbol resynchronization waits for the scrubber
      - APB interface, register map, configuration commit
+   * - ``pattern_spoof``
+     - a spoofing episode and a layering episode with the trade on the bid and on the ask, each raising exactly one alert whose evidence beats are compared with the model
+     - pattern classes, record evidence
+   * - ``pattern_requote``
+     - a market maker that requotes its bid at the touch 20 times after an ask fill, which raises nothing, and a replace that moves an order out of the layer distance, which counts
+     - review S2
+   * - ``pattern_steady``
+     - a fill every half window for an hour of stream time, then a spoof that must fire in a new episode
+     - review S1
+   * - ``pattern_sets``
+     - pairs built from the set hash to collide: five pairs in one set, eviction by earliest deadline and its tie, a way taken right after its episodes expire, and a window lengthened at an epoch in mid-episode, with pattern table reads
+     - review S3, allocation
+   * - ``pattern_resync``
+     - a spoof across a gap, a suspect book and symbol resynchronizations, with no pattern alert while the symbol is excluded and the old episodes read as closed afterwards
+     - review S4
+   * - ``pattern_silence``
+     - silences above 2^32 ns and just above the window inside an episode, which close it, and one just below the window, which does not
+     - review S5
+   * - ``pattern_limits``
+     - pattern alerts held back by the rate limit and dropped on a full alert FIFO, counted and not raised again in their episodes, and the classes disabled and enabled again at an epoch
+     - suppression of pattern alerts
+   * - ``pattern_line_rate``
+     - ``line_rate`` traffic with spoofing and layering mixed in, every alert against the model and the latency of every pattern alert measured
+     - latency target for pattern alerts
 
 Cover points
 ------------

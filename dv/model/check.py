@@ -20,7 +20,8 @@ READ_LAG = 400
 PORT_COUNT_LEAD = 40
 STEP_CYCLES = 8
 LATENCY_LIMIT = 120
-LATENCY_QUEUE = 4
+LATENCY_QUEUE = 3
+PATTERN_MASK = 0x60
 MAX_LISTED = 25
 DETECTION_BEAT = 4
 RELOCATIONS = 0x4A8
@@ -659,7 +660,7 @@ class Checker:
 
         The testbench writes no line for an alert that met a fully stalled DMA
         sink, so a record may go without one only when the test applies
-        backpressure. An alert behind more than 4 queued alerts is not held to
+        backpressure. An alert behind more than 3 queued alerts is not held to
         the limit; the records that started after its message arrived count as
         queued ahead of it.
         """
@@ -677,6 +678,7 @@ class Checker:
         if missing and not self.stimulus.dma_backpressure:
             self.fail(f"{missing} alert records have no latency line")
         worst = 0
+        worst_pattern = None
         exempt = 0
         measured = 0
         for number, ((cycle, beats), cycles) in enumerate(zip(alerts, matched)):
@@ -689,6 +691,8 @@ class Checker:
                 continue
             measured += 1
             worst = max(worst, cycles)
+            if (beats[0] >> 40) & PATTERN_MASK:
+                worst_pattern = max(worst_pattern or 0, cycles)
             if cycles > LATENCY_LIMIT:
                 self.fail(f"alert for session {beats[1] >> 56} sequence {beats[1] & MASK32}: latency "
                           f"{cycles} cycles, limit {LATENCY_LIMIT}", "latency")
@@ -699,6 +703,33 @@ class Checker:
             if missing:
                 line += f", {missing} without a latency line after a fully stalled DMA stream"
             self.report.append(line)
+        if worst_pattern is not None:
+            self.report.append(f"pattern alert latency: worst {worst_pattern} cycles")
+
+    def check_pattern(self):
+        """Targets of the pattern scenarios, against the model's own outcome, so that a
+        scenario that no longer provokes what it was written for fails."""
+        targets = stimulus_targets(self.directory)
+        raised = [(record[0] >> 40) & PATTERN_MASK for record in self.model_alerts]
+        pattern = sum(1 for mask in raised if mask)
+        if pattern or any(name.startswith("pattern") for name in targets):
+            spoof = sum(1 for mask in raised if mask & 0x20)
+            self.report.append(f"pattern alerts: {pattern} ({spoof} spoof, {pattern - spoof} layer only)")
+        if "pattern_alerts" in targets and pattern != int(targets["pattern_alerts"]):
+            self.fail(f"target: {pattern} pattern alerts in the model, the test is built for "
+                      f"{targets['pattern_alerts']}")
+        if "pattern_alerts_min" in targets and pattern < int(targets["pattern_alerts_min"]):
+            self.fail(f"target: {pattern} pattern alerts in the model, the test needs at least "
+                      f"{targets['pattern_alerts_min']}")
+        for name, value in targets.items():
+            if not name.startswith("counter_"):
+                continue
+            counter = name[len("counter_"):]
+            if counter not in self.model.counters:
+                self.fail(f"target: no counter {counter}")
+            elif self.model.counters[counter] < int(value):
+                self.fail(f"target: {counter} is {self.model.counters[counter]} in the model, the test "
+                          f"needs at least {value}")
 
     def check_sketch(self):
         for number, exact in enumerate(self.exact):
@@ -966,6 +997,7 @@ class Checker:
         self.check_identity()
         self.check_records()
         self.check_latency()
+        self.check_pattern()
         self.check_sketch()
         self.check_live()
         self.report_table()
@@ -1004,9 +1036,9 @@ def live_fields(addr):
         return [(0x3, (0x300,))]
     if addr == 0x014:
         return [(MASK32, (0x014,))]
-    if 0x200 <= addr <= 0x264:
+    if 0x200 <= addr <= 0x280:
         return [(MASK32, (0x010,))]
-    if 0x400 <= addr <= 0x4A8 or 0x500 <= addr <= 0x57C:
+    if 0x400 <= addr <= 0x4AC or 0x500 <= addr <= 0x57C:
         return [(MASK32, (0x01C,))]
     return [(MASK32, None)]
 

@@ -23,9 +23,9 @@ MASK32 = 0xFFFFFFFF
 
 SIZES = {
     "full": dict(symbols=1024, participants=4096, buckets=8192, bucket_bits=13,
-                 sketch_bits=12, heavy=256),
+                 sketch_bits=12, heavy=256, pattern_bits=11),
     "reduced": dict(symbols=64, participants=256, buckets=256, bucket_bits=8,
-                    sketch_bits=8, heavy=32),
+                    sketch_bits=8, heavy=32, pattern_bits=6),
 }
 
 # registers
@@ -80,6 +80,13 @@ CONFIG = {
     "PAIR_OFF": (0x15C, MASK32),
     "TOKEN_NS": (0x160, 1000),
     "TOKEN_DEPTH": (0x164, 4),
+    "SPOOF_MIN": (0x168, MASK32),
+    "SPOOF_NUM": (0x16C, 0xFFFF),
+    "SPOOF_DEN": (0x170, 1),
+    "LAYER_LEVELS": (0x174, 63),
+    "LAYER_MIN": (0x178, MASK32),
+    "LAYER_TICKS": (0x17C, 0),
+    "PATTERN_NS": (0x180, 1_000_000),
 }
 
 CLASS_RATE = 1 << 0
@@ -87,10 +94,13 @@ CLASS_CANCEL = 1 << 1
 CLASS_ORDER = 1 << 2
 CLASS_FLEETING = 1 << 3
 CLASS_PAIR = 1 << 4
+CLASS_SPOOF = 1 << 5
+CLASS_LAYER = 1 << 6
 CLASS_ALL = 0x1F
+CLASS_PATTERN = CLASS_SPOOF | CLASS_LAYER
 
 COUNTERS = ([0x400 + 4 * code for code in range(17)]
-            + [0x480 + 4 * index for index in range(11)]
+            + [0x480 + 4 * index for index in range(12)]
             + [0x500 + 4 * index for index in range(16)]
             + [0x540 + 4 * index for index in range(16)])
 
@@ -109,11 +119,14 @@ TABLE_SKETCH = 6
 TABLE_HEAVY = 7
 TABLE_ALERT = 8
 TABLE_OVERFLOW = 9
+TABLE_PATTERN = 10
+PATTERN_MULTIPLIER = 0xCC9E2D51
+PATTERN_WAYS = 4
 
 # response words that carry data, per table
 TABLE_WORDS = {TABLE_OVERFLOW: 4, TABLE_LIMITS: 3, TABLE_SESSION: 2, TABLE_SYMBOL: 4, TABLE_ORDER: 5,
                TABLE_LEVEL: 1, TABLE_PARTICIPANT: 6, TABLE_SKETCH: 2, TABLE_HEAVY: 4,
-               TABLE_ALERT: 4}
+               TABLE_ALERT: 4, TABLE_PATTERN: 8}
 
 ADDRESSES = (
     wire.PortAddress(mac="01:00:5e:0a:00:01", ip="239.10.0.1", udp=26400),
@@ -131,6 +144,11 @@ PASSING_FAULTS = {None, "udp_checksum", "udp_zero_checksum", "frame_error",
 def way_bucket(way, session, order_id, bucket_bits):
     key = (order_id ^ (session << 26)) & MASK32
     return ((key * WAY_MULTIPLIERS[way]) & MASK32) >> (32 - bucket_bits)
+
+
+def pattern_set(participant, symbol, set_bits):
+    key = ((participant << 16) | symbol) & MASK32
+    return ((key * PATTERN_MULTIPLIER) & MASK32) >> (32 - set_bits)
 
 
 def sketch_column(key, seed, sketch_bits):
@@ -2099,6 +2117,499 @@ def test_apb_stress(g):
     g.read_active()
     g.read_state(sessions=range(8), symbols=symbols, participants=participants, orders=8,
                  levels=False)
+
+
+# spoofing and layering
+
+QUIET_MIX = ((ADD, 45), (CANCEL, 25), (PARTIAL, 10), (REPLACE, 14), (HEARTBEAT, 6))
+
+
+def pattern_setup(g, **extra):
+    config = dict(PANE_NS=62_500, SKEW_NS=50_000_000, CLASS_ENABLE=CLASS_PATTERN, SPOOF_MIN=1000,
+                  SPOOF_NUM=8, SPOOF_DEN=1, LAYER_LEVELS=4, LAYER_MIN=400, LAYER_TICKS=3,
+                  PATTERN_NS=2_000_000, TOKEN_NS=1000, TOKEN_DEPTH=8, **g.seeds())
+    config.update(extra)
+    g.setup(**config)
+
+
+class Clock:
+    """Timestamps set by hand, ahead of the ports' own, so that episode times are exact."""
+
+    def __init__(self, start=1_000_000):
+        self.now = T0 + start
+
+    def tick(self, nanoseconds=100):
+        self.now += nanoseconds
+        return self.now
+
+
+def stamped(msgs, clock, step=100):
+    for msg in msgs:
+        msg.timestamp = clock.tick(step)
+    return msgs
+
+
+def near_prices(symbol, side, count, first=1):
+    """Prices from the touch inward: background bids stay at mid - 1 and below,
+    asks at mid + 1 and above, so these stay within a layer distance of 3."""
+    mid = Feed.mid(symbol)
+    return [mid - first - level if side == BID else mid + first + level for level in range(count)]
+
+
+def pattern_episode(g, session, participant, symbol, trade_side, kind):
+    """Messages of one spoof or layer episode in three groups: the orders, the
+    trade and the pulls. The spoof pulls 1,200 of 1,500 at once against 100
+    traded, and the layer pulls 150 at each of four levels against 500."""
+    feed = g.feed
+    pull_side = 1 - trade_side
+    far = Feed.mid(symbol) + (20 if trade_side == ASK else -20)
+    trade_qty, count, resting = (100, 3, 1500) if kind == "spoof" else (500, 4, 150)
+    trade = feed.add(session, participant, symbol, trade_side, far, trade_qty)
+    orders = [feed.add(session, participant, symbol, pull_side, price, resting)
+              for price in near_prices(symbol, pull_side, count)]
+    execute = feed.execute(session, trade.order_id, trade_qty)
+    pulls = []
+    if kind == "spoof":
+        pulls.append(feed.partial(session, orders[0].order_id, 1200))
+        pulls += [feed.cancel(session, order.order_id) for order in orders[1:]]
+    else:
+        # deepest first, and the last level moved out of the distance by a replace
+        for order in reversed(orders[1:]):
+            pulls.append(feed.cancel(session, order.order_id))
+        away = Feed.mid(symbol) + (-60 if pull_side == BID else 60)
+        pulls.append(feed.replace(session, orders[0].order_id, away, resting))
+    return [trade] + orders, [execute], pulls
+
+
+def packed(port, msgs, gap=60):
+    for first in range(0, len(msgs), wire.MAX_MESSAGES):
+        port.frame(msgs[first:first + wire.MAX_MESSAGES], gap=gap)
+
+
+def read_pattern_sets(g, pairs):
+    done = set()
+    for participant, symbol in pairs:
+        number = pattern_set(participant, symbol, g.size["pattern_bits"])
+        if number in done:
+            continue
+        done.add(number)
+        for way in range(PATTERN_WAYS):
+            for side in (BID, ASK):
+                g.script.table_read(TABLE_PATTERN, number, (way | (side << 8),))
+
+
+def background(g, sessions, count):
+    return [g.feed.event(g.rng.choice(sessions), QUIET_MIX, limit=60) for _ in range(count)]
+
+
+@test
+def test_pattern_spoof(g):
+    pattern_setup(g)
+    clock = Clock()
+    feed = g.feed
+    noise = [feed.session(40 + number, range(8, 24), range(40, 60)) for number in range(2)]
+    cases = [(0, 10, 3, ASK, "spoof"), (0, 11, 4, BID, "spoof"),
+             (1, 12, 5, ASK, "layer"), (1, 13, 6, BID, "layer")]
+    sessions = {}
+    groups = []
+    for port, participant, symbol, side, kind in cases:
+        session = feed.session(20 + participant, (symbol,), (participant,))
+        sessions[participant] = session
+        groups.append((port, pattern_episode(g, session, participant, symbol, side, kind)))
+    for step in range(3):
+        for port, episode in groups:
+            msgs = background(g, noise[port:port + 1], 6) + list(episode[step])
+            g.ports[port].frame(stamped(msgs, clock), gap=60)
+        g.send()
+    g.drain()
+    g.read_state(sessions=[20 + case[1] for case in cases], symbols=[case[2] for case in cases],
+                 participants=[case[1] for case in cases], orders=8, levels=False)
+    read_pattern_sets(g, [(case[1], case[2]) for case in cases])
+    g.notes.append("target pattern_alerts 4")
+
+
+@test
+def test_pattern_requote(g):
+    pattern_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    maker, spoofer, other, symbol = 30, 31, 32, 9
+    session = feed.session(50, (symbol,), (maker, spoofer, other))
+    mid = Feed.mid(symbol)
+
+    # the maker's ask fills, then it requotes its 500 bid a tick up 20 times at the touch
+    sell = feed.add(session, maker, symbol, ASK, mid + 5, 100)
+    bid = feed.add(session, maker, symbol, BID, mid - 5, 500)
+    depth = [feed.add(session, other, symbol, BID, mid - 8, 100),
+             feed.add(session, other, symbol, ASK, mid + 40, 100)]
+    port.frame(stamped([sell, bid] + depth, clock), gap=60)
+    port.frame(stamped([feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    requotes = [feed.replace(session, bid.order_id, mid - 4 + step, 500) for step in range(20)]
+    for start in range(0, 20, 5):
+        port.frame(stamped(requotes[start:start + 5], clock, 1000), gap=60)
+    g.drain()
+    read_pattern_sets(g, [(maker, symbol)])
+
+    # a smaller requote at the touch withdraws the difference only
+    port.frame(stamped([feed.replace(session, bid.order_id, mid + 15, 300)], clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, [(maker, symbol)])
+
+    # the spoofer's 5,000 bid leaves the distance by a replace, which counts as pulled
+    sell = feed.add(session, spoofer, symbol, ASK, mid + 30, 100)
+    bid = feed.add(session, spoofer, symbol, BID, mid + 15, 5000)
+    port.frame(stamped([sell, bid, feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    port.frame(stamped([feed.replace(session, bid.order_id, mid - 20, 5000)], clock), gap=60)
+    # back from outside the distance withdraws nothing
+    port.frame(stamped([feed.replace(session, bid.order_id, mid + 14, 4000)], clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, [(maker, symbol), (spoofer, symbol)])
+    g.read_state(sessions=(50,), symbols=(symbol,), participants=(maker, spoofer), orders=8,
+                 levels=True)
+    g.notes.append("target pattern_alerts 1")
+
+
+@test
+def test_pattern_steady(g):
+    window = 1_000_000_000
+    fills = 7200
+    pattern_setup(g, PANE_NS=62_500_000, SKEW_NS=MASK32, PATTERN_NS=window, SPOOF_NUM=10,
+                  LAYER_LEVELS=63)
+    start = 1_000_000
+    g.script.time(T0 + start + (fills // 2 + 2) * 1_000_000_000)
+    feed = g.feed
+    port = g.ports[0]
+    trader, symbol = 60, 12
+    session = feed.session(12, (symbol,), (trader,))
+    mid = Feed.mid(symbol)
+    sell = feed.add(session, trader, symbol, ASK, mid + 5, 1_000_000_000)
+    sell.timestamp = T0 + start
+
+    def spoof(at):
+        bids = [feed.add(session, trader, symbol, BID, price, 1000)
+                for price in near_prices(symbol, BID, 10, 5)]
+        cancels = [feed.cancel(session, order.order_id) for order in bids]
+        msgs = bids + cancels
+        for number, msg in enumerate(msgs):
+            msg.timestamp = at + 1000 * number
+        return msgs
+
+    # a fill every half window, with one spoof in the first episode
+    msgs = [sell]
+    for number in range(fills + 1):
+        fill = feed.execute(session, sell.order_id, 500)
+        fill.timestamp = T0 + start + number * window // 2 + 1000
+        msgs.append(fill)
+        if number == 0:
+            msgs += spoof(fill.timestamp + 100_000_000)
+    # an hour later the same participant spoofs again
+    msgs += spoof(msgs[-1].timestamp + 100_000_000)
+    packed(port, msgs, gap=20)
+    g.drain()
+    read_pattern_sets(g, [(trader, symbol)])
+    g.read_state(sessions=(12,), symbols=(symbol,), participants=(trader,), orders=2, levels=False)
+    g.notes.append("target pattern_alerts 2")
+
+
+def set_partners(g, count, avoid=()):
+    """Pairs of participant and symbol that share one pattern set."""
+    bits = g.size["pattern_bits"]
+    groups = {}
+    for symbol in range(2, g.size["symbols"]):
+        for participant in range(64, g.size["participants"]):
+            number = pattern_set(participant, symbol, bits)
+            if number in avoid:
+                continue
+            groups.setdefault(number, []).append((participant, symbol))
+    number, pairs = next((number, pairs) for number, pairs in sorted(groups.items())
+                         if len({pair[0] for pair in pairs}) >= count)
+    chosen, seen = [], set()
+    for pair in pairs:
+        if pair[0] not in seen:
+            seen.add(pair[0])
+            chosen.append(pair)
+    return number, chosen[:count]
+
+
+@test
+def test_pattern_sets(g):
+    window = 20_000
+    pattern_setup(g, PANE_NS=6250, PATTERN_NS=window)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    number, pairs = set_partners(g, 8)
+    a, b, c, d, e, f, h, k = pairs
+    session = feed.session(60, sorted({pair[1] for pair in pairs}), sorted({pair[0] for pair in pairs}))
+
+    def trade_order(pair, side, qty=10):
+        price = Feed.mid(pair[1]) + (20 if side == ASK else -20)
+        return feed.add(session, pair[0], pair[1], side, price, qty)
+
+    # the orders, then trades of the pairs in consecutive slots
+    orders = {(pair, ASK): trade_order(pair, ASK) for pair in pairs}
+    orders[(c, BID)] = trade_order(c, BID)
+    resting = {pair: feed.add(session, pair[0], pair[1], BID, Feed.mid(pair[1]) - 1, 5000)
+               for pair in (b, c)}
+    port.frame(stamped(list(orders.values()) + list(resting.values()), clock, 10), gap=60)
+    base = clock.tick(1000)
+
+    def trade(pair, side, at):
+        msg = feed.execute(session, orders[(pair, side)].order_id, 10)
+        msg.timestamp = at
+        return msg
+
+    # b, c and d tie; c's bid episode ends later; e takes a's way and f the lower of b and d
+    port.frame([trade(a, ASK, base), trade(b, ASK, base + 100), trade(c, ASK, base + 100),
+                trade(d, ASK, base + 100), trade(c, BID, base + 200), trade(e, ASK, base + 300),
+                trade(f, ASK, base + 400)], gap=60)
+    g.drain()
+    read_pattern_sets(g, [a])
+    g.script.read(0x4AC)
+
+    # right after d's deadline its way is free without a sweep, and k then evicts c
+    port.frame([trade(h, ASK, base + 100 + window + 1), trade(k, ASK, base + 100 + window + 2)],
+               gap=60)
+    # pulls of evicted pairs change nothing
+    pulls = [feed.cancel(session, resting[pair].order_id) for pair in (b, c)]
+    for offset, msg in enumerate(pulls):
+        msg.timestamp = base + 100 + window + 10 + offset
+    port.frame(pulls, gap=60)
+    g.drain()
+    read_pattern_sets(g, [a])
+    g.script.read(0x4AC)
+
+    # a window lengthened at an epoch in mid-episode
+    clock.now = base + 100 + window + 1000
+    longer = 10 * window
+    _, (x, y) = set_partners(g, 2, avoid={number})
+    x_sell, y_sell, y_sell_again = (trade_order(pair, ASK) for pair in (x, y, y))
+    x_bid, y_bid = (feed.add(session, pair[0], pair[1], BID, Feed.mid(pair[1]) - 1, 5000)
+                    for pair in (x, y))
+    port.frame(stamped([x_sell, y_sell, y_sell_again, x_bid, y_bid], clock), gap=60)
+    start = clock.tick(1000)
+    first = [feed.execute(session, x_sell.order_id, 10), feed.execute(session, y_sell.order_id, 10)]
+    for msg in first:
+        msg.timestamp = start
+    port.frame(first, gap=60)
+    g.drain()
+    g.configure(PATTERN_NS=longer)
+    g.script.write(COMMIT, 1)
+    beat = feed.heartbeat(session)
+    beat.timestamp = start + 7000
+    port.frame([beat], gap=60)
+    g.drain()
+    g.script.applied()
+    msgs = [feed.execute(session, y_sell_again.order_id, 10), feed.cancel(session, x_bid.order_id),
+            feed.cancel(session, y_bid.order_id)]
+    for msg, offset in zip(msgs, (10_000, 30_000, 100_000)):
+        msg.timestamp = start + offset
+    port.frame(msgs, gap=60)
+    g.drain()
+    read_pattern_sets(g, [x, y])
+    g.read_state(sessions=(60,), participants=[pair[0] for pair in pairs[:4]], orders=0,
+                 levels=False)
+    g.notes.append("target pattern_alerts 1")
+    g.notes.append("target counter_PATTERN_EVICTIONS 3")
+
+
+@test
+def test_pattern_resync(g):
+    pattern_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    first, second = (70, 14), (71, 15)
+    gapped = feed.session(30, (first[1],), (first[0],))
+    healthy = feed.session(31, (second[1],), (second[0],))
+    episodes = {}
+    for session, (participant, symbol) in ((gapped, first), (healthy, second)):
+        episodes[participant] = pattern_episode(g, session, participant, symbol, ASK, "spoof")
+    for step in (0, 1):
+        port.frame(stamped(episodes[first[0]][step] + episodes[second[0]][step], clock), gap=60)
+
+    # a gap before the pulls quarantines the first symbol, and a duplicate add
+    # makes the second suspect; the pulls were numbered when they were made
+    for msg in episodes[first[0]][2]:
+        msg.seq += 2
+    feed.skip(gapped, 2)
+    pulls = episodes[second[0]][2]
+    duplicate = episodes[second[0]][0][1].copy(seq=pulls[0].seq)
+    for msg in pulls:
+        msg.seq += 1
+    feed.skip(healthy, 1)
+    port.frame(stamped([duplicate], clock), gap=60)
+    port.frame(stamped(episodes[first[0]][2] + episodes[second[0]][2], clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, (first, second))
+    for symbol in (first[1], second[1]):
+        g.script.table_read(TABLE_SYMBOL, symbol)
+
+    # after the resynchronizations the old episodes are closed
+    g.script.session_resync(gapped.number, gapped.seq)
+    for participant, symbol in (first, second):
+        g.script.symbol_resync(symbol)
+        feed.forget_symbol(symbol)
+    read_pattern_sets(g, (first, second))
+    bids = [feed.add(gapped, first[0], first[1], BID, Feed.mid(first[1]) - 1, 2000)]
+    port.frame(stamped(bids + [feed.cancel(gapped, bids[0].order_id)], clock), gap=60)
+    for session, (participant, symbol) in ((gapped, first), (healthy, second)):
+        episode = pattern_episode(g, session, participant, symbol, BID, "spoof")
+        for group in episode:
+            port.frame(stamped(group, clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, (first, second))
+    g.read_state(sessions=(30, 31), symbols=(first[1], second[1]), participants=(70, 71), orders=4,
+                 levels=False)
+    g.notes.append("target pattern_alerts 2")
+
+
+@test
+def test_pattern_silence(g):
+    window = (1 << 30) - 1
+    pattern_setup(g, PANE_NS=62_500_000, SKEW_NS=2_000_000_000, PATTERN_NS=window)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    cases = ((80, 16, (1 << 32) + 500), (81, 17, window + 1000), (82, 18, window - 100))
+    for participant, symbol, silence in cases:
+        session = feed.session(32 + participant - 80, (symbol,), (participant,))
+        orders, trade, pulls = pattern_episode(g, session, participant, symbol, ASK, "spoof")
+        port.frame(stamped(orders + trade, clock), gap=60)
+        g.drain()
+        last = clock.now
+        # both feeds are silent, then the pulls come
+        g.script.time(last + silence)
+        clock.now = last + silence - 100
+        port.frame(stamped(pulls, clock, 1), gap=60)
+        g.drain()
+        read_pattern_sets(g, [(participant, symbol)])
+        clock.tick(1_000_000)
+    g.read_state(sessions=(32, 33, 34), symbols=(16, 17, 18), participants=(80, 81, 82), orders=0,
+                 levels=False)
+    g.notes.append("target pattern_alerts 1")
+
+
+@test
+def test_pattern_limits(g):
+    pattern_setup(g, TOKEN_NS=100_000, TOKEN_DEPTH=1, PATTERN_NS=10_000_000)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+
+    # a second episode's spoof meets the rate limit, and its layer passes later
+    trader = 90
+    session = feed.session(40, (20,), (trader,))
+    first = pattern_episode(g, session, trader, 20, ASK, "spoof")
+    session = feed.session(46, (21,), (trader,))
+    sell = feed.add(session, trader, 21, ASK, Feed.mid(21) + 20, 100)
+    bids = [feed.add(session, trader, 21, BID, price, 1500) for price in near_prices(21, BID, 4)]
+    port.frame(stamped(first[0] + first[1] + [sell] + bids, clock), gap=60)
+    port.frame(stamped([feed.execute(session, sell.order_id, 100)] + first[2], clock), gap=60)
+    port.frame(stamped([feed.partial(session, bids[0].order_id, 1200),
+                        feed.cancel(session, bids[3].order_id),
+                        feed.cancel(session, bids[2].order_id)], clock, 1000), gap=60)
+    clock.tick(300_000)
+    port.frame(stamped([feed.cancel(session, bids[1].order_id)], clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, [(trader, 21)])
+
+    # a stalled DMA stream fills the alert FIFO
+    crowd = [(100 + number, 24 + number % 8) for number in range(24)]
+    groups = [pattern_episode(g, feed.session(10 + number, (symbol,), (participant,)), participant,
+                              symbol, ASK, "spoof")
+              for number, (participant, symbol) in enumerate(crowd)]
+    packed(port, stamped([msg for group in groups for msg in group[0] + group[1]], clock))
+    g.drain()
+    g.script.backpressure(100)
+    for start in range(0, len(groups), 6):
+        port.frame(stamped([msg for group in groups[start:start + 6] for msg in group[2][:1]], clock),
+                   gap=60)
+    g.send()
+    g.wait(6000)
+    g.script.backpressure(0)
+    g.drain()
+    # the rest of every pull is no new alert, dropped or not
+    packed(port, stamped([msg for group in groups for msg in group[2][1:]], clock))
+    g.drain()
+    read_pattern_sets(g, crowd[:4])
+
+    # with the classes disabled nothing is tested, and the bits stay clear
+    quiet = (95, 22)
+    session = feed.session(45, (22,), (95,))
+    beats = feed.session(47, (), ())
+    orders, trade, pulls = pattern_episode(g, session, quiet[0], quiet[1], ASK, "spoof")
+    g.configure(CLASS_ENABLE=0)
+    g.script.write(COMMIT, 1)
+    beat = feed.heartbeat(beats)
+    beat.timestamp = clock.tick(100_000)
+    port.frame([beat], gap=60)
+    g.drain()
+    g.script.applied()
+    port.frame(stamped(orders + trade + pulls[:2], clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, [quiet])
+    g.configure(CLASS_ENABLE=CLASS_PATTERN)
+    g.script.write(COMMIT, 1)
+    beat = feed.heartbeat(beats)
+    beat.timestamp = clock.tick(100_000)
+    port.frame([beat], gap=60)
+    g.drain()
+    g.script.applied()
+    port.frame(stamped(pulls[2:], clock), gap=60)
+    g.drain()
+    read_pattern_sets(g, [quiet])
+    g.read_state(sessions=(40, 45, 46), participants=(trader, quiet[0]), alerts=(trader,), orders=0,
+                 levels=False)
+    g.notes.append("target counter_SUPPRESSED_RATE 1")
+    g.notes.append("target counter_ALERT_DROPPED 1")
+
+
+@test
+def test_pattern_line_rate(g, frames=60):
+    g.speed = 32
+    g.tagged = 0.5
+    pattern_setup(g, PANE_NS=6250, SKEW_NS=0x04000000)
+    participants = g.size["participants"]
+    symbols = g.size["symbols"]
+    background_participants = range(participants * 3 // 4)
+    spoofers = list(range(participants * 3 // 4, participants))
+    injected = 0
+    pairs = []
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(symbols), background_participants)
+                    for number in range(6)]
+        count = frames * wire.MAX_MESSAGES
+        stream = [None] * count
+        for number in range(24):
+            participant = spoofers[(24 * port + number) % len(spoofers)]
+            symbol = (7 * number + 32 * port) % symbols
+            pairs.append((participant, symbol))
+            side = ASK if number % 2 else BID
+            kind = "spoof" if number % 4 < 2 else "layer"
+            own = g.feed.session(16 + 24 * port + number, (symbol,), (participant,))
+            groups = pattern_episode(g, own, participant, symbol, side, kind)
+            # the three groups at rising places of the stream, within the window
+            place = g.rng.randrange(0, count - 400)
+            for group in groups:
+                for msg in group:
+                    while stream[place] is not None:
+                        place += 1
+                    stream[place] = msg
+                    place += g.rng.randrange(1, 12)
+            injected += 1
+        msgs = [msg if msg is not None else g.feed.event(g.rng.choice(sessions), limit=120)
+                for msg in stream]
+        for first in range(0, count, wire.MAX_MESSAGES):
+            chunk = msgs[first:first + wire.MAX_MESSAGES]
+            g.ports[port].frame(chunk, **g.headers(len(chunk)))
+    g.drain()
+    g.read_state(sessions=range(16), symbols=range(0, symbols, 8), participants=spoofers[:8],
+                 orders=4, levels=False)
+    read_pattern_sets(g, pairs[::6])
+    # background trades evict some episodes, so the floor is below the number injected
+    g.notes.append(f"target pattern_alerts_min {injected * 3 // 4}")
 
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")

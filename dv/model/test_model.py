@@ -8,8 +8,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vq_exact  # noqa: E402
 import vq_ingest_model as ingest  # noqa: E402
 from vq_model import (  # noqa: E402
-    ADD, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, CAUSES, Model, crc16, crc16_fast,
-    encode_message, order_bucket, order_buckets, sketch_column,
+    ADD, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, CAUSES, SHADOW_ADDR, Episode, Model,
+    PatternTracker, Symbol, crc16, crc16_fast, encode_message, order_bucket, order_buckets,
+    pattern_set, sketch_column,
 )
 
 NOW = 10_000_000_000
@@ -362,11 +363,13 @@ def test_rate_alert_hysteresis():
         feed.send(ADD, order_id=i + 1, participant=3, symbol=2, price=1, qty=1, timestamp=100)
     assert len(feed.model.alerts) == 1
     record = feed.model.alerts[0]
-    assert record[0] == (0x01 << 56) | (9 << 48) | (1 << 40) | (3 << 16) | 2
+    assert len(record) == 12
+    assert record[0] == (0x01 << 56) | (12 << 48) | (1 << 40) | (3 << 16) | 2
     assert record[1] == (0 << 56) | (1 << 52) | 3
     assert record[2] == (3 << 32) | 0
     assert record[5] == (3 << 32) | 3
     assert record[8] == 3 << 32
+    assert record[9:] == (0, 0, 0)
     assert feed.table(8, 3) & 0x1F == 1
     # the window empties, the off test clears the bit, and a new burst raises again
     for i in range(3):
@@ -569,12 +572,19 @@ def test_cancel_ratio_cross_multiplied():
 
 def test_reset_values_and_errors():
     model = Model()
-    expected = {0x000: 0x56515344, 0x004: 0x00010000, 0x100: 6_250_000, 0x104: 1_000_000,
+    expected = {0x000: 0x56515344, 0x004: 0x00010100, 0x100: 6_250_000, 0x104: 1_000_000,
                 0x160: 1000, 0x164: 4, 0x13C: 1, 0x148: 1, 0x130: 0xFFFFFFFF, 0x140: 0xFFFFFFFF,
-                0x138: 0xFFFFFFFF, 0x264: 4, 0x00C: 1, 0x014: 0x20, 0x008: 0}
+                0x138: 0xFFFFFFFF, 0x264: 4, 0x00C: 1, 0x014: 0x20, 0x008: 0,
+                0x168: 0xFFFFFFFF, 0x16C: 0xFFFF, 0x170: 1, 0x174: 63, 0x178: 0xFFFFFFFF, 0x17C: 0,
+                0x180: 1_000_000, 0x268: 0xFFFFFFFF, 0x26C: 0xFFFF, 0x270: 1, 0x274: 63,
+                0x278: 0xFFFFFFFF, 0x27C: 0, 0x280: 1_000_000, 0x4AC: 0}
     for addr, value in expected.items():
         assert model.apb_read(addr) == (value, 0), hex(addr)
     assert model.apb_read(0x020)[1] == 1
+    for addr in (0x184, 0x284, 0x4B0):
+        assert model.apb_read(addr)[1] == 1, hex(addr)
+    assert model.apb_write(0x280, 1) == 1
+    assert model.apb_write(0x4AC, 1) == 1
     assert model.apb_write(0x000, 1) == 1
     assert model.apb_write(0x400, 1) == 1
     assert model.apb_write(0x204, 1) == 1
@@ -1370,3 +1380,547 @@ def test_live_log_needs_its_transfer_counts(tmp_path):
     # the commit and command flags of STATUS are certain only after their writes
     assert live_fields(0x00C) == [(0x1, None), (0x2, (0x010,)), (0x4, (0x300,))]
     assert live_fields(0x130) == [(0xFFFFFFFF, None)]
+
+
+# spoofing and layering
+
+T = 1_000_000_000
+SPOOFER, STOCK, OTHER = 5, 7, 9
+BID, ASK = 0, 1
+PATTERN_CONFIG = dict(CLASS_ENABLE=0x60, SPOOF_MIN=1000, SPOOF_NUM=10, SPOOF_DEN=1, LAYER_LEVELS=3,
+                      LAYER_MIN=500, LAYER_TICKS=2, PATTERN_NS=1_000_000)
+
+
+class Book:
+    """Orders of a few participants on one model, by order ID."""
+
+    def __init__(self, build="full", **config):
+        self.feed = Feed(build)
+        values = dict(PATTERN_CONFIG)
+        values.update(config)
+        for name, value in values.items():
+            self.feed.write(SHADOW_ADDR[name], value)
+        self.feed.write(0x010, 1)
+        self.orders = {}
+        self.next_id = 1
+
+    @property
+    def model(self):
+        return self.feed.model
+
+    def add(self, side, price, qty, at, participant=SPOOFER, symbol=STOCK):
+        order_id = self.next_id
+        self.next_id += 1
+        self.orders[order_id] = (participant, symbol, side)
+        result = self.feed.send(ADD, participant=participant, symbol=symbol, side=side,
+                                order_id=order_id, price=price, qty=qty, timestamp=at)
+        assert self.feed.cause(result) == "ACCEPTED"
+        return order_id
+
+    def send(self, msg_type, order_id, at, price=0, qty=0):
+        participant, symbol, side = self.orders[order_id]
+        return self.feed.send(msg_type, participant=participant, symbol=symbol, side=side,
+                              order_id=order_id, price=price, qty=qty, timestamp=at)
+
+    def trade(self, order_id, qty, at):
+        return self.send(EXECUTE, order_id, at, qty=qty)
+
+    def cancel(self, order_id, at):
+        return self.send(CANCEL, order_id, at)
+
+    def partial(self, order_id, qty, at):
+        return self.send(PARTIAL, order_id, at, qty=qty)
+
+    def replace(self, order_id, price, qty, at):
+        return self.send(REPLACE, order_id, at, price=price, qty=qty)
+
+    def episode(self, trade_side, participant=SPOOFER, symbol=STOCK, way=0, build_bits=11):
+        return self.feed.table(10, pattern_set(participant, symbol, build_bits), way | (trade_side << 8))
+
+    def alerts(self):
+        return self.model.alerts
+
+
+def field(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def test_pattern_set_by_hand():
+    # 0xCC9E2D51 >> 21 and >> 26
+    assert pattern_set(0, 1, 11) == 0x664
+    assert pattern_set(0, 1, 6) == 0x33
+    # participant 1 is key 0x10000: 0xCC9E2D51 << 16 keeps 0x2D510000
+    assert pattern_set(1, 0, 11) == 0x2D510000 >> 21
+
+
+def test_spoof_on_trade_side_ask_by_hand():
+    book = Book()
+    sell = book.add(ASK, 1010, 100, T)
+    near = book.add(BID, 1000, 5000, T)
+    far = book.add(BID, 999, 5000, T)
+    book.trade(sell, 100, T + 2000)
+    book.cancel(near, T + 3000)
+    assert len(book.alerts()) == 1
+    record = book.alerts()[0]
+    assert len(record) == 12
+    assert record[0] == (0x01 << 56) | (12 << 48) | (0x20 << 40) | (SPOOFER << 16) | STOCK
+    assert record[9] == (100 << 32) | 5000
+    # one order, trade side ask, one level marked at 1000 mod 32 = 8
+    assert record[10] == (1 << 48) | (1 << 40) | (1 << 32) | (1 << 8)
+    assert record[11] == 1000
+    assert book.feed.read(0x484) == 1
+
+    # the second pull finds the spoof fired and two levels marked
+    book.cancel(far, T + 4000)
+    assert len(book.alerts()) == 1
+    value = book.episode(ASK)
+    assert field(value, 0, 3) == 0b011
+    assert field(value, 4, 4) == 0
+    assert field(value, 16, 16) == SPOOFER and field(value, 32, 16) == STOCK
+    assert field(value, 64, 32) == 100 and field(value, 96, 32) == 10_000
+    assert field(value, 128, 16) == 2
+    assert field(value, 160, 32) == (1 << 8) | (1 << 7)
+    assert field(value, 192, 32) == 2000
+    assert field(value, 224, 32) == 1_000_000 - 2000
+    # the bid episode was never opened
+    assert book.episode(BID) == 0
+
+
+def test_layer_on_trade_side_bid_by_hand():
+    book = Book()
+    buy = book.add(BID, 1000, 10, T)
+    asks = [book.add(ASK, price, 200, T) for price in (1010, 1011, 1012)]
+    book.trade(buy, 10, T + 1000)
+    book.cancel(asks[0], T + 2000)
+    book.cancel(asks[1], T + 3000)
+    assert not book.alerts()
+    book.cancel(asks[2], T + 4000)
+    assert len(book.alerts()) == 1
+    record = book.alerts()[0]
+    assert (record[0] >> 40) & 0x7F == 0x40
+    assert record[9] == (10 << 32) | 600
+    # levels 1010, 1011 and 1012 are bits 18 to 20, trade side bid
+    assert record[10] == (3 << 48) | (0 << 40) | (3 << 32) | (0b111 << 18)
+    assert record[11] == 3000
+
+
+def test_spoof_ratio_is_strict():
+    # 1000 pulled against 100 traded at 10 to 1 is not above the ratio
+    book = Book()
+    sell = book.add(ASK, 1010, 100, T)
+    first = book.add(BID, 1000, 1000, T)
+    second = book.add(BID, 1000, 1, T)
+    book.trade(sell, 100, T + 10)
+    book.cancel(first, T + 20)
+    assert not book.alerts()
+    book.cancel(second, T + 30)
+    assert len(book.alerts()) == 1
+
+
+def test_withdrawn_quantity_by_event():
+    book = Book(LAYER_TICKS=2)
+    sell = book.add(ASK, 1010, 100, T)
+    bid = book.add(BID, 1000, 500, T)
+    deep = book.add(BID, 997, 400, T)
+    book.trade(sell, 10, T + 10)
+    # a partial cancel withdraws what it cancels, here at the best
+    book.partial(bid, 120, T + 20)
+    assert field(book.episode(ASK), 96, 32) == 120
+    # three ticks behind the best is outside a distance of two
+    book.cancel(deep, T + 30)
+    value = book.episode(ASK)
+    assert field(value, 96, 32) == 120 and field(value, 128, 16) == 1
+    # two ticks behind is within it
+    edge = book.add(BID, 998, 40, T + 40)
+    book.cancel(edge, T + 50)
+    value = book.episode(ASK)
+    assert field(value, 96, 32) == 160 and field(value, 128, 16) == 2
+    assert field(value, 160, 32) == (1 << (1000 % 32)) | (1 << (998 % 32))
+
+
+def test_requoting_at_the_touch_withdraws_nothing():
+    book = Book()
+    sell = book.add(ASK, 1030, 100, T)
+    bid = book.add(BID, 1000, 500, T)
+    book.trade(sell, 100, T + 1000)
+    for step in range(20):
+        book.replace(bid, 1001 + step, 500, T + 2000 + step)
+    value = book.episode(ASK)
+    assert field(value, 0, 1) == 1
+    assert field(value, 96, 32) == 0 and field(value, 128, 16) == 0 and field(value, 160, 32) == 0
+    # a smaller requote withdraws the difference
+    book.replace(bid, 1020, 300, T + 3000)
+    value = book.episode(ASK)
+    assert field(value, 96, 32) == 200 and field(value, 160, 32) == 1 << (1020 % 32)
+    # a replace out of the distance withdraws the whole resting quantity
+    book.replace(bid, 1010, 300, T + 4000)
+    value = book.episode(ASK)
+    assert field(value, 96, 32) == 500 and field(value, 128, 16) == 2
+    # a replace of an order already outside the distance withdraws nothing
+    book.add(BID, 1015, 5, T + 4500, participant=OTHER)
+    book.replace(bid, 1014, 100, T + 5000)
+    assert field(book.episode(ASK), 96, 32) == 500
+    assert not book.alerts()
+
+
+def test_ask_side_distance():
+    book = Book(LAYER_TICKS=3)
+    buy = book.add(BID, 1000, 10, T)
+    best = book.add(ASK, 1010, 50, T)
+    inside = book.add(ASK, 1013, 60, T)
+    outside = book.add(ASK, 1014, 70, T)
+    book.trade(buy, 10, T + 10)
+    book.cancel(outside, T + 20)
+    book.cancel(inside, T + 30)
+    assert field(book.episode(BID), 96, 32) == 60
+    # a pull of the best itself is always within the distance
+    book.cancel(best, T + 40)
+    assert field(book.episode(BID), 96, 32) == 110
+
+
+def test_trade_restarts_the_episode_after_one_window():
+    book = Book()
+    sells = [book.add(ASK, 1010 + number, 100, T) for number in range(4)]
+    book.trade(sells[0], 100, T)
+    book.trade(sells[1], 100, T + 500_000)
+    bid = book.add(BID, 1000, 5000, T + 600_000)
+    book.cancel(bid, T + 700_000)
+    assert len(book.alerts()) == 1
+    # exactly one window after the start still extends
+    book.trade(sells[2], 100, T + 1_000_000)
+    value = book.episode(ASK)
+    assert field(value, 64, 32) == 300 and field(value, 192, 32) == 1_000_000
+    assert field(value, 0, 3) == 0b011
+    # later than that the episode starts again with cleared totals and fired bits
+    book.trade(sells[3], 100, T + 1_500_000)
+    value = book.episode(ASK)
+    assert field(value, 0, 3) == 0b001
+    assert field(value, 64, 32) == 100 and field(value, 96, 32) == 0 and field(value, 128, 16) == 0
+    assert field(value, 192, 32) == 0 and field(value, 224, 32) == 1_000_000
+    bid = book.add(BID, 1000, 5000, T + 1_600_000)
+    book.cancel(bid, T + 1_700_000)
+    assert len(book.alerts()) == 2
+    assert book.alerts()[1][9] == (100 << 32) | 5000
+    assert book.alerts()[1][11] == 200_000
+
+
+def test_episode_open_up_to_its_deadline():
+    for late, counted in ((999_999, True), (1_000_000, True), (1_000_001, False)):
+        book = Book()
+        sell = book.add(ASK, 1010, 100, T)
+        bid = book.add(BID, 1000, 5000, T)
+        book.trade(sell, 100, T + 10)
+        book.feed.send(HEARTBEAT, timestamp=T + 10 + late)
+        book.cancel(bid, T + 10 + late)
+        assert len(book.alerts()) == int(counted), late
+        if not counted:
+            assert book.episode(ASK) == 0
+
+
+def test_silence_past_two_to_the_32_closes_the_episode():
+    book = Book()
+    sell = book.add(ASK, 1010, 100, T)
+    bid = book.add(BID, 1000, 5000, T)
+    book.trade(sell, 100, T + 10)
+    # the low 32 bits of the gap would be 500 ns
+    book.cancel(bid, T + 10 + (1 << 32) + 500)
+    assert not book.alerts()
+    assert book.episode(ASK) == 0
+    # T is below 2^30, so the first step is T itself
+    assert book.model.tracker.clock == T + 10 + (1 << 30)
+
+
+def test_silence_shorter_than_the_window_keeps_the_episode():
+    book = Book(PATTERN_NS=(1 << 30) - 1)
+    sell = book.add(ASK, 1010, 100, T)
+    bid = book.add(BID, 1000, 5000, T)
+    book.trade(sell, 100, T + 10)
+    book.feed.send(HEARTBEAT, timestamp=T + 10 + (1 << 30) - 2)
+    book.cancel(bid, T + 10 + (1 << 30) - 2)
+    assert len(book.alerts()) == 1
+    assert book.alerts()[0][11] == (1 << 30) - 2
+
+
+def test_tracker_clock_steps_are_limited():
+    book = Book()
+    book.feed.send(HEARTBEAT, timestamp=5)
+    assert book.model.tracker.clock == 5
+    book.feed.send(HEARTBEAT, timestamp=3)
+    assert book.model.tracker.clock == 5
+    book.feed.send(HEARTBEAT, timestamp=5 + (3 << 30))
+    assert book.model.tracker.clock == 5 + (1 << 30)
+    # a command changes nothing
+    book.feed.model.command(2, 2, STOCK, 0)
+    assert book.model.tracker.clock == 5 + (1 << 30)
+
+
+def test_quarantined_symbol_changes_no_episode_and_resync_closes_it():
+    book = Book()
+    sell = book.add(ASK, 1010, 100, T)
+    bids = [book.add(BID, 1000, 5000, T) for _ in range(2)]
+    book.trade(sell, 50, T + 10)
+    # a gap on session 0 quarantines the symbol
+    book.feed.seq[0] += 3
+    book.cancel(bids[0], T + 20)
+    assert book.model.symbols[STOCK].quarantined
+    assert not book.alerts() and book.feed.read(0x488) == 0
+    value = book.episode(ASK)
+    assert field(value, 0, 1) == 1 and field(value, 96, 32) == 0
+    # a trade while quarantined opens or extends nothing
+    book.trade(sell, 50, T + 30)
+    assert field(book.episode(ASK), 64, 32) == 50
+
+    book.model.command(1, 1, 0, (1 << 32) | book.feed.seq[0])
+    book.model.command(2, 2, STOCK, 0)
+    assert book.episode(ASK) == 0
+    sell = book.add(ASK, 1010, 100, T + 40)
+    bid = book.add(BID, 1000, 5000, T + 40)
+    book.trade(sell, 100, T + 50)
+    value = book.episode(ASK)
+    assert field(value, 4, 4) == 1 and field(value, 64, 32) == 100
+    book.cancel(bid, T + 60)
+    assert len(book.alerts()) == 1
+
+
+def test_suspect_flag_after_the_event_excludes_the_pull():
+    book = Book(CROSS_GRACE_NS=0)
+    sell = book.add(ASK, 1010, 100, T)
+    bid = book.add(BID, 1000, 5000, T)
+    book.trade(sell, 50, T + 10)
+    # another participant's bid crosses the book, then the pull keeps it crossed
+    book.add(BID, 1020, 5, T + 20, participant=OTHER)
+    assert not book.model.symbols[STOCK].suspect
+    book.replace(bid, 999, 4000, T + 30)
+    assert book.model.symbols[STOCK].suspect
+    assert field(book.episode(ASK), 96, 32) == 0
+    assert not book.alerts()
+
+
+def test_resync_closes_episodes_for_good():
+    book = Book()
+    sell = book.add(ASK, 1010, 100, T)
+    book.trade(sell, 50, T + 10)
+    for _ in range(16):
+        book.model.command(2, 2, STOCK, 0)
+    assert book.model.symbols[STOCK].generation == 0
+    assert book.episode(ASK) == 0
+
+
+def colliding_pairs(count, set_bits):
+    wanted = pattern_set(0, 3, set_bits)
+    pairs = [(participant, symbol) for symbol in range(3, 64) for participant in range(256)
+             if pattern_set(participant, symbol, set_bits) == wanted]
+    assert len(pairs) >= count
+    return wanted, pairs[:count]
+
+
+def pair_trade(book, pair, side, at, qty=10):
+    participant, symbol = pair
+    price = 1010 if side == ASK else 1000
+    order_id = book.add(side, price, qty, at, participant=participant, symbol=symbol)
+    book.trade(order_id, qty, at)
+
+
+def way_holder(book, number, way, side):
+    value = book.feed.table(10, number, way | (side << 8))
+    return field(value, 16, 16) if value else None
+
+
+def test_pair_table_allocation_and_eviction():
+    book = Book("reduced")
+    number, pairs = colliding_pairs(7, 6)
+    a, b, c, d, e, f, g = pairs
+    window = 1_000_000
+    pair_trade(book, a, ASK, T)
+    for pair in (b, c, d):
+        pair_trade(book, pair, ASK, T + 10)
+    # c's later bid episode makes its way's deadline the later of the two
+    pair_trade(book, c, BID, T + 15)
+    assert [way_holder(book, number, way, ASK) for way in range(4)] == [a[0], b[0], c[0], d[0]]
+    assert book.feed.read(0x4AC) == 0
+
+    # earliest deadline goes first
+    pair_trade(book, e, ASK, T + 20)
+    assert way_holder(book, number, 0, ASK) == e[0]
+    assert book.feed.read(0x4AC) == 1
+    # b and d tie at T + 10 + W, and the lower way goes
+    pair_trade(book, f, ASK, T + 21)
+    assert way_holder(book, number, 1, ASK) == f[0]
+    pair_trade(book, g, ASK, T + 22)
+    assert way_holder(book, number, 3, ASK) == g[0]
+    assert way_holder(book, number, 2, BID) == c[0]
+    assert book.feed.read(0x4AC) == 3
+
+    # a pull of an evicted pair changes nothing
+    bid = book.add(BID, 1000, 5000, T + 30, participant=a[0], symbol=a[1])
+    book.cancel(bid, T + 40)
+    assert not book.alerts()
+
+    # right after e's deadline its way is free without a sweep, and no eviction is counted
+    pair_trade(book, a, ASK, T + 20 + window + 1)
+    assert way_holder(book, number, 0, ASK) == a[0]
+    assert book.feed.read(0x4AC) == 3
+    # the new pair's other episode starts closed
+    assert way_holder(book, number, 0, BID) is None
+
+
+def test_pair_table_eviction_at_the_deadline_itself():
+    book = Book("reduced")
+    number, pairs = colliding_pairs(5, 6)
+    for offset, pair in enumerate(pairs[:4]):
+        pair_trade(book, pair, ASK, T + offset)
+    # at C == D the way of pairs[0] is still open, so taking it is an eviction
+    pair_trade(book, pairs[4], ASK, T + 1_000_000)
+    assert way_holder(book, number, 0, ASK) == pairs[4][0]
+    assert book.feed.read(0x4AC) == 1
+
+
+def test_window_change_keeps_the_deadline_of_the_last_trade():
+    window, longer = 10_000_000, 50_000_000
+    book = Book(PATTERN_NS=window)
+    sells = [book.add(ASK, 1010, 100, T) for _ in range(3)]
+    bid = book.add(BID, 1000, 5000, T)
+    book.trade(sells[0], 100, T)
+    book.feed.write(SHADOW_ADDR["PATTERN_NS"], longer)
+    book.feed.write(0x010, 1)
+    assert book.feed.read(0x280) == window
+    # the pane advance at T + 7 ms is the epoch
+    book.feed.send(HEARTBEAT, timestamp=T + 7_000_000)
+    assert book.feed.read(0x280) == longer
+    book.cancel(bid, T + 12_000_000)
+    assert not book.alerts()
+    assert book.episode(ASK) == 0
+    # a new trade takes the new window, and so does an extension
+    book.trade(sells[1], 100, T + 13_000_000)
+    assert field(book.episode(ASK), 224, 32) == longer
+    book.trade(sells[2], 100, T + 14_000_000)
+    value = book.episode(ASK)
+    assert field(value, 64, 32) == 200 and field(value, 224, 32) == longer
+
+
+def test_pattern_alert_under_the_rate_limit_is_not_raised_again():
+    book = Book(TOKEN_DEPTH=0)
+    sell = book.add(ASK, 1010, 100, T)
+    bids = [book.add(BID, 1000, 5000, T) for _ in range(2)]
+    book.trade(sell, 100, T + 10)
+    book.cancel(bids[0], T + 20)
+    assert book.feed.read(0x48C) == 1
+    assert field(book.episode(ASK), 1, 1) == 1
+    book.cancel(bids[1], T + 30)
+    assert book.feed.read(0x48C) == 1 and not book.alerts()
+
+
+def test_pattern_alert_dropped_on_a_full_fifo_is_not_raised_again():
+    book = Book()
+    book.model.alert_fifo_takes = lambda record: False
+    sell = book.add(ASK, 1010, 100, T)
+    bids = [book.add(BID, 1000, 5000, T) for _ in range(2)]
+    book.trade(sell, 100, T + 10)
+    book.cancel(bids[0], T + 20)
+    book.cancel(bids[1], T + 30)
+    assert book.feed.read(0x490) == 1 and book.feed.read(0x484) == 0
+    assert book.feed.read(0x014) & (1 << 2)
+
+
+def test_disabled_class_is_not_tested_and_keeps_its_bit():
+    book = Book(CLASS_ENABLE=0x40, PATTERN_NS=20_000_000)
+    sell = book.add(ASK, 1010, 100, T)
+    bids = [book.add(BID, 1000, 5000, T) for _ in range(2)]
+    book.trade(sell, 100, T + 10)
+    book.cancel(bids[0], T + 20)
+    assert not book.alerts() and field(book.episode(ASK), 1, 1) == 0
+    book.feed.write(SHADOW_ADDR["CLASS_ENABLE"], 0x60)
+    book.feed.write(0x010, 1)
+    book.feed.send(HEARTBEAT, timestamp=T + 7_000_000)
+    assert book.feed.read(0x214) == 0x60
+    # the episode runs to T + 10 + W, past the epoch
+    book.cancel(bids[1], T + 8_000_000)
+    assert [(record[0] >> 40) & 0x7F for record in book.alerts()] == [0x20]
+
+
+def test_pattern_and_rate_classes_share_one_record():
+    book = Book(CLASS_ENABLE=0x61, RATE_ON=3, RATE_OFF=0)
+    sell = book.add(ASK, 1010, 100, T)
+    bid = book.add(BID, 1000, 5000, T)
+    book.trade(sell, 100, T + 10)
+    book.cancel(bid, T + 20)
+    assert len(book.alerts()) == 1
+    record = book.alerts()[0]
+    assert (record[0] >> 40) & 0x7F == 0x21
+    assert record[9] == (100 << 32) | 5000
+    assert record[5] >> 32 == 4
+    # only the rate class keeps a state bit
+    assert book.feed.table(8, SPOOFER) & 0x7F == 0x01
+    # a rate-only record carries no evidence
+    book.feed.write(SHADOW_ADDR["RATE_ON"], 3)
+    other = book.add(BID, 990, 5, T + 30, participant=OTHER)
+    for number in range(3):
+        book.replace(other, 991 + number, 5, T + 40 + number)
+    assert len(book.alerts()) == 2
+    assert (book.alerts()[1][0] >> 40) & 0x7F == 0x01 and book.alerts()[1][9:] == (0, 0, 0)
+
+
+def test_spoof_and_layer_on_one_pull():
+    book = Book(LAYER_LEVELS=2, LAYER_MIN=100)
+    sell = book.add(ASK, 1010, 100, T)
+    small = book.add(BID, 1000, 50, T)
+    large = book.add(BID, 999, 5000, T)
+    book.trade(sell, 100, T + 10)
+    book.cancel(small, T + 20)
+    book.cancel(large, T + 30)
+    assert [(record[0] >> 40) & 0x7F for record in book.alerts()] == [0x60]
+
+
+def test_adds_change_no_episode_and_pulls_need_a_trade():
+    book = Book()
+    bid = book.add(BID, 1000, 5000, T)
+    book.cancel(bid, T + 10)
+    assert book.episode(ASK) == 0 and book.episode(BID) == 0
+    # a trade on the same side as the pulls opens the other episode
+    buy = book.add(BID, 1000, 10, T + 20)
+    bid = book.add(BID, 999, 5000, T + 20)
+    book.trade(buy, 10, T + 30)
+    book.cancel(bid, T + 40)
+    assert field(book.episode(BID), 96, 32) == 0 and not book.alerts()
+
+
+def test_pattern_totals_saturate():
+    book = Book(SPOOF_MIN=0xFFFFFFFF)
+    sells = [book.add(ASK, 1010 + number, 0xFFFFFFFF, T) for number in range(2)]
+    bids = [book.add(BID, 1000 - number, 0xFFFFFFFF, T) for number in range(2)]
+    for sell in sells:
+        book.trade(sell, 0xFFFFFFFF, T + 10)
+    for bid in bids:
+        book.cancel(bid, T + 20)
+    value = book.episode(ASK)
+    assert field(value, 64, 32) == 0xFFFFFFFF and field(value, 96, 32) == 0xFFFFFFFF
+    # Q = X saturated is not above X at one to one
+    assert not book.alerts()
+
+    symbols = [Symbol()]
+    tracker = PatternTracker(6, symbols)
+    tracker.trade(1, 0, ASK, 1, 1000)
+    way = tracker.own_way(1, 0)
+    way.episodes[ASK].orders = 0xFFFF
+    assert tracker.pull(1, 0, ASK, 1, 5).orders == 0xFFFF
+    assert isinstance(way.episodes[ASK], Episode)
+
+
+def test_pattern_read_out_of_range_and_after_core_reset():
+    book = Book("reduced")
+    sell = book.add(ASK, 1010, 100, T)
+    book.trade(sell, 100, T + 10)
+    number = pattern_set(SPOOFER, STOCK, 6)
+    assert book.feed.table(10, number, 1 << 8) & 1 == 1
+    assert book.feed.table(10, 64, 1 << 8) == 0
+    book.model.reset_core()
+    assert book.feed.table(10, number, 1 << 8) == 0
+
+
+def test_checker_holds_the_pattern_targets(tmp_path):
+    loopback_case(tmp_path)
+    (tmp_path / "gen.log").write_text("test loopback build full\ntarget pattern_alerts 1\n"
+                                      "target counter_PATTERN_EVICTIONS 1\n")
+    problems = run_checker(tmp_path).problems
+    assert any("0 pattern alerts in the model" in problem for problem in problems)
+    assert any("PATTERN_EVICTIONS is 0" in problem for problem in problems)

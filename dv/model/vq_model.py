@@ -15,6 +15,7 @@ class Sizes:
     sketch_bits: int
     heavy_slots: int
     heavy_delay: int
+    pattern_bits: int
     sketch_rows: int = 4
 
     @property
@@ -28,9 +29,9 @@ class Sizes:
 
 BUILDS = {
     "full": Sizes(symbols=1024, participants=4096, sessions=64, bucket_bits=13, sketch_bits=12, heavy_slots=256,
-                  heavy_delay=4),
+                  heavy_delay=4, pattern_bits=11),
     "reduced": Sizes(symbols=64, participants=256, sessions=64, bucket_bits=8, sketch_bits=8, heavy_slots=32,
-                     heavy_delay=3),
+                     heavy_delay=3, pattern_bits=6),
 }
 
 # message types
@@ -49,7 +50,7 @@ CAUSE_NAMES = {code: name for name, code in CAUSES.items()}
 EVENT_COUNTERS = [
     "GAPS", "ALERTS", "SUPPRESSED_SYMBOL", "SUPPRESSED_RATE", "ALERT_DROPPED",
     "STATS_DROPPED", "OVERFLOW_FULL", "AGG_OVERFLOW", "CROSSED", "SUSPECT_SYMBOLS",
-    "RELOCATIONS",
+    "RELOCATIONS", "PATTERN_EVICTIONS",
 ]
 PORT_COUNTERS = [
     "MESSAGES", "FRAMES", "NOT_IP_UDP", "FILTERED", "FRAGMENT", "OVERSIZE",
@@ -62,7 +63,8 @@ IRQ_SUSPECT, IRQ_GAP, IRQ_RECORD_DROPPED, IRQ_STASH_FULL = 0, 1, 2, 3
 IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE = 4, 5, 6
 
 # alert classes, as in the class mask
-RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR = range(5)
+RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR, SPOOF, LAYER = range(7)
+RATE_CLASSES = 0x1F
 
 # session states
 UNSYNCED, IN_SEQUENCE, GAP_OPEN = 0, 1, 2
@@ -71,9 +73,10 @@ UNSYNCED, IN_SEQUENCE, GAP_OPEN = 0, 1, 2
 CMD_SESSION_RESYNC, CMD_SYMBOL_RESYNC, CMD_TABLE_READ, CMD_TABLE_WRITE = 1, 2, 3, 4
 TBL_LIMITS, TBL_SESSION, TBL_SYMBOL, TBL_ORDER, TBL_LEVEL = 0, 1, 2, 3, 4
 TBL_PARTICIPANT, TBL_SKETCH, TBL_HEAVY, TBL_ALERT = 5, 6, 7, 8
+TBL_PATTERN = 10
 
 REC_ALERT, REC_PANE, REC_HEAVY = 0x01, 0x02, 0x03
-ALERT_BEATS, PANE_BEATS, HEAVY_BEATS = 9, 5, 4
+ALERT_BEATS, PANE_BEATS, HEAVY_BEATS = 12, 5, 4
 PANE_TAG_BITS = 20
 
 ORDER_HASH = (0x9E3779B1, 0x85EBCA77, 0xC2B2AE3D, 0x27D4EB2F)
@@ -94,7 +97,7 @@ SHADOWS = [
     (0x108, "FLEETING_NS", MASK32, 0),
     (0x10C, "AWAY_TICKS", MASK32, 0),
     (0x110, "CROSS_GRACE_NS", MASK32, 0),
-    (0x114, "CLASS_ENABLE", 0x1F, 0),
+    (0x114, "CLASS_ENABLE", 0x7F, 0),
     (0x118, "KEY_MODE", 0x1, 0),
     (0x120, "SEED0", MASK32, 0x2545F491),
     (0x124, "SEED1", MASK32, 0x9E3779B9),
@@ -114,7 +117,15 @@ SHADOWS = [
     (0x15C, "PAIR_OFF", MASK32, MASK32),
     (0x160, "TOKEN_NS", MASK32, 1_000),
     (0x164, "TOKEN_DEPTH", 0xFF, 4),
+    (0x168, "SPOOF_MIN", MASK32, MASK32),
+    (0x16C, "SPOOF_NUM", 0xFFFF, 0xFFFF),
+    (0x170, "SPOOF_DEN", 0xFFFF, 1),
+    (0x174, "LAYER_LEVELS", 0x3F, 63),
+    (0x178, "LAYER_MIN", MASK32, MASK32),
+    (0x17C, "LAYER_TICKS", 0x1F, 0),
+    (0x180, "PATTERN_NS", 0x3FFFFFFF, 1_000_000),
 ]
+ACTIVE_LAST = 0x280
 SHADOW_ADDR = {name: addr for addr, name, _, _ in SHADOWS}
 SHADOW_MASK = {addr: mask for addr, _, mask, _ in SHADOWS}
 SHADOW_RESET = {addr: value for addr, _, _, value in SHADOWS}
@@ -141,7 +152,7 @@ PLAIN_RW = {
 }
 
 ID_VALUE = 0x56515344
-VERSION_VALUE = 0x00010000
+VERSION_VALUE = 0x00010100
 
 
 def crc16(data):
@@ -775,6 +786,136 @@ class HeavyTracker:
         return 1 | ((slot.key & MASK32) << 32) | (self.count(number) << 64) | (slot.rank << 96)
 
 
+PATTERN_MULTIPLIER = 0xCC9E2D51
+PATTERN_WAYS = 4
+CLOCK_STEP_LIMIT = 1 << 30
+PULLED_ORDERS_LIMIT = 0xFFFF
+
+
+def pattern_set(participant, symbol, set_bits):
+    key = ((participant << 16) | symbol) & MASK32
+    return ((key * PATTERN_MULTIPLIER) & MASK32) >> (32 - set_bits)
+
+
+class Episode:
+    __slots__ = ("start", "last", "deadline", "generation", "traded", "pulled", "orders", "levels",
+                 "fired")
+
+    def __init__(self, clock, window, generation, traded):
+        self.start = clock
+        self.last = clock
+        self.deadline = clock + window
+        self.generation = generation
+        self.traded = min(traded, MASK32)
+        self.pulled = 0
+        self.orders = 0
+        self.levels = 0
+        self.fired = 0
+
+
+class PatternWay:
+    __slots__ = ("participant", "symbol", "episodes")
+
+    def __init__(self, participant, symbol):
+        self.participant = participant
+        self.symbol = symbol
+        # indexed by trade side
+        self.episodes = [None, None]
+
+
+class PatternTracker:
+    """Episodes per participant, symbol and trade side, in a pair table of 4 ways
+    per set, on the tracker clock."""
+
+    def __init__(self, set_bits, symbols):
+        self.set_bits = set_bits
+        self.symbols = symbols
+        self.clock = 0
+        self.sets = {}
+
+    def is_open(self, episode, symbol):
+        return (episode is not None and self.clock <= episode.deadline
+                and episode.generation == self.symbols[symbol].generation)
+
+    def way_open(self, way):
+        return way is not None and any(self.is_open(episode, way.symbol) for episode in way.episodes)
+
+    def deadline(self, way):
+        return max(episode.deadline for episode in way.episodes if self.is_open(episode, way.symbol))
+
+    def own_way(self, participant, symbol):
+        ways = self.sets.get(pattern_set(participant, symbol, self.set_bits))
+        if ways is None:
+            return None
+        for way in ways:
+            if (way is not None and way.participant == participant and way.symbol == symbol
+                    and self.way_open(way)):
+                return way
+        return None
+
+    def trade(self, participant, symbol, side, quantity, window):
+        """Opens or extends the episode; returns True when a way was evicted."""
+        generation = self.symbols[symbol].generation
+        way = self.own_way(participant, symbol)
+        if way is not None:
+            episode = way.episodes[side]
+            if self.is_open(episode, symbol) and self.clock - episode.start <= window:
+                episode.traded = min(episode.traded + quantity, MASK32)
+                episode.last = self.clock
+                episode.deadline = self.clock + window
+            else:
+                way.episodes[side] = Episode(self.clock, window, generation, quantity)
+            return False
+
+        ways = self.sets.setdefault(pattern_set(participant, symbol, self.set_bits), [None] * PATTERN_WAYS)
+        free = [number for number, held in enumerate(ways) if not self.way_open(held)]
+        if free:
+            number, evicted = free[0], False
+        else:
+            number = min(range(PATTERN_WAYS), key=lambda taken: (self.deadline(ways[taken]), taken))
+            evicted = True
+        way = PatternWay(participant, symbol)
+        way.episodes[side] = Episode(self.clock, window, generation, quantity)
+        ways[number] = way
+        return evicted
+
+    def pull(self, participant, symbol, trade_side, withdrawn, price):
+        """Counts a pull against the open episode; returns it, or None."""
+        way = self.own_way(participant, symbol)
+        if way is None:
+            return None
+        episode = way.episodes[trade_side]
+        if not self.is_open(episode, symbol):
+            return None
+        episode.pulled = min(episode.pulled + withdrawn, MASK32)
+        episode.orders = min(episode.orders + 1, PULLED_ORDERS_LIMIT)
+        episode.levels |= 1 << (price & 31)
+        return episode
+
+    def close_symbol(self, symbol):
+        for ways in self.sets.values():
+            for way in ways:
+                if way is not None and way.symbol == symbol:
+                    way.episodes = [None, None]
+
+    def read(self, index, data):
+        if index >= 1 << self.set_bits:
+            return 0
+        ways = self.sets.get(index)
+        way = ways[data & (PATTERN_WAYS - 1)] if ways else None
+        if way is None:
+            return 0
+        episode = way.episodes[(data >> 8) & 1]
+        if not self.is_open(episode, way.symbol):
+            return 0
+        return (1 | (((episode.fired >> SPOOF) & 1) << 1) | (((episode.fired >> LAYER) & 1) << 2)
+                | ((episode.generation & 0xF) << 4) | ((way.participant & 0xFFFF) << 16)
+                | ((way.symbol & 0xFFFF) << 32) | (episode.traded << 64) | (episode.pulled << 96)
+                | (episode.orders << 128) | (episode.levels << 160)
+                | (((self.clock - episode.start) & MASK32) << 192)
+                | (((episode.deadline - self.clock) & MASK32) << 224))
+
+
 class Result:
     """What became of one message slot."""
     __slots__ = ("cause", "pane", "advanced", "epoch", "gap", "estimate", "alert",
@@ -860,6 +1001,7 @@ class Model:
         self.alert_bits = {}
         self.pair_bits = set()
         self.alert_time = {}
+        self.tracker = PatternTracker(sizes.pattern_bits, self.symbols)
 
     # configuration helpers
     def cfg(self, name):
@@ -964,7 +1106,9 @@ class Model:
             session.symbols.add(msg.symbol)
             if session.state == GAP_OPEN:
                 self.symbols[msg.symbol].quarantined = True
+        before = self.stream_time
         self.advance_time(msg.timestamp, result)
+        self.tracker.clock += min(self.stream_time - before, CLOCK_STEP_LIMIT)
         result.stream_time = self.stream_time
 
         if heartbeat:
@@ -1084,6 +1228,7 @@ class Model:
                 self.make_suspect(msg.symbol)
                 return self.reject(result, "OVER_RESTING")
 
+        prior = (stored.price, stored.qty) if stored is not None else None
         side = symbol.side(msg.side)
         best_before = side.best
         lanes = [1, 0, 0, 0, 0, 0]
@@ -1123,6 +1268,10 @@ class Model:
             if distance > self.cfg("AWAY_TICKS"):
                 lanes[5] = 1
 
+        pattern = (0, None)
+        if msg.type != ADD and not excluded:
+            pattern = self.track_pattern(msg, prior, best_before)
+
         self.accept(result)
         pane = self.pane
         counts = self.participants.add(msg.participant, pane, lanes)
@@ -1130,8 +1279,62 @@ class Model:
         estimate = self.sketch_update(msg, pane)
         result.estimate = estimate
         result.key = self.sketch_key(msg)
-        self.alert(msg, result, counts, estimate, excluded, time_ns)
+        self.alert(msg, result, counts, estimate, excluded, time_ns, pattern)
         return result
+
+    # spoofing and layering
+    def within_layer(self, side, price, best):
+        if best is None:
+            return False
+        ticks = self.cfg("LAYER_TICKS")
+        return price + ticks >= best if side == 0 else price <= best + ticks
+
+    def withdrawn(self, msg, prior, best):
+        price, resting = prior
+        if not self.within_layer(msg.side, price, best):
+            return 0
+        if msg.type == CANCEL:
+            return resting
+        if msg.type == PARTIAL:
+            return msg.qty
+        if not self.within_layer(msg.side, msg.price, best):
+            return resting
+        return max(resting - msg.qty, 0)
+
+    def track_pattern(self, msg, prior, best):
+        """Applies a trade or pull; returns the pattern classes raised and the
+        evidence beats of the episode."""
+        tracker = self.tracker
+        if msg.type == EXECUTE:
+            if tracker.trade(msg.participant, msg.symbol, msg.side, msg.qty, self.cfg("PATTERN_NS")):
+                self.count("PATTERN_EVICTIONS")
+            return 0, None
+        withdrawn = self.withdrawn(msg, prior, best)
+        if not withdrawn:
+            return 0, None
+        trade_side = 1 - msg.side
+        episode = tracker.pull(msg.participant, msg.symbol, trade_side, withdrawn, prior[0])
+        if episode is None:
+            return 0, None
+
+        enable = self.cfg("CLASS_ENABLE") & ~episode.fired
+        marked = bin(episode.levels).count("1")
+        raised = 0
+        if ((enable >> SPOOF) & 1 and episode.pulled >= self.cfg("SPOOF_MIN")
+                and episode.pulled * self.cfg("SPOOF_DEN") > episode.traded * self.cfg("SPOOF_NUM")):
+            raised |= 1 << SPOOF
+        if ((enable >> LAYER) & 1 and marked >= self.cfg("LAYER_LEVELS")
+                and episode.pulled >= self.cfg("LAYER_MIN")):
+            raised |= 1 << LAYER
+        episode.fired |= raised
+        if not raised:
+            return 0, None
+        evidence = (
+            (episode.traded << 32) | episode.pulled,
+            (episode.orders << 48) | (trade_side << 40) | (marked << 32) | episode.levels,
+            (tracker.clock - episode.last) & MASK64,
+        )
+        return raised, evidence
 
     def table_refuses(self, key, msg):
         outcome = self.table.outcome(key)
@@ -1299,7 +1502,7 @@ class Model:
         """Estimate of a key without an update, for the accuracy measure."""
         return min(row.totals(column, pane)[0] for row, column in zip(self.sketch, self.sketch_columns(key)))
 
-    def alert(self, msg, result, counts, estimate, excluded, time_ns):
+    def alert(self, msg, result, counts, estimate, excluded, time_ns, pattern=(0, None)):
         messages, adds, cancels, executions, fleeting, away = counts
         enable = self.cfg("CLASS_ENABLE")
         key = self.sketch_key(msg)
@@ -1341,6 +1544,8 @@ class Model:
                 mask |= 1 << cls
         bits = cleared
         self.store_alert_bits(msg.participant, key, bits)
+        raised, evidence = pattern
+        mask |= raised
         if not mask:
             return
 
@@ -1365,14 +1570,14 @@ class Model:
             ((cancels & MASK32) << 32) | (executions & MASK32),
             ((fleeting & MASK32) << 32) | (away & MASK32),
             (estimate & MASK32) << 32,
-        )
+        ) + (evidence or (0, 0, 0))
         if not self.alert_fifo_takes(record):
             self.count("ALERT_DROPPED")
             self.raise_irq(IRQ_RECORD_DROPPED)
             return
         self.alerts.append(record)
         self.alert_time[msg.participant] = max(schedule, now) + period
-        self.store_alert_bits(msg.participant, key, bits | mask)
+        self.store_alert_bits(msg.participant, key, bits | (mask & RATE_CLASSES))
         self.count("ALERTS")
         result.alert = record
 
@@ -1432,6 +1637,7 @@ class Model:
                 self.table.remove(key)
                 self.live_orders -= 1
         symbol.generation = (symbol.generation + 1) & 0xF
+        self.tracker.close_symbol(index)
         self.stale_symbol = index
         symbol.bid = BookSide(True)
         symbol.ask = BookSide(False)
@@ -1502,6 +1708,8 @@ class Model:
             return value
         if table == TBL_OVERFLOW:
             return self.overflow_read(index, data)
+        if table == TBL_PATTERN:
+            return self.tracker.read(index, data)
         return 0
 
     # apb
@@ -1570,7 +1778,7 @@ class Model:
             return self.irq_status, 0
         if addr in SHADOW_MASK:
             return self.shadow[addr], 0
-        if addr - 0x100 in SHADOW_MASK and 0x200 <= addr <= 0x264:
+        if addr - 0x100 in SHADOW_MASK and 0x200 <= addr <= ACTIVE_LAST:
             return self.active[addr - 0x100], 0
         if addr == 0x320:
             return int(self.table_busy) | (int(self.table_done) << 1), 0
@@ -1582,7 +1790,7 @@ class Model:
             return self.accepted_count, 0
         if 0x404 <= addr <= 0x440 and addr % 4 == 0:
             return self.cause_counts[(addr - 0x400) // 4], 0
-        if 0x480 <= addr <= 0x4A8 and addr % 4 == 0:
+        if 0x480 <= addr <= 0x4AC and addr % 4 == 0:
             return self.counters[EVENT_COUNTERS[(addr - 0x480) // 4]], 0
         if 0x500 <= addr <= 0x57C and addr % 4 == 0:
             port, index = divmod((addr - 0x500) // 4, 16)
@@ -1611,7 +1819,7 @@ def register_name(addr):
         return f"TBL_RDATA{(addr - 0x340) // 4}"
     if 0x404 <= addr <= 0x440:
         return CAUSE_NAMES.get((addr - 0x400) // 4, f"0x{addr:03x}")
-    if 0x480 <= addr <= 0x4A8:
+    if 0x480 <= addr <= 0x4AC:
         return EVENT_COUNTERS[(addr - 0x480) // 4]
     if 0x500 <= addr <= 0x57C:
         port, index = divmod((addr - 0x500) // 4, 16)
