@@ -367,7 +367,7 @@ module vq_pdir
     slot_q <= slot_line_q[RESULT_AT-1];
     slot_q.counts <= counted_line_q[RESULT_AT-1] ? bank_res_total : '0;
     pre_restart_q <= counted_line_q[RESULT_AT-1] ?
-        TOTAL_W'(WINDOW_W'(pre_restart_parts_q[0]) + WINDOW_W'(pre_restart_parts_q[1])) : '0;
+        TOTAL_W'(WINDOW_W'(prefix_add(pre_restart_parts_q))) : '0;
     read_data_q   <= (read_line_q[RESULT_AT-1] && range_line_q[RESULT_AT-1]) ?
         TBL_DATA_W'(bank_res_total) : '0;
   end

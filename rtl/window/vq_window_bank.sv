@@ -124,6 +124,7 @@ module vq_window_bank
   logic                    s3_hit5_q;
   logic                    s3_hit6_q;
   logic       [ PANES-1:0] s3_mask_ahead_q;
+  logic       [ PANES-1:0] s3_cur_q;
 
   logic                    s4_valid_q;
   logic                    s4_req_q;
@@ -232,6 +233,11 @@ module vq_window_bank
     s3_pane_high_less1_q <= s2_pane_q[TAG_W-1:PANE_IDX_W] - HIGH_W'(1);
     s3_word_q <= hit6_s2 ? s6_word_q : s2_word_q;
     s3_mask_ahead_q <= step_mask(s3_pane_q[PANE_IDX_W-1:0], s2_step_ahead_q);
+    // the current pane is decoded here so that cycle 3 starts its counter
+    // selects from a register rather than a decoder with a wide fan-out
+    for (int j = 0; j < PANES; j++) begin
+      s3_cur_q[j] <= (s2_pane_q[PANE_IDX_W-1:0] == PANE_IDX_W'(j));
+    end
   end
 
   // cycle 3: the newest copy of the word and its current-pane base. The tag
@@ -275,7 +281,10 @@ module vq_window_bank
       source_fresh_s3[c] = (source_word_s3[c].tag == s3_pane_q);
       source_mask_s3[c]  = expire_mask(source_word_s3[c].tag, s3_pane_q, s3_pane_high_less1_q);
       for (int l = 0; l < LANES; l++) begin
-        source_cur_s3[c][l] = source_word_s3[c].pane[l][s3_pane_q[PANE_IDX_W-1:0]];
+        source_cur_s3[c][l] = '0;
+        for (int j = 0; j < PANES; j++) begin
+          source_cur_s3[c][l] |= s3_cur_q[j] ? source_word_s3[c].pane[l][j] : '0;
+        end
         source_cur_plus1_s3[c][l] = source_cur_s3[c][l] + COUNT_W'(1);
       end
     end
@@ -354,20 +363,23 @@ module vq_window_bank
   counts_t                                  base_plus2_s4;
   logic       [     LANES-1:0]              inc_s4;
   logic       [     PANES-1:0]              mask_s4;
-  logic       [     PANES-1:0]              keep_s4;
   panes_t                                   source_s4;
   panes_t                                   aged_s4;
   counts_t                                  new_cur_s4;
   redundant_t [     LANES-1:0]              part_s4;
-  logic       [     PANES-1:0][TOTAL_W-1:0] others_s4;
+  logic       [     PANES-1:0][TOTAL_W-1:0] others_ahead_s4;
+  logic       [     PANES-1:0][TOTAL_W-1:0] others_word_s4;
+  redundant_t                               others_s4;
   logic       [PANE_IDX_W-1:0]              cur_s4;
 
   assign inc_s4 = (s4_valid_q && s4_req_q) ? inc_i : '0;
   assign mask_s4 = s4_same_key_q ? s4_mask_ahead_q : s4_mask_word_q;
-  assign keep_s4 = s4_same_key_q ? s4_keep_ahead_q : s4_keep_word_q;
   assign source_s4 = s4_same_key_q ? s5_pane_count_q : s4_pane_count_q;
   assign cur_s4 = s4_pane_q[PANE_IDX_W-1:0];
 
+  // The other 15 counters are reduced for both sources of the word and the
+  // pair is selected after the 3:2 counters. The select drives every counter
+  // bit of the word, so its buffer tree is kept out of the counters.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       base_plus2_s4[l] = s4_base_q[l] + COUNT_W'(2);
@@ -380,10 +392,12 @@ module vq_window_bank
       endcase
       for (int j = 0; j < PANES; j++) begin
         aged_s4[l][j] = mask_s4[j] ? '0 : source_s4[l][j];
-        others_s4[j]  = keep_s4[j] ? TOTAL_W'(source_s4[l][j]) : '0;
+        others_ahead_s4[j] = s4_keep_ahead_q[j] ? TOTAL_W'(s5_pane_count_q[l][j]) : '0;
+        others_word_s4[j] = s4_keep_word_q[j] ? TOTAL_W'(s4_pane_count_q[l][j]) : '0;
       end
+      others_s4 = s4_same_key_q ? carry_save(others_ahead_s4) : carry_save(others_word_s4);
       // the bias, then the late current counter, go in at the last counters
-      part_s4[l] = carry_save_add(carry_save_add(carry_save(others_s4), TOTAL_W'(bias_i)),
+      part_s4[l] = carry_save_add(carry_save_add(others_s4, TOTAL_W'(bias_i)),
                                   TOTAL_W'(new_cur_s4[l]));
       aged_s4[l][cur_s4] = new_cur_s4[l];
     end
@@ -417,7 +431,7 @@ module vq_window_bank
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      biased_s5   = BIASED_W'(s5_part_q[l][0]) + BIASED_W'(s5_part_q[l][1]);
+      biased_s5   = BIASED_W'(prefix_add(s5_part_q[l]));
       total_s5[l] = SUM_W'(biased_s5);
     end
   end
