@@ -171,7 +171,11 @@ budgets above, so a slack that starts at an input of a unit is 30% of the
 period tighter than it will be behind a register of its neighbour. The
 register-to-register column leaves such paths out. The estimate column is the
 synthesis tool's own estimate of the worst slack after layout. Every figure
-below was measured by ``make synth`` on the present RTL.
+below was measured by ``make synth`` on the present RTL, except that the
+``vq_top`` row predates the window bank's prefix adder and has not been
+rerun. The rows of ``vq_window_bank``, ``vq_pdir`` and ``vq_sketch`` were
+measured by ``make synth-vq_window_bank``, ``make synth-vq_pdir`` and
+``make synth-vq_sketch``.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
@@ -183,9 +187,9 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_sequencer``      45,049     12,517     11,533       16      137.0     137.0       \-      23
 ``vq_order_table``    364,200    37,765     1,343,376    5,632   51.9      51.9        \-      10
 ``vq_book``           395,416    25,335     1,271,984    5,328   22.3      22.3        \-      41
-``vq_window_bank``    24,062     2,857      106,232      448     44.6      44.6        \-      12
-``vq_pdir``           177,383    22,529     567,956      2,368   3.4       3.4         \-      -12
-``vq_sketch``         119,462    20,266     428,669      1,792   -274.3    37.5        \-      8
+``vq_window_bank``    24,951     2,873      106,335      448     72.8      72.8        \-      19
+``vq_pdir``           163,658    22,544     566,562      2,368   75.8      75.8        \-      47
+``vq_sketch``         123,311    20,331     429,110      1,792   -260.9    120.2       \-      69
 ``vq_heavy``          228,022    40,870     47,824       66      144.0     144.0       \-      55
 ``vq_alert``          126,087    28,600     401,436      1,664   31.0      31.0        \-      41
 ``vq_csr``            19,952     5,486      3,441        0       164.1     164.1       \-      8
@@ -197,8 +201,8 @@ Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 ``vq_sketch`` starts at its slot input, which comes from a register in
 ``vq_top``. The worst path of ``vq_top``, with the wire estimate of the
-whole die, is that of ``vq_pdir`` alone, and no path from an input of
-``vq_top`` is worse. The MAC column of ``vq_top`` is the worse of
+whole die, was that of ``vq_pdir`` alone before the prefix adder, and no
+path from an input of ``vq_top`` was worse. The MAC column of ``vq_top`` is the worse of
 the two MAC clocks, which are alike. The whole design has no estimate after
 layout, because it is timed as written rather than synthesized.
 
@@ -314,6 +318,11 @@ Top                 Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold  
 
 At reduced size the heavy-hitter tracker's pane RAMs are below the macro size
 and are built from registers, so it has no tiles.
+
+The rows of ``vq_pdir`` and ``vq_sketch`` were laid out before the window
+bank's prefix adder and its 3:2 counters of both sources of a word. Neither
+unit has been laid out, nor its routed netlist checked for equivalence, on
+the present RTL.
 
 The whole reduced ``vq_top`` was also taken through the flow with the
 present RTL (``make pnr-check``), at 25% utilization and a placement density

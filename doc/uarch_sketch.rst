@@ -161,13 +161,14 @@ Synthesis
 ---------
 
 The unit was synthesized alone at full size on the slow corner with the
-project's constraints (``make synth-vq_sketch``): 116,836 cells, 20,168
-registers, 1,792 macros and 428,314 um2. Every register-to-register path meets
-the clock, the worst with 37 ps to spare on the carry chain of a bank's
-running total. The first hash stage takes the key and the seeds straight
-from ``slot_i`` and ``cfg_pending_i``, so with the unit's input budget of 30%
-of the period that path misses by 370 ps. Both ports are driven by registers
+project's constraints (``make synth-vq_sketch``): 123,311 cells, 20,331
+registers, 1,792 macros and 429,110 um2. Every register-to-register path meets
+the clock, the worst with 120.2 ps to spare on the sum of a bank's running
+total. The first hash stage takes the key and the seeds straight from
+``slot_i`` and ``cfg_pending_i``, so with the unit's input budget of 30% of
+the period that path misses by 260.9 ps. Both ports are driven by registers
 in the block (the participant directory's slot register and the pending
-configuration set), where the same path is register to register and has
-72 ps to spare. Synthesis's own estimate of the layout meets the clock with
-52 ps to spare. Layout of the unit has not been run.
+configuration set), where the same path is register to register. Synthesis's
+own estimate of the layout meets the clock with 69 ps to spare. The layout
+of the unit at reduced size in the chapter Synthesis and layout was made
+before the window bank's prefix adder and has not been rerun.

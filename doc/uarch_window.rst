@@ -90,11 +90,12 @@ Cycle  Work
 1      address register, RAM read, copy of the write stage, pane step from the
        access ahead
 2      RAM read, copy of the write stage, key matches and expiry mask of the
-       access ahead for cycle 3
+       access ahead for cycle 3, current pane decoded
 3      newest copy of the word, current-pane base, expiry masks
-4      update: expire and count; the other 15 counters, the bias and the
-       current counter reduced to a sum word and a carry word by 3:2 counters
-5      running totals: the two words added
+4      update: expire and count; the other 15 counters of both sources of the
+       word reduced to a sum word and a carry word by 3:2 counters, one pair
+       selected, then the bias and the current counter added in
+5      running totals: the two words added by a prefix adder
 6      write stage: RAM write, results
 =====  =======================================================================
 
@@ -119,6 +120,14 @@ access ahead. The current counter joins the sum of the others at the last
 total is the one in cycle 5. A window total is below 2^28 and the bias below
 the same bound, so that sum is 29 bits wide.
 
+The sum of cycle 5 is written as a prefix adder (``prefix_add`` of
+``vq_window_pkg``), with generate and propagate bits combined over spans of
+1, 2, 4, 8 and 16 bits. Synthesis builds a plain sum of that width as a
+ripple chain of 29 full adders, which leaves no margin for the wiring of a
+layout, and it merges a sum split into two halves chosen by the lower carry
+back into one chain. From the prefix network it keeps a ripple chain only
+over the lower bits, as far as its own estimate of the layout allows.
+
 When the access one ahead is on the same key, its pane is the word's tag, and
 the expiry mask comes from the difference of the two panes. That difference
 is a subtract over the whole tag, so it is formed in cycle 1 and registered,
@@ -133,7 +142,17 @@ those of the tag, which is an equality test against the upper pane bits or
 against those less one (formed in cycle 2), and the low 4 bits of the step
 then give the mask. Cycle 3 also registers, for each pane, whether its
 counter enters the sum of the other 15 in cycle 4, so that cycle 4 does not
-decode the current pane in front of the 3:2 counters.
+decode the current pane in front of the 3:2 counters. Cycle 2 likewise
+decodes the current pane for the counter selects of cycle 3, which then start
+from a register.
+
+In cycle 4 the word is the update result of the access one ahead when that
+access is on the same key, else the word of cycle 3. The 3:2 counters reduce
+the other 15 counters of both words side by side, and the same-key bit then
+selects one sum and carry pair. That bit drives every counter bit of the
+word, so its buffer tree is kept out of the 3:2 counters. Only the updated
+counters still pass the select, on their way through the expiry mask to the
+registers of cycle 5.
 
 Scrubber and initialization
 ---------------------------
@@ -232,7 +251,8 @@ The restart pane ``R`` is the pane of the latest slot with
 15 with ``a > N - R``, from the counters after the event. ``N - R`` is kept
 as a count of panes since the restart that stops at 16. It is zero from 15
 panes after the restart on, and zero for slots that are not counted. The
-selected counters are reduced to two words in cycle 5 and added in cycle 6.
+selected counters are reduced to two words in cycle 5 and added by
+``prefix_add`` in cycle 6.
 
 ========================  ===  =====================================================
 Port                      Dir  Description
@@ -292,21 +312,21 @@ Synthesis
 Both units were synthesized alone at full size at the slow corner with the
 project's constraints (``make synth-vq_window_bank`` and
 ``make synth-vq_pdir``). The bank is timed at its default parameters, one
-lane of 4,096 words.
+lane of 4,096 words. The estimate is synthesis's own estimate of the worst
+slack after layout.
 
-====================  =======  =========  ===========  ======  ==============  ===============
-Unit                  Cells    Registers  Area (um2)   Macros  Slack, all      Slack, between
-                                                               paths (ps)      registers (ps)
-====================  =======  =========  ===========  ======  ==============  ===============
-window bank, 1 lane   24,372   2,857      106,241      448     -173.8          -173.8
-participant dir.      160,971  22,529     566,346      2,368   -194.5          -194.5
-====================  =======  =========  ===========  ======  ==============  ===============
+====================  =======  =========  ===========  ======  ==============  ===============  ==========
+Unit                  Cells    Registers  Area (um2)   Macros  Slack, all      Slack, between   Estimate
+                                                               paths (ps)      registers (ps)   (ps)
+====================  =======  =========  ===========  ======  ==============  ===============  ==========
+window bank, 1 lane   24,951   2,873      106,335      448     72.8            72.8             19
+participant dir.      163,658  22,544     566,562      2,368   75.8            75.8             47
+====================  =======  =========  ===========  ======  ==============  ===============  ==========
 
-Neither unit meets the clock. The bank's worst path runs from the pane
-register of cycle 3 through the current-pane counter select to the base plus
-one, and the directory's through the 29-bit sum of the running totals in
-cycle 5. Synthesis reports its own estimate of the layout met on both
-netlists and trades the rest of the period for area, building each sum as a
-ripple chain, so the worst slack of a netlist moves from one run to the next
-by more than 150 ps with small changes of the text. Layout of these units
-has not been run.
+Both units meet the clock. In both netlists the worst path is the sum of the
+running totals in cycle 5. In the directory every other path between
+registers has at least 350 ps to spare, and the worst path of the estimate
+runs from the pane flags of cycle 4 through the 3:2 counters. The layout of
+the participant directory at reduced size in the chapter Synthesis and
+layout was made on the RTL before the prefix adder and the 3:2 counters of
+both sources, and it has not been rerun.
