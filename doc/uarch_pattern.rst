@@ -214,11 +214,13 @@ The scrubber takes the sets in turn. Its visit is an access like any other,
 through the same forwarding, and clears only episodes that are not open, so
 it changes no outcome.
 
-After a core reset the sweep writes zero to every word of the three RAMs,
-one episode address a cycle (16,384 cycles at full size, 512 reduced),
-which also covers every control word. ``init_done_o`` rises after it.
-Slots are not classified as accesses during the sweep, and a pattern read
-then answers zero.
+After a core reset the sweep writes zero to every control word, one set a
+cycle (2,048 cycles at full size, 64 reduced), and ``init_done_o`` rises
+after it. A zero control word has every episode closed. The totals and fired
+RAMs are not swept. An episode's totals and fired bits are written by the
+trade that opens it before anything reads them, and a read of a closed
+episode answers zero. Slots are not classified as accesses during the sweep,
+and a pattern read then answers zero.
 
 ``resync_ready_o`` is a register and falls in the cycle after a symbol
 resynchronization with an index below ``SYMBOLS``. The control unit runs one
@@ -266,8 +268,26 @@ clock in stage 6: the set compare with the write stage, the select, and the
 31-bit add of the clock step. The loop of stage 7 is not among the 200
 latest endpoints, so it has more than 165 ps to spare. Synthesis trades spare
 time for area, and by its own guess a build for speed would leave about
-360 ps. These figures were taken just before ``resync_ready_o`` became a
-register, a change that only removes logic from an output path.
+360 ps.
+
+The reduced build of the unit alone was laid out by ``make pnr
+PNR_TOP=vq_pattern`` with the layout configuration and constraints of the
+synthesis chapter.
+
+==============================  ==========================================
+Figure                          Reduced size, routed
+==============================  ==========================================
+cells after synthesis           69,459, with 18,588 registers and 34 macros
+setup slack, WC and BC          221.7 ps and 734.7 ps
+hold slack, WC and BC           39.5 ps and 16.1 ps
+unrouted nets, DRC violations   0 and 0
+routed netlist against the RTL  equivalent
+==============================  ==========================================
+
+Both runs were made before two later changes, which were not run through
+synthesis or layout again. ``resync_ready_o`` became a register, and the
+event register in front of the control pipeline and that pipeline's slot
+line gained a reset. Neither adds logic to a path between registers.
 
 Assertions
 ----------

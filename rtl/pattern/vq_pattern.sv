@@ -57,17 +57,19 @@ module vq_pattern
     end
   end
 
-  // initialization sweep over every episode, which covers every set
-  logic                     init_q;
-  logic [PAT_EPISODE_W-1:0] init_episode_q;
+  // initialization sweep of the control words; the totals and fired bits of
+  // an episode are written by the trade that opens it before anything reads
+  // them, so they are not swept
+  logic                 init_q;
+  logic [PAT_SET_W-1:0] init_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_q         <= 1'b1;
-      init_episode_q <= '0;
+      init_q     <= 1'b1;
+      init_set_q <= '0;
     end else if (init_q) begin
-      init_episode_q <= init_episode_q + PAT_EPISODE_W'(1);
-      if (init_episode_q == PAT_EPISODE_W'(PAT_EPISODES - 1)) begin
+      init_set_q <= init_set_q + PAT_SET_W'(1);
+      if (init_set_q == PAT_SET_W'(PAT_SETS - 1)) begin
         init_q <= 1'b0;
       end
     end
@@ -310,7 +312,7 @@ module vq_pattern
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_time_q <= '0;
-    end else begin
+    end else if (arrived_q[1]) begin
       last_time_q <= stage1_q.stream_time;
     end
   end
@@ -376,7 +378,11 @@ module vq_pattern
     event3.level = stage2_q.level;
     event3.qty = stage2_q.pull ? withdrawn : stage2_q.qty;
     event3.window = stage2_q.window;
-    step3 = step_big ? STEP_MAX : SPAN_W'(stage2_q.time_low[29:0]);
+    if (!arrived_q[2]) begin
+      step3 = '0;
+    end else begin
+      step3 = step_big ? STEP_MAX : SPAN_W'(stage2_q.time_low[29:0]);
+    end
   end
 
   logic                       req3_q;
@@ -407,7 +413,7 @@ module vq_pattern
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .init_i    (init_q),
-      .init_set_i(init_episode_q[PAT_SET_W-1:0]),
+      .init_set_i(init_set_q),
       .req_i     (req3_q),
       .set_i     (set3_q),
       .event_i   (event3_q),
@@ -434,18 +440,16 @@ module vq_pattern
   logic        [     TBL_DATA_W-1:0] read_data;
 
   vq_pattern_totals u_totals (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .init_i        (init_q),
-      .init_episode_i(init_episode_q),
-      .access_i      (access8),
-      .limits_i      (limits_q[TOTALS_AT]),
-      .raised_o      (raised),
-      .trade_side_o  (trade_side),
-      .totals_o      (totals),
-      .levels_o      (levels),
-      .since_trade_o (since_trade),
-      .read_data_o   (read_data)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .access_i     (access8),
+      .limits_i     (limits_q[TOTALS_AT]),
+      .raised_o     (raised),
+      .trade_side_o (trade_side),
+      .totals_o     (totals),
+      .levels_o     (levels),
+      .since_trade_o(since_trade),
+      .read_data_o  (read_data)
   );
 
   // slot identity and table reads, at the tracker's own latency
@@ -455,15 +459,18 @@ module vq_pattern
     logic [31:0]   index;
   } tag_t;
 
+  tag_t             slot_tag;
   tag_t [LATENCY:1] tag_q;
   logic [LATENCY:1] read_q;
+
+  assign slot_tag = {slot_i.kind, slot_i.port, slot_i.index};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tag_q  <= '0;
       read_q <= '0;
     end else begin
-      tag_q  <= {tag_q[LATENCY-1:1], {slot_i.kind, slot_i.port, slot_i.index}};
+      tag_q  <= {tag_q[LATENCY-1:1], slot_tag};
       read_q <= {read_q[LATENCY-1:1], read_any};
     end
   end
@@ -530,10 +537,10 @@ module vq_pattern
   `VQ_ASSERT_KNOWN(a_pattern_outputs_known, clk_i, rst_ni, {
                    result_o, tbl_resp_o.valid, init_done_o, resync_ready_o, eviction_o})
   `VQ_ASSERT_NEVER(a_pattern_event_in_init, clk_i, rst_ni, init_q && (trade || pull))
-  `VQ_ASSERT_NEVER(a_pattern_time_back, clk_i, rst_ni, stage1_q.stream_time < last_time_q)
+  `VQ_ASSERT_NEVER(a_pattern_time_back, clk_i, rst_ni,
+                   arrived_q[1] && (stage1_q.stream_time < last_time_q))
   `VQ_ASSERT(a_pattern_result_aligned, clk_i, rst_ni,
-             settled_q |-> (result.kind == $past(slot_i.kind, LATENCY)) && (result.port == $past
-             (slot_i.port, LATENCY)) && (result.index == $past(slot_i.index, LATENCY)))
+             settled_q |-> ({result.kind, result.port, result.index} == $past(slot_tag, LATENCY)))
   `VQ_ASSERT(a_pattern_raised_with_event, clk_i, rst_ni,
              (result.raised != '0) |-> (result.kind == SLOT_EVENT))
   `VQ_ASSERT(a_pattern_read_answered, clk_i, rst_ni, (resp.data != '0) |-> resp.valid)

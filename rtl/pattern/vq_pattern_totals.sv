@@ -6,9 +6,6 @@ module vq_pattern_totals
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     init_i,
-    input logic [PAT_EPISODE_W-1:0] init_episode_i,
-
     input pat_access_t access_i,
     input pat_limits_t limits_i,
 
@@ -89,9 +86,9 @@ module vq_pattern_totals
   ) u_totals (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (totals_write_q || init_i),
-      .waddr_i(init_i ? init_episode_i : totals_id_q),
-      .wdata_i(init_i ? '0 : PAT_TOTALS_BITS'(totals_q)),
+      .we_i   (totals_write_q),
+      .waddr_i(totals_id_q),
+      .wdata_i(PAT_TOTALS_BITS'(totals_q)),
       .re_i   (access_i.action != ACT_NONE),
       .raddr_i(id8),
       .rdata_o(totals_rdata)
@@ -238,9 +235,9 @@ module vq_pattern_totals
   ) u_fired (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (fired_write_q[FIRE+1] || init_i),
-      .waddr_i(init_i ? init_episode_i : fired_id_q[FIRE+1]),
-      .wdata_i(init_i ? '0 : fired_line_q[FIRE+1]),
+      .we_i   (fired_write_q[FIRE+1]),
+      .waddr_i(fired_id_q[FIRE+1]),
+      .wdata_i(fired_line_q[FIRE+1]),
       .re_i   (access_q[FIRE-2].action != ACT_NONE),
       .raddr_i(id12),
       .rdata_o(fired_rdata)
@@ -341,7 +338,6 @@ module vq_pattern_totals
   end
 
   `VQ_ASSERT_KNOWN(a_totals_action_known, clk_i, rst_ni, {access_i.action, raised_o})
-  `VQ_ASSERT_NEVER(a_totals_access_in_init, clk_i, rst_ni, init_i && (access_i.action != ACT_NONE))
   `VQ_ASSERT(a_totals_raised_on_pull, clk_i, rst_ni,
              (raised14 != '0) |-> (access14.action == ACT_PULL) && access14.open)
   `VQ_ASSERT_NEVER(a_totals_read_closed, clk_i, rst_ni,
