@@ -238,4 +238,122 @@ module vq_top_cover
   `VQ_COVER(c_apb_after_core_reset, clk_i, rst_ni, !rst_q && psel_i)
   `VQ_COVER(c_apb_during_sweep, clk_i, core_rst_ni, psel_i && penable_i && !init_done_i)
 
+  // pattern tracker, by upward reference into u_pattern; stage 7 is the set
+  // update, stage 10 the totals and stage 14 the fired bits
+  logic                                                       pattern_update;
+  vq_pattern_pkg::pat_event_t                                 pattern_event;
+  logic                       [vq_pattern_pkg::PAT_WAY_W-1:0] pattern_way;
+  logic                                                       pattern_side_open;
+  logic                                                       pattern_unscrubbed;
+  logic                                                       pattern_tie;
+  logic                                                       pattern_expired;
+  logic                                                       pattern_stale_gen;
+  logic                                                       pattern_scrub_write;
+  logic                                                       pattern_copy;
+
+  assign pattern_update = u_pattern.u_pairs.req_q[7];
+  assign pattern_event = u_pattern.u_pairs.ev;
+  assign pattern_scrub_write = u_pattern.u_pairs.write_q &&
+      (u_pattern.u_pairs.access_o.action == vq_pattern_pkg::ACT_NONE);
+
+  always_comb begin
+    pattern_way = '0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      if (u_pattern.u_pairs.take[w]) begin
+        pattern_way = vq_pattern_pkg::PAT_WAY_W'(w);
+      end
+    end
+    pattern_side_open = u_pattern.u_pairs.in_word.view.way[pattern_way].episode[pattern_event.side].open;
+    pattern_unscrubbed = u_pattern.u_pairs.in_word.data[pattern_way].episode[0].opened ||
+                         u_pattern.u_pairs.in_word.data[pattern_way].episode[1].opened;
+    pattern_tie = 1'b0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      if (w != int'(pattern_way) && u_pattern.u_pairs.in_word.view.way[w].remaining ==
+          u_pattern.u_pairs.in_word.view.way[pattern_way].remaining) begin
+        pattern_tie = 1'b1;
+      end
+    end
+    pattern_expired   = 1'b0;
+    pattern_stale_gen = 1'b0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (u_pattern.u_pairs.partial6_q[w][e].live &&
+            !u_pattern.u_pairs.view6[w].episode[e].open) begin
+          pattern_expired = 1'b1;
+        end
+        if (u_pattern.u_pairs.ram_set[w].episode[e].opened &&
+            u_pattern.u_pairs.ram_set[w].episode[e].gen != u_pattern.u_pairs.way_gen[w]) begin
+          pattern_stale_gen = 1'b1;
+        end
+      end
+    end
+    pattern_copy = 1'b0;
+    for (int k = 3; k < 7; k++) begin
+      pattern_copy = pattern_copy || u_pattern.u_pairs.copy_hit[k];
+    end
+  end
+
+  logic pattern_trade;
+  logic pattern_pull;
+  logic pattern_read;
+  logic pattern_read_copy_q;
+
+  // a read whose set came from a write in flight, one stage before the update
+  always_ff @(posedge clk_i) begin
+    pattern_read_copy_q <= u_pattern.u_pairs.req_q[6] && u_pattern.u_pairs.stage_q[6].ev.read &&
+                           u_pattern.u_pairs.copy_valid[6];
+  end
+
+  assign pattern_trade = pattern_update && pattern_event.trade;
+  assign pattern_pull  = pattern_update && pattern_event.pull;
+  assign pattern_read  = pattern_update && pattern_event.read;
+
+  // episode steps
+  `VQ_COVER(c_pattern_open, clk_i, core_rst_ni, pattern_trade && !u_pattern.u_pairs.has_own)
+  `VQ_COVER(c_pattern_extend, clk_i, core_rst_ni,
+            pattern_trade && ((u_pattern.u_pairs.own & u_pattern.u_pairs.extend) != '0))
+  `VQ_COVER(
+      c_pattern_restart_past_window, clk_i, core_rst_ni,
+      pattern_trade && u_pattern.u_pairs.has_own && pattern_side_open && ((u_pattern.u_pairs.own & u_pattern.u_pairs.extend) == '0))
+  `VQ_COVER(c_pattern_pull_counted, clk_i, core_rst_ni,
+            u_pattern.u_pairs.access_o.action == vq_pattern_pkg::ACT_PULL)
+  `VQ_COVER(c_pattern_pull_nothing, clk_i, core_rst_ni,
+            pattern_pull && (u_pattern.u_pairs.pull_way != '0) && (pattern_event.qty == '0))
+  `VQ_COVER(c_pattern_pull_no_episode, clk_i, core_rst_ni,
+            pattern_pull && (u_pattern.u_pairs.pull_way == '0))
+  `VQ_COVER(c_pattern_spoof, clk_i, core_rst_ni, u_pattern.result_o.raised[0])
+  `VQ_COVER(c_pattern_layer, clk_i, core_rst_ni, u_pattern.result_o.raised[1])
+  `VQ_COVER(c_pattern_expiry, clk_i, core_rst_ni, u_pattern.u_pairs.req_q[6] && pattern_expired)
+  `VQ_COVER(c_pattern_closed_by_generation, clk_i, core_rst_ni,
+            u_pattern.u_pairs.req_q[5] && pattern_stale_gen)
+
+  // allocation
+  `VQ_COVER(c_pattern_own_way, clk_i, core_rst_ni, pattern_trade && u_pattern.u_pairs.has_own)
+  `VQ_COVER(c_pattern_lowest_free, clk_i, core_rst_ni,
+            pattern_trade && u_pattern.u_pairs.allocate && !u_pattern.u_pairs.evict)
+  `VQ_COVER(
+      c_pattern_free_unscrubbed, clk_i, core_rst_ni,
+      pattern_trade && u_pattern.u_pairs.allocate && !u_pattern.u_pairs.evict && pattern_unscrubbed)
+  `VQ_COVER(c_pattern_eviction, clk_i, core_rst_ni, pattern_trade && u_pattern.u_pairs.evict)
+  `VQ_COVER(c_pattern_eviction_tie, clk_i, core_rst_ni,
+            pattern_trade && u_pattern.u_pairs.evict && pattern_tie)
+
+  // forwarding: from the update ahead, from a write in flight at each stage
+  // of the read, from a scrubber visit, to a table read, and in the totals
+  // and fired bits
+  `VQ_COVER(c_pattern_forward_update, clk_i, core_rst_ni,
+            (pattern_trade || pattern_pull) && u_pattern.u_pairs.link)
+  `VQ_COVER(c_pattern_forward_write_3, clk_i, core_rst_ni, u_pattern.u_pairs.copy_hit[3])
+  `VQ_COVER(c_pattern_forward_write_4, clk_i, core_rst_ni, u_pattern.u_pairs.copy_hit[4])
+  `VQ_COVER(c_pattern_forward_write_5, clk_i, core_rst_ni, u_pattern.u_pairs.copy_hit[5])
+  `VQ_COVER(c_pattern_forward_write_6, clk_i, core_rst_ni, u_pattern.u_pairs.copy_hit[6])
+  `VQ_COVER(c_pattern_forward_scrub, clk_i, core_rst_ni,
+            pattern_scrub_write && (pattern_copy || (pattern_trade && u_pattern.u_pairs.link)))
+  `VQ_COVER(c_pattern_forward_read, clk_i, core_rst_ni,
+            pattern_read && (u_pattern.u_pairs.link || pattern_read_copy_q))
+  `VQ_COVER(c_pattern_forward_totals, clk_i, core_rst_ni,
+            u_pattern.u_totals.link10 || u_pattern.u_totals.pre_hit10_q)
+  `VQ_COVER(c_pattern_forward_fired, clk_i, core_rst_ni,
+            u_pattern.u_totals.fired_link || u_pattern.u_totals.fired_pre_hit14_q)
+
 endmodule
