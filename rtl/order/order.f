@@ -5,4 +5,5 @@ rtl/order/vq_order_ways.sv
 rtl/order/vq_order_lookup.sv
 rtl/order/vq_order_decide.sv
 rtl/order/vq_order_check.sv
+rtl/order/vq_order_reloc_check.sv
 rtl/order/vq_order_table.sv

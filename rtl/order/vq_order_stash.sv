@@ -15,6 +15,8 @@ module vq_order_stash
     output logic                         reloc_valid_o,
     output logic        [OT_STASH_W-1:0] reloc_slot_o,
     output vq_ot_key_t                   reloc_key_o,
+    output logic                         reloc_want_o,
+    input  logic                         reloc_offer_i,
     input  logic                         reloc_issue_i,
     // key search, stage 4
     input  vq_ot_key_t                   search_key_i,
@@ -166,8 +168,11 @@ module vq_order_stash
   assign view_free2_o = free2[OT_STASH_W] ? loc_stash(free2[OT_STASH_W-1:0]) : loc_none();
 
   // The relocation candidate is chosen a cycle ahead from a rotating start.
-  // The pick after an issue and the pick without one both come from
-  // registers, so the incoming slot only selects between them.
+  // The pick after an offered slot and the pick without one both come from
+  // registers, so the incoming slot only selects between them. An offered
+  // slot moves the start past the candidate even when the candidate has just
+  // left the stash and takes no step. Otherwise entries that are placed and
+  // removed ahead of the start could hold a waiting entry back without limit.
   logic [STASH-1:0] not_issued;
   logic [OT_STASH_W-1:0] rr_next;
   logic [STASH-1:0] after_rr;
@@ -237,6 +242,7 @@ module vq_order_stash
   assign pick_keep = keep_after[OT_STASH_W] ? keep_after : keep_any;
   assign pick_move = move_after[OT_STASH_W] ? move_after : move_any;
 
+  assign reloc_want_o = cand_valid_q;
   assign reloc_valid_o = cand_valid_q && ready[cand_q];
   assign reloc_slot_o = cand_q;
   assign reloc_key_o = entry_key(rec_q[cand_q].entry);
@@ -262,7 +268,7 @@ module vq_order_stash
       fix_slot_q <= write_i.stash_slot;
       fix_key_q <= entry_key(write_i.stash_rec.entry);
 
-      if (reloc_issue_i) begin
+      if (reloc_offer_i) begin
         cand_valid_q <= pick_move[OT_STASH_W];
         cand_q <= pick_move[OT_STASH_W-1:0];
         rr_q <= rr_next;
@@ -311,6 +317,7 @@ module vq_order_stash
   `VQ_ASSERT(a_stash_slot_range, clk_i, rst_ni,
              !(write_slot_we || write_slot_clr) || 32'(write_i.stash_slot) < STASH)
   `VQ_ASSERT(a_stash_issue_ready, clk_i, rst_ni, !reloc_issue_i || reloc_valid_o)
+  `VQ_ASSERT(a_stash_issue_offered, clk_i, rst_ni, !reloc_issue_i || reloc_offer_i)
   `VQ_ASSERT(a_stash_busy_free, clk_i, rst_ni,
              !(write_active && write_i.kind == OP_RELOC) || busy_q[write_i.rslot])
 

@@ -71,6 +71,8 @@ module vq_order_table
   logic                                       reloc_valid;
   logic           [OT_STASH_W-1:0]            reloc_slot;
   vq_ot_key_t                                 reloc_key;
+  logic                                       reloc_want;
+  logic                                       reloc_offer;
   logic                                       reloc_issue;
   logic                                       scrub_issue;
   logic                                       scrub_both;
@@ -85,8 +87,12 @@ module vq_order_table
   assign slot_resync = slot_i.kind == SLOT_COMMAND && slot_i.cmd.op == CMD_SYMBOL_RESYNC;
   assign slot_idle = !(slot_event_op || slot_read || slot_gen_read || slot_resync);
 
-  assign scrub_both = reloc_valid && scrub_pending_q;
-  assign reloc_issue = init_done && slot_idle && reloc_valid && !(scrub_pending_q && turn_q);
+  // Relocation and the scrubber take idle slots in turn. Relocation's turn
+  // goes by whenever it has a candidate, also when that candidate has just
+  // been removed, so that every turn moves the relocation pick on.
+  assign scrub_both = reloc_want && scrub_pending_q;
+  assign reloc_offer = init_done && slot_idle && reloc_want && !(scrub_pending_q && turn_q);
+  assign reloc_issue = reloc_offer && reloc_valid;
   assign scrub_issue = init_done && slot_idle && scrub_pending_q && !reloc_issue;
 
   // The key does not wait for the issue decision, because only keyed
@@ -210,6 +216,8 @@ module vq_order_table
       .reloc_valid_o (reloc_valid),
       .reloc_slot_o  (reloc_slot),
       .reloc_key_o   (reloc_key),
+      .reloc_want_o  (reloc_want),
+      .reloc_offer_i (reloc_offer),
       .reloc_issue_i (reloc_issue),
       .search_key_i  (op_q[4].key),
       .view_key_i    (op_q[5].key),
@@ -492,6 +500,20 @@ module vq_order_table
   assign unused_check = check_ok;
   `VQ_COVER(c_check_seen, clk_i, rst_ni, check_seen)
 `endif
+
+  // wait and step bounds of relocation
+  vq_order_reloc_check #(
+      .STASH(STASH)
+  ) u_reloc_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .idle_i     (init_done && slot_idle),
+      .step_i     (reloc_issue),
+      .step_slot_i(reloc_slot),
+      .stash_i    (u_stash.rec_q),
+      .parked_i   (u_stash.parked_q),
+      .write_i    (wrec_q7)
+  );
 `endif
 
   initial begin
