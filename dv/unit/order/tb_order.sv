@@ -369,6 +369,9 @@ module tb_order
   // relocation step monitor
   logic        [OT_STASH-1:0] step_flight;
   int unsigned                steps_issued;
+  logic        [OT_STASH-1:0] first_pending;
+  int unsigned                first_wait          [OT_STASH];
+  int unsigned                first_wait_worst;
 
   // stimulus helpers
 
@@ -1091,6 +1094,55 @@ module tb_order
         rounds, steps_issued, longest);
   endtask
 
+  // An entry at the far end of the stash, while orders of its own buckets
+  // are added to the stash and cancelled so that the relocation candidate
+  // of every idle slot has just been cancelled: cancel, add and idle in turn
+  // puts each add's last turn as candidate on the idle slot 10 slots after
+  // it. The far entry must still take its first step within the bound.
+  task automatic test_starve(input int unsigned rounds);
+    localparam int unsigned CANDIDATES = OT_WAYS * OT_BUCKET_ENTRIES;
+    key_t keys[$];
+    key_t reader;
+    key_t filler;
+    key_t far;
+    key_t previous;
+    key_t key;
+
+    clique_keys(CANDIDATES + 2 + rounds, keys);
+    reader = fresh_key();
+    repeat (CANDIDATES) add_order(keys.pop_front(), random_order());
+    settle();
+
+    // back to back, the second add takes the highest free stash entry
+    filler = keys.pop_front();
+    far = keys.pop_front();
+    add_order(filler, random_order());
+    add_order(far, random_order());
+    busy(LATENCY + 2, reader);
+    cancel_order(filler);
+    busy(LATENCY + 2, reader);
+
+    // no idle slot before the first add's turn
+    for (int round = 0; round < rounds; round++) begin
+      if (round == 0) busy(1, reader);
+      else cancel_order(previous);
+      key = keys.pop_front();
+      add_order(key, random_order());
+      if (round < 3) busy(1, reader);
+      else idle(1);
+      previous = key;
+    end
+    cancel_order(previous);
+    settle();
+
+    if (first_pending != '0) begin
+      errors++;
+      $error("starve: stash entries %b never took their first step", first_pending);
+    end
+    $display("starve: %0d rounds, %0d relocation steps, first steps after at most %0d idle slots",
+             rounds, steps_issued, first_wait_worst);
+  endtask
+
   // reference and generator state, at the start and after a reset
   function automatic void clear_reference();
     ref_table.delete();
@@ -1168,6 +1220,7 @@ module tb_order
     watch_key = '0;
     watch_count = 0;
     steps_issued = 0;
+    first_wait_worst = 0;
     if (!$value$plusargs("test=%s", test)) test = "chains";
     if (!$value$plusargs("events=%d", events)) events = 4000;
     if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 2_000_000;
@@ -1205,6 +1258,7 @@ module tb_order
       end
       "load":   test_load(events, 1'b1);
       "drain":  test_drain(events);
+      "starve": test_starve(events);
       "reset":  test_reset();
       "traces": begin
         test_traces(events);
@@ -1229,16 +1283,55 @@ module tb_order
     $finish;
   end
 
-  // relocation steps against the stash registers of their issue cycle, placed
-  // last so that the random stimulus of the other processes keeps its seeds
+  function automatic logic table_op(input vq_slot_t slot);
+    if (slot.kind == SLOT_EVENT) begin
+      return slot.cause == CAUSE_NONE
+          && slot.msg.msg_type inside {MSG_ADD, MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE, MSG_EXECUTE};
+    end
+    if (slot.kind == SLOT_COMMAND) begin
+      return slot.cmd.op == CMD_SYMBOL_RESYNC
+          || (slot.cmd.op == CMD_TABLE_READ && slot.cmd.table_id inside {TBL_ORDER, TBL_SYMBOL});
+    end
+    return 1'b0;
+  endfunction
+
+  // relocation steps against the stash registers of their issue cycle, and
+  // the idle slots that an add placed in the stash waits for its first step,
+  // placed last so that the random stimulus of the other processes keeps its
+  // seeds
   always @(posedge clk) begin
     int unsigned                              slot;
     logic                      [OT_STASH-1:0] flight;
     vq_order_pkg::vq_ot_srec_t                rec;
     key_t                                     rec_key;
+    logic                                     idle_slot;
+    logic                                     stepped;
     if (!rst_n) begin
       step_flight = '0;
+      first_pending = '0;
     end else begin
+      idle_slot = init_done && !table_op(slot_in);
+      for (int j = 0; j < STASH; j++) begin
+        stepped = dut.op0.kind == vq_order_pkg::OP_RELOC && int'(dut.op0.rslot) == j;
+        if (!dut.u_stash.rec_q[j].entry.valid) begin
+          first_pending[j] = 1'b0;
+        end else if (first_pending[j] && stepped) begin
+          first_pending[j] = 1'b0;
+          if (first_wait[j] > first_wait_worst) first_wait_worst = first_wait[j];
+        end else if (first_pending[j] && idle_slot) begin
+          first_wait[j]++;
+          if (first_wait[j] == 2 * STASH + 1) begin
+            errors++;
+            $error("stash entry %0d waited past %0d idle slots for its first step at cycle %0d", j,
+                   2 * STASH, cycle);
+          end
+        end
+      end
+      if (dut.wrec_q7.kind == vq_order_pkg::OP_ADD && dut.wrec_q7.stash_we) begin
+        first_pending[dut.wrec_q7.stash_slot] = 1'b1;
+        first_wait[dut.wrec_q7.stash_slot] = 0;
+      end
+
       flight = step_flight;
       if (dut.wrec_q7.kind == vq_order_pkg::OP_RELOC) step_flight[dut.wrec_q7.rslot] = 1'b0;
       if (dut.op0.kind == vq_order_pkg::OP_RELOC) begin
