@@ -369,6 +369,32 @@ one set of four candidate buckets, and it can be raised only while at least
 free way entry. An exchange of a stash entry with a live way entry, and the
 removal of a stale stash entry, are not counted.
 
+Relocation works in idle slots, and shares them with the scrubber. A slot is
+idle for the table unless it carries an add, cancel, partial cancel, replace
+or execute that no check before the table's own has rejected, a table read
+of ``TBL_ORDER`` or ``TBL_SYMBOL``, or a symbol resynchronization. The empty
+slot behind a replace is idle. Each relocation step takes one idle slot and
+is written into the table 7 cycles later.
+
+A relocation begins when an add places an order in the stash. Each step
+either moves the order into a free candidate entry, which ends the
+relocation, or exchanges it with a live order of one of its candidate
+entries, and the relocation goes on with that order in the same stash entry.
+A relocation that has made 12 exchanges and still finds no free candidate
+entry parks its entry. The park is one more step and ends the relocation, so
+a relocation ends within 13 steps. A parked entry begins a new relocation
+when a way entry is freed, a scrub step removes an entry or a symbol
+resynchronization is applied. A relocation also ends when its order is
+removed by an event or is found stale.
+
+A stash entry waits for a step while it holds an order, is not parked and
+has no step in flight. A waiting entry lets at most 128 idle slots pass (two
+for each stash entry) and takes the next one. The count starts in the cycle
+after the order was written into the entry, or after the entry's previous
+step was written. With at least one idle slot in every N cycles, an order
+placed in the stash therefore takes its first relocation step within
+129 × N cycles.
+
 Below 90% load with random keys (117,964 live orders at full size) the table
 is to refuse no add. This is a target, not a rule, and ``make test-order``
 measures it at both sizes.
