@@ -122,6 +122,18 @@ module vq_order_formal
       .ok_o       (ok)
   );
 
+  // wait and step bounds of relocation, with the stash of two entries
+  vq_order_reloc_check u_reloc_check (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .idle_i     (init_done && u_table.slot_idle),
+      .step_i     (u_table.reloc_issue),
+      .step_slot_i(u_table.reloc_slot),
+      .stash_i    (u_table.u_stash.rec_q),
+      .parked_i   (u_table.u_stash.parked_q),
+      .write_i    (u_table.wrec_q7)
+  );
+
   // the validator passes only known types with a quantity
   am_type :
   assume property (@(posedge clk_i) type_i >= 3'd1 && type_i <= 3'd5);
@@ -152,6 +164,16 @@ module vq_order_formal
   cover property (@(posedge clk_i) u_table.u_decide.cover_reloc_ahead);
   cp_event_finds_displaced :
   cover property (@(posedge clk_i) u_table.u_decide.cover_victim_moved);
+  // the longest wait that the stash of two allows without a scrub pass, and
+  // a relocation with a second step, which only the filled start reaches
+  cp_step_after_two_waits :
+  cover property (@(posedge clk_i) u_table.reloc_issue
+                                   && u_reloc_check.wait_q[u_table.reloc_slot] == 2);
+  if (FILL != 0) begin : g_filled
+    cp_second_step :
+    cover property (@(posedge clk_i) u_reloc_check.steps_q[0] == 2
+                                     || u_reloc_check.steps_q[1] == 2);
+  end
   cp_watched_relocated :
   cover property (@(posedge clk_i) u_table.wrec_q7.kind == vq_order_pkg::OP_RELOC
                                    && u_table.wrec_q7.moved && u_table.wrec_q7.key == KEY_SET[0]);
