@@ -213,8 +213,8 @@ Relocation
 ----------
 
 The relocation engine picks a stash entry that is valid, has no step in
-flight and is not parked, starting after the last one it picked, one entry a
-cycle ahead. It sends the entry's key down the pipeline, and several entries
+flight and is not parked, starting after the candidate of its last turn, one
+entry a cycle ahead. It sends the entry's key down the pipeline, and several entries
 can have a step in flight at once. At X2 the step does nothing when the key is
 no longer in the stash. A stale entry is dropped. Otherwise the entry moves to
 a free candidate entry and ``relocation_o`` pulses. When all 16 candidates are
@@ -225,6 +225,20 @@ kicks is parked. Parked entries are tried again after any entry of a way is
 freed, a scrub step clears an entry, or a symbol resync passes W.
 
 ``stash_full_o`` pulses when every stash entry becomes valid and live.
+
+Relocation has a turn in every idle slot in which it holds a candidate, and
+while a scrub pass is pending it takes turns with the scrubber. A turn moves
+the rotating start past the candidate even when the candidate has been
+removed since it was picked, and the slot then goes to the scrubber or stays
+unused. A waiting entry therefore gets a step by relocation's 64th turn
+after it became ready: at most one turn whose candidate was picked before
+it, and one for each other entry ahead of it in the rotation. With a
+scrubber turn before each of them, and the first idle slot, in which the
+candidate can be missing, it lets at most 128 idle slots pass. This is the
+bound of the specification. Without the move on a missed turn, a stream of
+adds into the stash, each cancelled just before its turn, held an entry
+further on in the rotation back for as long as the stream went on
+(``starve``).
 
 Table full
 ----------
@@ -319,8 +333,14 @@ table and checks three rules:
   all stash entries live, with liveness taken from a generation table of
   the checker's own.
 
-The table instantiates the checker, so it runs in every unit and top-level
-simulation. There it takes the key of the next accepted add whenever its key
+``vq_order_reloc_check`` keeps, for every stash entry, its own count of the
+idle slots the entry waits and of the steps of its relocation. It asserts
+the two bounds of the specification (``a_reloc_wait_bound``,
+``a_reloc_step_bound``) and that a step is issued only for a waiting entry
+(``a_reloc_step_waiting``). It is also left out of synthesis.
+
+The table instantiates both checkers, so they run in every unit and
+top-level simulation. There it takes the key of the next accepted add whenever its key
 is not live, and it drops the key while a symbol resync is in flight. The
 unit testbench adds a second checker on a key it chooses. The formal proof
 uses the same checker with immediate assertions.
@@ -353,12 +373,19 @@ drain             4          a stash entry cancelled 0 to 10 slots ahead of the
                              first idle slot, then 40 rounds of stash entries with
                              holes and one free candidate entry each, all moved
                              within 100 cycles
+starve            4          an entry in the last stash entry while 200 adds
+                             into the stash are each cancelled just before
+                             their turn
 ================  =========  ======================================================
 
 A monitor checks every relocation step against the stash registers of its
 issue cycle: the entry is valid, has no step in flight and holds the step's
-key. The specification bounds no relocation latency, so the 100 cycles of
-``drain`` are the test's own bound (at most 10 were seen).
+key. It also counts the idle slots that every add placed in the stash waits
+for its first step, and fails past the bound of the specification. The 100
+cycles of ``drain`` are that test's own bound on emptying the stash (at most
+4 were seen). In ``starve`` the last entry waits 2 idle slots. The earlier
+engine, which did not move on at a missed turn, let it wait 198, until the
+stream of adds ended.
 
 At 90% load, 20.4% of the adds of the churn went to the stash at reduced size
 and 13.0% at full size, with 2,048 and 1,523 relocations. No add was rejected
@@ -386,7 +413,22 @@ full stash nor relocation. After the fixed start they reach a full stash at
 step 18, the two collisions with relocation at step 24, a relocation at step
 25 and a move of the watched key itself at step 26, all within its 28
 steps. ``make formal-order`` runs the four tasks side by side. On 8 cores
-shared with other work it took between 214 s and 368 s in three runs.
+shared with other work it took between 214 s and 368 s in three runs. The
+run with the relocation bounds below took 19 minutes on the same cores
+under about four times their load, with 92 to 124 s of processor time per
+task.
+
+The proof also checks the relocation bounds of ``vq_order_reloc_check``, as
+immediate assertions, for the stash of 2: a waiting entry lets at most 4
+idle slots pass, a relocation takes at most 13 steps, and a step is issued
+only for a waiting entry. The proof's slots carry no symbol resync, so the
+scrubber never takes a turn and the longest wait that can occur is 2 idle
+slots. The part from reset reaches no relocation step within its 18 steps
+(the cover trace of a step after 2 idle slots is at step 21). After the
+fixed start, a step after 2 idle slots and the second step of one
+relocation are both reached at step 27, within the 28 steps, so the wait
+bound is checked there at the longest wait the proof allows. The 13 steps
+of a relocation lie far beyond either depth and are left to simulation.
 
 Two faults were planted to test the proof. With the same-key correction at
 X2 taken out, the part from reset fails at step 13 on the result and the
