@@ -390,8 +390,8 @@ removed by an event or is found stale.
 A stash entry waits for a step while it holds an order, is not parked and
 has no step in flight. A waiting entry lets at most 128 idle slots pass (two
 for each stash entry) and takes the next one. The count starts in the cycle
-after the order was written into the entry, or after the entry's previous
-step was written. With at least one idle slot in every N cycles, an order
+after the order was written into the entry, after the entry's previous step
+was written, or when its park ended. With at least one idle slot in every N cycles, an order
 placed in the stash therefore takes its first relocation step within
 129 × N cycles.
 
