@@ -18,18 +18,23 @@ Run                      Model and size                        States     Time
                          0 and 1
 ``vq_pane``              clamp of 5 panes, widths 0 to 2,      299,598    9 s
                          timestamps 0 to 13
-``vq_order_pipe_reloc``  order table pipeline, relocation      2,391,002  379 s
+``vq_order_pipe_reloc``  order table pipeline, relocation      442,819    77 s
                          with one generation
-``vq_order_pipe_gen``    order table pipeline, generations     1,426,844  132 s
-                         and the scrubber without relocation
+``vq_order_pipe_gen``    order table pipeline, generations     616,682    75 s
+                         and the scrubber without relocation,
+                         stash of 1
 =======================  ====================================  =========  ========
 
 The times are those that each verifier reports, on 8 cores shared with
 other work, for ``make model-vq_session`` and the other targets named by run.
+The two order table runs are from a later ``make model-order``, with a load
+average of 20 to 35 on the 8 cores.
 Each verifier is compiled with ``-O2 -mcx16``
 and idle fields (unused port entries, log entries no rule can read again,
 pipeline registers of empty slots) are undefined so that equal futures share
-one state.
+one state. In the order table model these include the rows that forwarding
+will replace before they are read, and the result of an operation that the
+operation behind it does not read.
 
 Session model
 -------------
@@ -136,7 +141,8 @@ microarchitecture chapter and no others. Two ways of one bucket of one
 entry, a stash of 2 and 3 keys make every key share both buckets, so a third
 key needs the stash. In every cycle the environment offers an add or a
 partial cancel of any key, an empty slot, or (in the second run) a symbol
-resync, and empty slots take relocation or scrub steps.
+resync, and empty slots take relocation or scrub steps. The second run has a
+stash of one entry, so there 3 keys fill the table.
 
 The model checks:
 
@@ -153,7 +159,9 @@ The model checks:
 
 Each forwarding path was taken out of the model in turn, and each removal
 gave a counterexample, except the stash entry freed just ahead, which 3 keys
-in 4 places cannot reach. Each counterexample is a directed phase of
+in 4 places cannot reach. This was done before the cut described below
+(adds of quantity 2 in the first run, a stash of 2 in the second) and has
+not been repeated on the cut runs. Each counterexample is a directed phase of
 ``make test-order`` (``traces``), and its stash-full phase covers the path
 the model cannot reach. The model forced these rules of the
 microarchitecture chapter: an add of a key held only by a stale entry reuses
@@ -191,8 +199,19 @@ What the models leave out
   back. The second history register is covered by the formal proof and by
   ``make test-order``.
 * Replace, execute, over-resting quantities and field mismatches take the
-  paths of partial cancel and are left out. Quantities are 1 and 2, and
-  relocation and generations run separately.
+  paths of partial cancel and are left out. Relocation and generations run
+  separately.
+* Every add has quantity 1, so a partial cancel always removes its order and
+  no order is updated in place. With adds of quantity 2 the relocation run
+  also updated stash and way entries in place while relocation moved them,
+  and it had 2,391,002 states and took 379 s, past five minutes. Updates in
+  place during relocation are covered by ``make test-order`` and by the
+  formal proof, whose quantities are 1 to 3.
+* The run with generations has a stash of one entry. With two, and with the
+  scrub step's unused tag still defined, it had 1,085,430 states and took
+  319 s. It therefore leaves out a clean step over two stash entries and the
+  choice between two free stash entries of which one is stale. The
+  relocation run keeps the stash of two, with one generation.
 * The order table is an exact map: cuckoo placement, the stash, relocation and
   the scrubber are the order table's own concern. Symbol generations are
   modelled as the removal of the symbol's orders.

@@ -1,5 +1,6 @@
 # order table pipeline model, in two halves that each finish in minutes:
-# relocation with one generation, and generations with no relocation
+# relocation with one generation, and generations with no relocation on a
+# stash of one entry, which keeps that half under five minutes
 ORDER_MODEL_DIR := $(BUILD)/model-order
 ORDER_MODELS := vq_order_pipe_reloc vq_order_pipe_gen
 MODEL_TARGETS += model-order
@@ -10,8 +11,9 @@ $(ORDER_MODEL_DIR)/vq_order_pipe_reloc.m: dv/protocol/order/vq_order_pipe.m
 
 $(ORDER_MODEL_DIR)/vq_order_pipe_gen.m: dv/protocol/order/vq_order_pipe.m
 	@mkdir -p $(ORDER_MODEL_DIR)
-	sed -e 's/^  GENERATIONS: false;/  GENERATIONS: true;/' $< > $@
+	sed -e 's/^  GENERATIONS: false;/  GENERATIONS: true;/' -e 's/^  STASH: 2;/  STASH: 1;/' $< > $@
 	@grep -q '^  GENERATIONS: true;' $@ || { echo "model substitution failed"; exit 1; }
+	@grep -q '^  STASH: 1;' $@ || { echo "model size substitution failed"; exit 1; }
 
 $(ORDER_MODEL_DIR)/%.c: $(ORDER_MODEL_DIR)/%.m
 	rumur --deadlock-detection stuck --output $@ $<

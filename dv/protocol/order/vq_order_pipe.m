@@ -2,7 +2,9 @@
 -- where the RTL has two, so X1 forwards from W and P8 only, and operations
 -- enter at the RAM read (P4) without the hash stages. GENERATIONS selects
 -- the half with symbol resync and the scrubber, which runs without
--- relocation.
+-- relocation. Adds carry ADD_QTY, so with 1 every partial cancel removes
+-- its order. With 2 partial cancels also update orders in place, at five
+-- times the states.
 
 const
   GENERATIONS: false;
@@ -10,6 +12,7 @@ const
   ENTRIES: 1;
   STASH: 2;
   QTY_MAX: 2;
+  ADD_QTY: 1;
   BOUND: 2;
 
 type
@@ -23,7 +26,7 @@ type
   key_t: scalarset(3);
 
   kind_t: enum { K_NONE, K_ADD, K_CANCEL, K_PARTIAL, K_REPLACE,
-                 K_RELOC, K_SCRUB, K_CLEAN, K_RESYNC };
+                 K_RELOC, K_SCRUB, K_CLEAN, K_RESYNC, K_HISTORY };
   cause_t: enum { C_NONE, C_DUP, C_UNKNOWN, C_STALE, C_OVER, C_FULL };
   lkind_t: enum { L_NONE, L_WAY, L_STASH };
   abs_t: enum { A_ABSENT, A_LIVE, A_STALE };
@@ -895,10 +898,10 @@ begin
         sptr := 1;
       else
         issue.kind := K_CLEAN;
+        issue.tag := tag;
         sptr := 0;
         pend := false;
       endif;
-      issue.tag := tag;
     endif;
   endif;
 
@@ -914,11 +917,31 @@ begin
     stage_x1(x1);
   endif;
 
+  -- rows that the operation now at X2 writes reach X2 from W, so X1 need
+  -- not keep them
+  if x1.kind = K_SCRUB | keyed(x1.kind) then
+    for w: way_t do
+      if wrote_way(x2, w) then undefine x1.rows[w]; endif;
+    end;
+  endif;
+
+  -- the operation behind reads the state after this one only for an equal
+  -- key, and its victim and freed places only when it is keyed
+  if x2.kind != K_NONE & keyed(x2.kind) & !(keyed(x1.kind) & x1.key = x2.key) then
+    undefine x2.pheld; undefine x2.pstale; undefine x2.ploc; undefine x2.prec;
+  endif;
+  if x2.kind != K_NONE & keyed(x2.kind) & !keyed(x1.kind) then
+    undefine x2.vloc; undefine x2.wfloc;
+  endif;
+
   -- RAM read and stash search at P4, before the write at W lands, so
   -- that write is not seen
   rd := p4;
   if rd.kind != K_NONE & reads_ram(rd.kind) then
     rd.ram := ram;
+    for w: way_t do
+      if wrote_way(p7, w) | wrote_way(x2, w) then undefine rd.ram[w]; endif;
+    end;
   endif;
   if rd.kind != K_NONE & keyed(rd.kind) then
     for s: slot_t do
@@ -952,7 +975,7 @@ begin
   -- history kept for forwarding
   op_idle(h);
   if p7.kind != K_NONE & (p7.swe | any_wrote(p7)) then
-    h.kind := p7.kind;
+    h.kind := K_HISTORY;
     h.swe := p7.swe;
     if p7.swe then
       h.sslot := p7.sslot;
@@ -1036,11 +1059,7 @@ end;
       op_idle(o);
       o.kind := K_ADD;
       o.key := k;
-      if !GENERATIONS then
-        o.arg := 2;
-      else
-        o.arg := 1;
-      endif;
+      o.arg := ADD_QTY;
       cycle(o);
     end;
 
