@@ -62,8 +62,9 @@ module vq_tb_reloc_watch
         end else if (first_pending[j] && idle) begin
           first_wait[j]++;
           if (first_wait[j] == WAIT_BOUND + 1) begin
-            $error("relocation watch: stash entry %0d waited past %0d idle slots for its first step",
-                   j, WAIT_BOUND);
+            $error(
+                "relocation watch: stash entry %0d waited past %0d idle slots for its first step",
+                j, WAIT_BOUND);
           end
         end
 
@@ -95,9 +96,9 @@ module vq_tb_reloc_watch
 
   initial begin
     placed_count = 0;
-    first_steps = 0;
-    worst_wait = 0;
-    most_steps = 0;
+    first_steps  = 0;
+    worst_wait   = 0;
+    most_steps   = 0;
   end
 
   final begin

@@ -370,7 +370,7 @@ module tb_order
   logic        [OT_STASH-1:0] step_flight;
   int unsigned                steps_issued;
   logic        [OT_STASH-1:0] first_pending;
-  int unsigned                first_wait          [OT_STASH];
+  int unsigned                first_wait       [OT_STASH];
   int unsigned                first_wait_worst;
 
   // stimulus helpers
@@ -1307,7 +1307,7 @@ module tb_order
     logic                                     idle_slot;
     logic                                     stepped;
     if (!rst_n) begin
-      step_flight = '0;
+      step_flight   = '0;
       first_pending = '0;
     end else begin
       idle_slot = init_done && !table_op(slot_in);
