@@ -337,7 +337,9 @@ table and checks three rules:
 idle slots the entry waits and of the steps of its relocation. It asserts
 the two bounds of the specification (``a_reloc_wait_bound``,
 ``a_reloc_step_bound``) and that a step is issued only for a waiting entry
-(``a_reloc_step_waiting``). It is also left out of synthesis.
+(``a_reloc_step_waiting``). It is also left out of synthesis. A copy that
+allows a 13th exchange fails ``a_reloc_step_bound`` in ``stash_full``, and
+the top-level bound monitor in ``make test-top-stash``.
 
 The table instantiates both checkers, so they run in every unit and
 top-level simulation. There it takes the key of the next accepted add whenever its key
