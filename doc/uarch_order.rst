@@ -415,10 +415,9 @@ full stash nor relocation. After the fixed start they reach a full stash at
 step 18, the two collisions with relocation at step 24, a relocation at step
 25 and a move of the watched key itself at step 26, all within its 28
 steps. ``make formal-order`` runs the four tasks side by side. On 8 cores
-shared with other work it took between 214 s and 368 s in three runs. The
-run with the relocation bounds below took 19 minutes on the same cores
-under about four times their load, with 92 to 124 s of processor time per
-task.
+shared with other work it took between 214 s and 368 s in three runs, and
+341 s with the relocation bounds below, with 101 to 154 s of processor time
+per task.
 
 The proof also checks the relocation bounds of ``vq_order_reloc_check``, as
 immediate assertions, for the stash of 2: a waiting entry lets at most 4
