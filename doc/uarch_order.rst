@@ -212,9 +212,9 @@ behind a resync sees the new stale symbol.
 Relocation
 ----------
 
-The relocation engine picks a stash entry that is valid, has no step in
-flight and is not parked, starting after the candidate of its last turn, one
-entry a cycle ahead. It sends the entry's key down the pipeline, and several entries
+The relocation engine picks a stash entry that is valid, has no step in flight
+and is not parked, starting after the candidate of its last turn, one entry a
+cycle ahead. It sends the entry's key down the pipeline, and several entries
 can have a step in flight at once. At X2 the step does nothing when the key is
 no longer in the stash. A stale entry is dropped. Otherwise the entry moves to
 a free candidate entry and ``relocation_o`` pulses. When all 16 candidates are
@@ -341,11 +341,11 @@ the two bounds of the specification (``a_reloc_wait_bound``,
 allows a 13th exchange fails ``a_reloc_step_bound`` in ``stash_full``, and
 the top-level bound monitor in ``make test-top-stash``.
 
-The table instantiates both checkers, so they run in every unit and
-top-level simulation. There it takes the key of the next accepted add whenever its key
-is not live, and it drops the key while a symbol resync is in flight. The
-unit testbench adds a second checker on a key it chooses. The formal proof
-uses the same checker with immediate assertions.
+The table instantiates both checkers, so they run in every unit and top-level
+simulation. There ``vq_order_check`` takes the key of the next accepted add
+whenever its key is not live, and it drops the key while a symbol resync is in
+flight. The unit testbench adds a second key checker on a key it chooses. The
+formal proof uses both checkers with immediate assertions.
 
 ``test-order`` runs the unit testbench against a reference table of its own.
 Tables of 4 or 16 buckets a way make keys collide. The testbench counts the
@@ -375,7 +375,7 @@ drain             4          a stash entry cancelled 0 to 10 slots ahead of the
                              first idle slot, then 40 rounds of stash entries with
                              holes and one free candidate entry each, all moved
                              within 100 cycles
-starve            4          an entry in the last stash entry while 200 adds
+starve            4          an order in the last stash entry while 200 adds
                              into the stash are each cancelled just before
                              their turn
 ================  =========  ======================================================
