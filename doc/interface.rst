@@ -387,13 +387,13 @@ when a way entry is freed, a scrub step removes an entry or a symbol
 resynchronization is applied. A relocation also ends when its order is
 removed by an event or is found stale.
 
-A stash entry waits for a step while it holds an order, is not parked and
-has no step in flight. A waiting entry lets at most 128 idle slots pass (two
-for each stash entry) and takes the next one. The count starts in the cycle
-after the order was written into the entry, after the entry's previous step
-was written, or when its park ended. With at least one idle slot in every N cycles, an order
-placed in the stash therefore takes its first relocation step within
-129 × N cycles.
+A stash entry waits for a step while it holds an order, is not parked and has
+no step in flight. A waiting entry lets at most 128 idle slots pass (two for
+each stash entry) and takes the next one. The count starts in the cycle after
+the order was written into the entry, after the entry's previous step was
+written, or when its park ended. With at least one idle slot in every N
+cycles, an order placed in the stash therefore takes its first relocation step
+within 129 × N cycles.
 
 Below 90% load with random keys (117,964 live orders at full size) the table
 is to refuse no add. This is a target, not a rule, and ``make test-order``
