@@ -1,0 +1,169 @@
+#!/usr/bin/env python3
+import argparse
+import fcntl
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+FLAGS = [
+    "--main",
+    "--exe",
+    "--timing",
+    "--assert",
+    "--coverage-line",
+    "--coverage-user",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+]
+
+# Models are compiled at -O1, because most runs take seconds and -Os takes
+# minutes longer to compile. A model with a generated file of 4 MB or more is
+# compiled at -O0, because gcc spends over ten minutes at -O1 on the order
+# table testbench, whose test program becomes one coroutine of 150,000 lines.
+LARGE_SOURCE = 4 << 20
+
+# the testbench watchdogs end a hung run long before this
+RUN_TIMEOUT = 1800
+
+
+def model_name(top, filelist, params):
+    name = f"{top}_{os.path.basename(filelist).removesuffix('.f')}"
+    for param in params:
+        name += "_" + re.sub(r"\W", "", param[2:]).lower()
+    return name
+
+
+def build_slot(models, slots):
+    while True:
+        for index in range(slots):
+            handle = open(os.path.join(models, f"slot{index}.lock"), "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except BlockingIOError:
+                handle.close()
+        time.sleep(1)
+
+
+def prebuild(directory, build_model, slots):
+    # The model is built by a detached process that holds the model's lock,
+    # so the test's runs wait for it later while the other models of the same
+    # test build side by side. The caller returns once the lock is taken.
+    ready_read, ready_write = os.pipe()
+    if os.fork():
+        os.close(ready_write)
+        os.read(ready_read, 1)
+        return
+    os.close(ready_read)
+    os.setsid()
+    with open(directory + ".lock", "w") as lock:
+        try:
+            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+        except BlockingIOError:
+            os.write(ready_write, b"1")
+            os._exit(0)
+        os.write(ready_write, b"1")
+        null = os.open(os.devnull, os.O_RDWR)
+        for stream in (0, 1, 2):
+            os.dup2(null, stream)
+        with build_slot(os.path.dirname(directory), slots):
+            build_model()
+    os._exit(0)
+
+
+def build(directory, top, filelist, params, extra, threads):
+    # Verilator skips its own step when no source has changed, and make then
+    # has nothing to do. The caller holds the model's lock.
+    log = directory + ".log"
+    command = ["verilator", *FLAGS, "-j", str(threads), "--top-module", top]
+    command += params + ["-f", filelist] + extra + ["-Mdir", directory, "-o", "sim"]
+    with open(log, "w") as out:
+        out.write(shlex.join(command) + "\n")
+        out.flush()
+        if subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode != 0:
+            return log
+
+        sources = [name for name in os.listdir(directory) if name.endswith(".cpp")]
+        largest = max(os.path.getsize(os.path.join(directory, name)) for name in sources)
+        level = "-O0" if largest >= LARGE_SOURCE else "-O1"
+        make = ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(threads)]
+        make += [f"OPT_FAST={level}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+        if subprocess.run(make, stdout=out, stderr=subprocess.STDOUT).returncode != 0:
+            return log
+    return None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--models", required=True)
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--seed", required=True)
+    parser.add_argument("--random-state", action="store_true")
+    parser.add_argument("--build-files", default="")
+    parser.add_argument("--threads", type=int, default=2)
+    parser.add_argument("--prebuild", type=int, default=0)
+    parser.add_argument("extra", nargs=argparse.REMAINDER)
+    args = parser.parse_args()
+
+    # the test's own options: parameters of the top and plusargs
+    params, plusargs = [], []
+    for option in [word for word in args.extra if word != "--"]:
+        if option.startswith("-G"):
+            params.append(option)
+        elif option.startswith("+"):
+            plusargs.append(option)
+        else:
+            sys.exit(f"simulate.py: option {option} has no Verilator counterpart")
+
+    directory = os.path.join(args.models, model_name(args.top, args.filelist, params))
+    os.makedirs(args.models, exist_ok=True)
+
+    def build_model():
+        return build(directory, args.top, args.filelist, params, shlex.split(args.build_files), args.threads)
+
+    if args.prebuild:
+        prebuild(directory, build_model, args.prebuild)
+        return 0
+
+    # runs of one model wait here while another process builds it
+    with open(directory + ".lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        failed_log = build_model()
+    if failed_log:
+        subprocess.run(["tail", "-n", "20", failed_log])
+        sys.exit(f"simulate.py: model {directory} did not build, see {failed_log}")
+
+    # one data file a run, named by its options, so a rerun replaces its own
+    run_key = hashlib.sha1(shlex.join([directory, args.seed, str(args.random_state), *plusargs]).encode())
+    os.makedirs(args.data, exist_ok=True)
+    data = os.path.join(args.data, f"{os.path.basename(directory)}-{run_key.hexdigest()[:10]}.dat")
+    if os.path.exists(data):
+        os.remove(data)
+
+    # Verilator draws the start value of every variable in the model, not
+    # only of the module that the test names.
+    command = [os.path.join(directory, "sim"), *plusargs]
+    command += [f"+verilator+seed+{args.seed}", f"+verilator+coverage+file+{data}"]
+    if args.random_state:
+        command.append("+verilator+rand+reset+2")
+    sys.stdout.flush()
+    try:
+        code = subprocess.run(command, timeout=RUN_TIMEOUT).returncode
+    except subprocess.TimeoutExpired:
+        sys.exit(f"simulate.py: run timed out after {RUN_TIMEOUT} s: {shlex.join(command)}")
+    if code == 0 and not os.path.exists(data):
+        sys.exit(f"simulate.py: the run wrote no coverage data: {shlex.join(command)}")
+    return code
+
+
+if __name__ == "__main__":
+    sys.exit(main())
