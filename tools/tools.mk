@@ -1,16 +1,30 @@
 # tool commands for the project's make targets; the rest of the build names
 # no tool directly
 
-SIM := poppy
+SIM ?= poppy
 SYNTH := gatesyn
 PNR := laypnr
 EQUIV := eqcheck
 
 # $(call sim_run,FILELIST,TOP,SEED,EXTRA) runs one test with assertions on
-sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4)
-
 # $(call sim_run_random,FILELIST,TOP,SEED,MODULE,EXTRA) starts MODULE's state from random values
-sim_run_random = $(SIM) sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)
+ifeq ($(SIM),poppy)
+sim_run = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
+sim_run_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)
+
+# Under Verilator the model of a file list, top and parameter set is built
+# once and reused, and every run writes its own coverage data under the
+# test's name. A random start state covers the whole model, not MODULE alone.
+# With VERILATOR_PREBUILD=N a call only starts its model's build, N at a time.
+else ifeq ($(SIM),verilator)
+verilator_run = python3 dv/coverage/simulate.py --models $(BUILD)/verilator/models \
+  --data $(BUILD)/verilator/data/$@ --filelist $(1) --top $(2) --seed $(3) \
+  --build-files '$(VERILATOR_FILES_$(2))' $(if $(VERILATOR_PREBUILD),--prebuild $(VERILATOR_PREBUILD))
+sim_run = $(call verilator_run,$(1),$(2),$(3)) -- $(4)
+sim_run_random = $(call verilator_run,$(1),$(2),$(3)) --random-state -- $(5)
+else
+$(error SIM is poppy or verilator, not $(SIM))
+endif
 
 # $(call elab_check,FILELIST,TOP) refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
