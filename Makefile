@@ -29,31 +29,31 @@ test-model:
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include $(sort $(wildcard dv/protocol/*.mk dv/protocol/*/model.mk))
 
-.PHONY: all lint lint-verilator lint-slang test elab model formal mutants $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: all lint lint-verilator lint-slang $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) test elab model formal mutants $(UNIT_TESTS) $(TOP_TESTS)
 
 all: lint test elab
 
-# lint of each shipped build
-lint: lint-verilator lint-slang
+# lint of each shipped build, the builds side by side
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint-verilator lint-slang
 
 # each build also as synthesis sees it, with the arrays on register-file macros
 MACRO_LINT := -DVQ_RAM_MACROS -f rtl/lib/macros/macros.f
 
-lint-verilator:
-	@set -e; for b in $(BUILDS); do \
-	  echo "verilator lint: $$b"; \
-	  verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) -f rtl/vq_$$b.f; \
-	  echo "verilator lint: $$b with macros"; \
-	  verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) $(MACRO_LINT) -f rtl/vq_$$b.f; \
-	done
+lint-verilator: $(addprefix lint-verilator-,$(BUILDS))
+lint-slang: $(addprefix lint-slang-,$(BUILDS))
 
-lint-slang:
-	@set -e; for b in $(BUILDS); do \
-	  echo "slang: $$b"; \
-	  slang --top vq_top -f rtl/vq_$$b.f; \
-	  echo "slang: $$b with macros"; \
-	  slang --top vq_top $(MACRO_LINT) -f rtl/vq_$$b.f; \
-	done
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
+	@echo "verilator lint: $*"
+	@verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) -f rtl/vq_$*.f
+	@echo "verilator lint: $* with macros"
+	@verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) $(MACRO_LINT) -f rtl/vq_$*.f
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
+	@echo "slang: $*"
+	@slang --top vq_top -f rtl/vq_$*.f
+	@echo "slang: $* with macros"
+	@slang --top vq_top $(MACRO_LINT) -f rtl/vq_$*.f
 
 # elaboration check of the whole design
 elab:
@@ -62,10 +62,14 @@ elab:
 	  $(call elab_check,rtl/vq_$$b.f,vq_top); \
 	done
 
+# the longest tests start first, so that none of them runs alone at the end
+TEST_FIRST := test-top-throughput_full test-top-line_rate_full test-top-throughput
+TEST_ORDER := $(filter $(TEST_FIRST),$(TOP_TESTS)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS) $(TOP_TESTS))
+
 # every unit and top-level test; known failures are reported but do not fail the run
 test:
 	@mkdir -p $(BUILD)/log
-	@printf '%s\n' $(UNIT_TESTS) $(TOP_TESTS) | xargs -P $(JOBS) -I{} sh -c \
+	@printf '%s\n' $(TEST_ORDER) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory {} > $(BUILD)/log/{}.log 2>&1; echo $$? > $(BUILD)/log/{}.rc'
 	@pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
@@ -78,7 +82,9 @@ test:
 	echo "$$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
 
-formal: $(FORMAL_TESTS)
+# the proofs are independent and each runs on one core
+formal:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(FORMAL_TESTS)
 
 model: $(MODEL_TARGETS)
 

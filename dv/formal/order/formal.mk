@@ -5,12 +5,11 @@ FORMAL_TESTS += formal-order
 # from reset (prove), and after a fixed start that fills the watched key's
 # buckets and the stash (filled), each with the cover traces that show what
 # its depth reaches. SymbiYosys runs from the repository root, where the file
-# paths start. The four tasks run side by side.
+# paths start.
 ORDER_SBY_TASKS := prove cover filled filled_cover
 
 .PHONY: formal-order $(addprefix formal-order-,$(ORDER_SBY_TASKS))
-formal-order:
-	@$(MAKE) --no-print-directory -j4 $(addprefix formal-order-,$(ORDER_SBY_TASKS))
+formal-order: $(addprefix formal-order-,$(ORDER_SBY_TASKS))
 
 $(addprefix formal-order-,$(ORDER_SBY_TASKS)): formal-order-%:
 	@mkdir -p $(BUILD)/formal
