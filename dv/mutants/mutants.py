@@ -219,9 +219,11 @@ def run_one(row, workdir):
     lines, _ = applied
     with open(target, "w") as handle:
         handle.writelines(lines)
-    # a mutant builds when lint and the elaboration check accept it, which
-    # refuses a loop that never ends as synthesis would
-    for step in (["lint-slang"], ["elab", "BUILDS=reduced"]):
+    # A mutant builds when lint and the elaboration check accept the reduced
+    # build. Both builds compile the same unit sources, so the full build is
+    # not linted again. The elaboration check refuses a loop that never ends,
+    # as synthesis would.
+    for step in (["lint-slang", "BUILDS=reduced"], ["elab", "BUILDS=reduced"]):
         build = subprocess.run(["make", "-s"] + step, cwd=copy, capture_output=True, text=True)
         if build.returncode != 0:
             return "no build"
