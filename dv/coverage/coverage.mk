@@ -14,27 +14,32 @@ COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 COVERAGE_TOP_TESTS := $(filter-out $(COVERAGE_SKIP),$(TOP_TESTS))
 COVERAGE_TESTS := $(COVERAGE_UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
-# the testbench model is the longest build and every top-level test waits for
-# it, so one top-level test starts it ahead of the unit tests
-COVERAGE_ORDER := $(firstword $(COVERAGE_TOP_TESTS)) $(COVERAGE_UNIT_TESTS) $(wordlist 2,1000,$(COVERAGE_TOP_TESTS))
-
+# Every model is built ahead, half as many at a time as there are jobs: the
+# top-level testbench first, then the order table's five, the longest chain
+# of one test, whose runs also start first. A build that fails here fails
+# again in the run that needs it.
 COVERAGE_PREBUILDS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
+COVERAGE_FIRST := test-order
+COVERAGE_PREBUILD_ORDER := coverage-testbench $(filter $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS)) \
+  $(filter-out $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS))
 
 # cover points of the test plan, bound into the top-level testbench
 VERILATOR_FILES_tb := -f dv/cover/cover.f
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
 
-# The unit tests' models are started first, half as many at a time as there
-# are jobs, so the models of one test build side by side. A build that fails
-# here fails again in the run that needs it.
-.PHONY: coverage
+.PHONY: coverage coverage-testbench
 coverage:
 	@rm -rf $(COVERAGE_BUILD)/verilator/data $(COVERAGE_BUILD)/log
 	@mkdir -p $(COVERAGE_BUILD)/log
-	@printf '%s\n' $(COVERAGE_UNIT_TESTS) | xargs -I{} $(MAKE) --no-print-directory \
-	  SIM=verilator VERILATOR_PREBUILD=$(COVERAGE_PREBUILDS) BUILD=$(COVERAGE_BUILD) {} > $(COVERAGE_BUILD)/log/prebuild.log 2>&1 || true
-	@printf '%s\n' $(COVERAGE_ORDER) | xargs -P $(JOBS) -I{} sh -c \
+	@printf '%s\n' $(COVERAGE_PREBUILD_ORDER) | xargs -I{} $(MAKE) --no-print-directory SIM=verilator \
+	  VERILATOR_PREBUILD=$(COVERAGE_PREBUILDS) BUILD=$(COVERAGE_BUILD) {} > $(COVERAGE_BUILD)/log/prebuild.log 2>&1 || true
+	@printf '%s\n' $(filter $(COVERAGE_FIRST),$(COVERAGE_TESTS)) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS)) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory SIM=verilator BUILD=$(COVERAGE_BUILD) {} > $(COVERAGE_BUILD)/log/{}.log 2>&1; \
 	   echo $$? > $(COVERAGE_BUILD)/log/{}.rc'
 	python3 dv/coverage/coverage.py --build $(COVERAGE_BUILD) --tests '$(COVERAGE_TESTS)' \
 	  --known-fail '$(KNOWN_FAIL)' --exclusions $(COVERAGE_EXCLUSIONS) --cover-sources '$(wildcard dv/cover/*.sv)'
+
+# the model of the top-level testbench on the reduced build, which every
+# top-level test of the run uses
+coverage-testbench:
+	$(call sim_run,$(TB_REDUCED_F),tb,1)

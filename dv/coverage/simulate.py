@@ -53,28 +53,23 @@ def build_slot(models, slots):
 
 
 def prebuild(directory, build_model, slots):
-    # The model is built by a detached process that holds the model's lock,
-    # so the test's runs wait for it later while the other models of the same
-    # test build side by side. The caller returns once the lock is taken.
-    ready_read, ready_write = os.pipe()
+    # The caller waits for a build slot, so models start in the order asked
+    # for, and then leaves the build to a detached process that holds the
+    # slot and the model's lock. Runs of the model wait for that lock.
+    slot = build_slot(os.path.dirname(directory), slots)
     if os.fork():
-        os.close(ready_write)
-        os.read(ready_read, 1)
+        slot.close()
         return
-    os.close(ready_read)
     os.setsid()
+    null = os.open(os.devnull, os.O_RDWR)
+    for stream in (0, 1, 2):
+        os.dup2(null, stream)
     with open(directory + ".lock", "w") as lock:
         try:
             fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
         except BlockingIOError:
-            os.write(ready_write, b"1")
             os._exit(0)
-        os.write(ready_write, b"1")
-        null = os.open(os.devnull, os.O_RDWR)
-        for stream in (0, 1, 2):
-            os.dup2(null, stream)
-        with build_slot(os.path.dirname(directory), slots):
-            build_model()
+        build_model()
     os._exit(0)
 
 
