@@ -75,11 +75,12 @@ def prebuild(directory, build_model, slots):
 
 def build(directory, top, filelist, params, extra, threads):
     # Verilator skips its own step when no source has changed, and make then
-    # has nothing to do. The caller holds the model's lock.
+    # has nothing to do. The caller holds the model's lock. The log is
+    # appended to, so the build stays in it after the runs that reuse it.
     log = directory + ".log"
     command = ["verilator", *FLAGS, "-j", str(threads), "--top-module", top]
     command += params + ["-f", filelist] + extra + ["-Mdir", directory, "-o", "sim"]
-    with open(log, "w") as out:
+    with open(log, "a") as out:
         out.write(shlex.join(command) + "\n")
         out.flush()
         if subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode != 0:
