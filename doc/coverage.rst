@@ -10,21 +10,34 @@ compiled into the same runs but are left out of the line and branch figures.
 Measurement
 -----------
 
-Every run of the unit tests is repeated under Verilator exactly as the unit's
-make target states it, with the same file list, top module, seed, parameters
-and plusargs. The list of runs is read from ``make -n`` of each unit's test
-target, so a run added to a ``unit.mk`` is measured without any change to the
-coverage scripts. The top-level tests listed under Cover points are run the
-same way, and their results must also pass the model check.
+The coverage runs are the test targets themselves. ``make coverage`` runs
+each unit and top-level test target with ``SIM=verilator`` in its own build
+folder, ``build/coverage``, so every run keeps the file list, top module,
+seed, parameters and plusargs that its make target gives it. A top-level
+test still generates its stimulus and must pass the model check. How a test
+target takes the simulator, and what a new test must do to be measured, is
+described in ``dv/README.rst``.
 
-Each distinct file list and parameter set is built once with ``--binary
---timing --assert --coverage-line --coverage-user --x-initial unique``, so the
-top-level testbench is compiled once and every top-level test runs on that
-model. A run that the unit test starts from a random state gets
-``+verilator+rand+reset+2``, which randomizes the initial value of every
-variable in the build and not only those of the module that the test names. Every run writes its own ``coverage.dat``.
-The files are merged with ``verilator_coverage --write`` into
-``build/coverage/coverage.dat``, and annotated sources are written to
+Every unit test target is run except those listed in ``COVERAGE_SKIP`` of
+``dv/coverage/coverage.mk``, and so is every top-level test except those
+listed there. The list and the reason for each entry are given under
+Exclusions.
+
+Each distinct file list, top module and parameter set is built once with
+``--timing --assert --coverage-line --coverage-user --x-initial unique``, and
+every run of that model reuses it, so the top-level testbench is compiled
+once for all top-level tests. The models are started before the first run,
+half as many at a time as there are jobs, the top-level testbench first and
+then the five of the order table, so that the runs of one test do not wait
+for its models one after another. Models are compiled at ``-O1``, except that a
+generated file of 4 MB or more is compiled at ``-O0``, because the order
+table testbench's test program becomes a single function of about 150,000
+lines, which takes gcc over ten minutes at ``-O1``. A run that the unit test
+starts from a random state gets ``+verilator+rand+reset+2``, which randomizes
+the initial value of every variable in the model and not only those of the
+module that the test names. Every run writes its own data file, and the files
+are merged with ``verilator_coverage --write`` into
+``build/coverage/coverage.dat``. Annotated sources are written to
 ``build/coverage/annotated``.
 
 Verilator places a line point on each block of procedural statements and a
@@ -33,11 +46,13 @@ covered when any block that contains it was executed, and a branch when its arm
 was taken, in any instance and any build. Continuous assignments carry no
 point, so they are not part of either figure.
 
-The target fails when a model does not build, a run fails or writes no
-coverage data, or no point under ``rtl/`` was recorded. A figure below 90% is
-reported but does not fail the target. The summary is printed and kept in
-``build/coverage/summary.txt``, and the figures of every file are in
-``build/coverage/files.txt``.
+The report is made from the merged data alone. The target fails when a test
+fails under Verilator or writes no coverage data, when no line or no branch
+point under ``rtl/`` was recorded, when a folder of ``rtl/`` that holds design
+files has no data, or when the line or branch figure is below 90%. The summary is
+printed and kept in ``build/coverage/summary.txt``, the figures of every file
+are in ``build/coverage/files.txt``, and the log of every test target is in
+``build/coverage/log``.
 
 Cover points
 ------------
@@ -54,20 +69,14 @@ parser, the book's re-centering strobe and its crossing test within the
 grace.
 
 Verilator's ``get_coverage()`` returns 0, so hits are counted from the
-coverage data files. Each run writes the hit count of every cover property,
-the counts are summed over the runs, and the report in
-``build/coverage/cover.txt`` lists every point with its hits. The target
-fails when a point has no hit and is not listed with its reason in
-``dv/cover/exclusions.txt``. A name in that file with no cover property is
-reported as not measured. A top-level test listed as a known failure still
-runs, but its lines, branches and hits are left out, because a hit counts
-only when the test passes.
-
-The top-level tests run under this target are ``smoke``, ``errors``,
-``dual_loss``, ``silence``, ``port_reset``, ``core_reset``,
-``core_reset_frame``, ``line_rate``, ``backpressure``, ``reconfig``,
-``seed_switch``, ``crossed``, ``replace_window``, ``stash`` and
-``pane_expiry``, all on the reduced build.
+merged data. The report takes every property declared in a source file of
+``dv/cover`` and sums its hits over the runs, and ``build/coverage/cover.txt``
+lists every point with its hits. The target fails when a declared property
+has no data, or has no hit and is not listed with its reason in
+``dv/cover/exclusions.txt``. A point of the test plan that is listed in that
+file and has no cover property is reported as excluded and not measured. A
+test listed as a known failure still runs, but its lines, branches and hits
+are left out, because a hit counts only when the test passes.
 
 Results
 -------
@@ -118,13 +127,11 @@ The figures below were measured with ``make coverage``.
      - 2,415 of 2,429 (99.4%)
      - 1,169 of 1,180 (99.1%)
 
-Every one of the 64 cover properties was hit (the test plan lists the counts),
-and the three points in the exclusions file are not measured. The run took 20
-minutes on 8 cores that were shared with a layout run, against a goal of
-about 12 minutes on an idle machine. It was not timed on an idle machine. The
-unit test of the RAM wrappers (``make test-ram``) is not part of the run,
-because coverage is measured without the macro define, under which the
-wrappers are plain register arrays.
+Every one of the 64 cover properties was hit (the test plan lists the counts,
+and this run gave the same), and the three points in the exclusions file are
+not measured. The run took 39 minutes on 8 cores shared with other
+synthesis, layout and simulation jobs, at a load average of about 40. It was
+not timed on an idle machine.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the
@@ -133,6 +140,28 @@ figures of those folders include the ``pdir`` and ``heavy`` testbenches.
 Exclusions
 ----------
 
-No line or branch of the RTL is excluded.
+No line or branch of the RTL is excluded. An exclusion would be a line
+``rtl/<file>:<line> <reason>`` in ``dv/cover/exclusions.txt``, which takes
+the line's points out of both figures and is listed in the summary.
+
+The test targets below are not run by ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Tests
+     - Reason
+   * - ``test-model``
+     - self-test of the reference model, no RTL
+   * - ``test-ram``
+     - compiles the simulation models of the register-file macros, which are
+       not design
+   * - ``smoke_full``, ``line_rate_full``, ``throughput_full``
+     - the same source lines as their reduced twins, on the full build of the
+       testbench, the slowest model to compile
+   * - ``registers``, ``clean``, ``throughput``, ``suspect``,
+       ``resync_replay``, ``resync_loss``, ``resync_inflight``, ``apb_stress``
+     - left out to keep CI within its time
 
 Every unit testbench builds under Verilator.

@@ -23,10 +23,10 @@ FLAGS = [
     "-Wno-style",
 ]
 
-# Models are compiled at -O1, because most runs take seconds and -Os takes
-# minutes longer to compile. A model with a generated file of 4 MB or more is
-# compiled at -O0, because gcc spends over ten minutes at -O1 on the order
-# table testbench, whose test program becomes one coroutine of 150,000 lines.
+# Models are compiled at -O1, because -Os takes minutes longer. A generated
+# file of 4 MB or more is compiled at -O0, because gcc spends over ten minutes
+# at -O1 on the order table testbench, whose test program becomes one
+# coroutine of 150,000 lines, while the design's files keep -O1 for the runs.
 LARGE_SOURCE = 4 << 20
 
 # the testbench watchdogs end a hung run long before this
@@ -86,13 +86,25 @@ def build(directory, top, filelist, params, extra, threads):
         if subprocess.run(command, stdout=out, stderr=subprocess.STDOUT).returncode != 0:
             return log
 
-        sources = [name for name in os.listdir(directory) if name.endswith(".cpp")]
-        largest = max(os.path.getsize(os.path.join(directory, name)) for name in sources)
-        level = "-O0" if largest >= LARGE_SOURCE else "-O1"
-        make = ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(threads)]
-        make += [f"OPT_FAST={level}", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
-        if subprocess.run(make, stdout=out, stderr=subprocess.STDOUT).returncode != 0:
-            return log
+        binary = os.path.join(directory, "sim")
+        sources = [os.path.join(directory, name) for name in os.listdir(directory) if name.endswith((".cpp", ".h"))]
+        if os.path.exists(binary) and all(os.path.getmtime(name) < os.path.getmtime(binary) for name in sources):
+            return None
+
+        # The large files are compiled first, with the precompiled header
+        # built at -O0 as gcc requires. The header is then built again at -O1
+        # for the other files, and make is told to keep the large objects.
+        make = ["make", "-C", directory, "-f", f"V{top}.mk", "-j", str(threads), "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+        header = os.path.join(directory, f"V{top}__pch.h.fast.gch")
+        large = [os.path.basename(name)[:-4] + ".o" for name in sources
+                 if name.endswith(".cpp") and os.path.getsize(name) >= LARGE_SOURCE]
+        keep = [word for name in large for word in ("-o", name)]
+        steps = [large + ["OPT_FAST=-O0"], keep + ["OPT_FAST=-O1"]] if large else [["OPT_FAST=-O1"]]
+        for step in steps:
+            if large and os.path.exists(header):
+                os.remove(header)
+            if subprocess.run(make + step, stdout=out, stderr=subprocess.STDOUT).returncode != 0:
+                return log
     return None
 
 
