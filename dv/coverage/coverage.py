@@ -116,6 +116,8 @@ def cover_report(points, sources, exclusions):
     for name, reason in exclusions.items():
         if ":" not in name and name not in declared:
             out.append(f"{name:<32} {'-':>10}  excluded, not measured: {reason}")
+    if not declared:
+        problems.append("no cover property declared")
     hit = sum(1 for name in declared if counts[name])
     out.append(f"cover properties hit: {hit} of {len(declared)}")
     return out, problems
@@ -146,7 +148,7 @@ def main():
             print(f"KNOWN FAIL {test}, its coverage is left out, see {log}")
             shutil.rmtree(folder, ignore_errors=True)
         elif rc != "0":
-            failed.append(f"{test} failed")
+            failed.append(f"{test} failed" if rc != "none" else f"{test} did not run")
             print(f"FAIL {test}, see {log}")
             subprocess.run(["tail", "-n", "15", log])
         elif not files:
@@ -183,8 +185,6 @@ def main():
 
     # cover points of the test plan
     cover, problems = cover_report(points, args.cover_sources.split(), exclusions)
-    if not cover[1:-1]:
-        problems.append("no cover property declared")
     failed += problems
 
     with open(os.path.join(root, "summary.txt"), "w") as summary:
