@@ -346,6 +346,41 @@ and the tests after the plan was fixed.
      - The layout constraints time the ports against virtual clocks that take
        the clock tree's arrival at the registers.
      - ``make pnr PNR_TOP=<unit>``
+   * - 38
+     - At full size ``vq_pdir`` met 575 MHz by 3.4 ps before layout, and the
+       synthesis tool's own estimate after placement missed by 12 ps. The
+       path was the 29-bit sum of the window bank's running totals, built as
+       a ripple chain, and next to it the same-key select in front of the
+       pane counters' 3:2 counters.
+     - high
+     - The running totals and the pre-restart count are added by a prefix
+       adder, the counters of both sources of a word are reduced before the
+       same-key select, and the current pane is decoded a cycle early. The
+       latency stays at 7 cycles.
+     - ``make synth-vq_pdir``, ``make synth-vq_window_bank``,
+       ``make synth-vq_sketch``; ``test-window``, ``test-pdir``,
+       ``test-sketch``, ``make formal``
+   * - 39
+     - The specification bounded no relocation wait. Adds into the stash,
+       each cancelled just before its relocation turn, put every idle slot on
+       a candidate that had just gone. The pick did not move on, and the last
+       stash entry waited 198 idle slots, as long as the stream lasted.
+     - medium
+     - Every relocation turn moves the pick past its candidate. The
+       specification bounds the wait at 128 idle slots and one relocation at
+       13 steps, and a checker in the order table asserts both.
+     - ``test-order`` (starve), the bound monitor in
+       ``test-top-throughput`` and ``test-top-throughput_full``,
+       ``make formal`` (from the filled start)
+   * - 40
+     - The relocation run of the order-table pipeline model explored
+       2,391,002 states in 379 s, past the five-minute limit of a protocol
+       model.
+     - low
+     - Adds of quantity 1, a stash of one entry in the run with generations,
+       and fields that no later stage reads left undefined: 442,819 and
+       616,682 states, 77 s and 75 s.
+     - ``make model``
 
 Spoofing and layering detection
 -------------------------------
