@@ -1,0 +1,231 @@
+module vq_pattern_check
+  import vq_pkg::*, vq_cfg_pkg::*;
+#(
+    parameter int unsigned ALIGN   = PDIR_LATENCY + SKETCH_LATENCY,
+    parameter int unsigned CLOCK_W = 64
+) (
+    input logic           clk_i,
+    input logic           rst_ni,
+    input vq_cfg_t        cfg_pending_i,
+    input logic           cfg_load_i,
+    input vq_slot_t       slot_i,
+    input vq_pat_result_t result_i,
+    input vq_tbl_resp_t   tbl_resp_i,
+    input logic           eviction_i,
+
+    output logic [31:0] ref_evictions_o,
+    output logic [31:0] dut_evictions_o,
+    output logic [31:0] trades_o,
+    output logic [31:0] pulls_o,
+    output logic [31:0] spoofs_o,
+    output logic [31:0] layers_o,
+    output logic [31:0] reads_o,
+    output logic [31:0] open_reads_o,
+    output logic [31:0] pending_reads_o
+);
+
+  localparam int unsigned DEPTH = ALIGN + 1;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+
+  vq_pat_result_t expected;
+  vq_tbl_resp_t   expected_resp;
+  logic           eviction;
+  logic           trade;
+  logic           withdrawn;
+
+  vq_pattern_ref #(
+      .CLOCK_W(CLOCK_W)
+  ) u_ref (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cfg_pending_i(cfg_pending_i),
+      .cfg_load_i   (cfg_load_i),
+      .slot_i       (slot_i),
+      .result_o     (expected),
+      .tbl_resp_o   (expected_resp),
+      .eviction_o   (eviction),
+      .trade_o      (trade),
+      .withdrawn_o  (withdrawn)
+  );
+
+  // expected results, delayed to the cycle the tracker gives them
+  vq_pat_result_t [ALIGN-1:0] line_q;
+  logic           [ALIGN-1:0] line_valid_q;
+  logic           [ALIGN-1:0] line_eviction_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q          <= '0;
+      line_valid_q    <= '0;
+      line_eviction_q <= '0;
+    end else begin
+      line_q          <= {line_q[ALIGN-2:0], expected};
+      line_valid_q    <= {line_valid_q[ALIGN-2:0], 1'b1};
+      line_eviction_q <= {line_eviction_q[ALIGN-2:0], eviction};
+    end
+  end
+
+  // expected table responses in order, each due within ALIGN cycles
+  logic [TBL_DATA_W-1:0] resp_data_q [DEPTH];
+  logic [          31:0] resp_time_q [DEPTH];
+  logic [     PTR_W-1:0] head_q;
+  logic [     PTR_W-1:0] tail_q;
+  logic [     PTR_W:0]   count_q;
+  logic [          31:0] cycle_q;
+  logic                  pop;
+
+  assign pop = tbl_resp_i.valid && (count_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < DEPTH; i++) begin
+        resp_data_q[i] <= '0;
+        resp_time_q[i] <= '0;
+      end
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
+      cycle_q <= '0;
+    end else begin
+      cycle_q <= cycle_q + 32'd1;
+      if (expected_resp.valid) begin
+        resp_data_q[tail_q] <= expected_resp.data;
+        resp_time_q[tail_q] <= cycle_q;
+        tail_q <= (32'(tail_q) == DEPTH - 1) ? '0 : tail_q + PTR_W'(1);
+      end
+      if (pop) begin
+        head_q <= (32'(head_q) == DEPTH - 1) ? '0 : head_q + PTR_W'(1);
+      end
+      count_q <= count_q + (PTR_W + 1)'(expected_resp.valid) - (PTR_W + 1)'(pop);
+    end
+  end
+
+  // event counts, of the reference and of the tracker
+  logic [31:0] ref_evictions_q;
+  logic [31:0] aligned_evictions_q;
+  logic [31:0] dut_evictions_q;
+  logic [31:0] trades_q;
+  logic [31:0] pulls_q;
+  logic [31:0] spoofs_q;
+  logic [31:0] layers_q;
+  logic [31:0] reads_q;
+  logic [31:0] open_reads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_evictions_q     <= '0;
+      aligned_evictions_q <= '0;
+      dut_evictions_q     <= '0;
+      trades_q            <= '0;
+      pulls_q             <= '0;
+      spoofs_q            <= '0;
+      layers_q            <= '0;
+      reads_q             <= '0;
+      open_reads_q        <= '0;
+    end else begin
+      ref_evictions_q     <= ref_evictions_q + 32'(eviction);
+      aligned_evictions_q <= aligned_evictions_q + 32'(line_eviction_q[ALIGN-1]);
+      dut_evictions_q     <= dut_evictions_q + 32'(eviction_i);
+      trades_q            <= trades_q + 32'(trade);
+      pulls_q             <= pulls_q + 32'(withdrawn);
+      spoofs_q            <= spoofs_q + 32'(expected.raised[0]);
+      layers_q            <= layers_q + 32'(expected.raised[1]);
+      reads_q             <= reads_q + 32'(expected_resp.valid);
+      open_reads_q        <= open_reads_q + 32'(expected_resp.data[0]);
+    end
+  end
+
+  assign ref_evictions_o = ref_evictions_q;
+  assign dut_evictions_o = dut_evictions_q;
+  assign trades_o        = trades_q;
+  assign pulls_o         = pulls_q;
+  assign spoofs_o        = spoofs_q;
+  assign layers_o        = layers_q;
+  assign reads_o         = reads_q;
+  assign open_reads_o    = open_reads_q;
+  assign pending_reads_o = 32'(count_q);
+
+  // properties
+  logic result_ok;
+  logic resp_ok;
+  logic resp_due_ok;
+  logic eviction_ok;
+
+  assign result_ok = line_valid_q[ALIGN-1] ? (result_i == line_q[ALIGN-1]) :
+      ((result_i.kind == SLOT_EMPTY) && (result_i.raised == '0));
+  assign resp_ok = !tbl_resp_i.valid || ((count_q != '0) && (tbl_resp_i.data == resp_data_q[head_q]));
+  assign resp_due_ok = (count_q == '0) || ((cycle_q - resp_time_q[head_q]) <= ALIGN);
+
+  // evictions of the reference not yet pulsed by the tracker, which must
+  // never go below zero nor exceed those of the last ALIGN slots; a small
+  // difference keeps the 32-bit counts out of the proof
+  logic signed [PTR_W+1:0] unmatched_q;
+  logic        [  PTR_W:0] recent;
+
+  always_comb begin
+    recent = '0;
+    for (int i = 0; i < ALIGN; i++) recent += (PTR_W + 1)'(line_eviction_q[i]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unmatched_q <= '0;
+    end else begin
+      unmatched_q <= unmatched_q + (PTR_W + 2)'(eviction) - (PTR_W + 2)'(eviction_i);
+    end
+  end
+
+  assign eviction_ok = (unmatched_q >= 0) && (unmatched_q <= $signed({1'b0, recent}));
+
+`ifdef FORMAL
+  a_result : assert property (@(posedge clk_i) !rst_ni || result_ok);
+  a_resp : assert property (@(posedge clk_i) !rst_ni || resp_ok);
+  a_resp_due : assert property (@(posedge clk_i) !rst_ni || resp_due_ok);
+  a_eviction : assert property (@(posedge clk_i) !rst_ni || eviction_ok);
+`else
+  int unsigned failures = 0;
+  vq_pat_result_t want;
+
+  assign want = line_q[ALIGN-1];
+
+  a_result :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_ok)
+  else begin
+    failures++;
+    $error(
+        "%m: result differs: kind %0d index %0d raised %b side %0d traded %0d pulled %0d orders %0d levels %0d map %h since %0d, expected kind %0d index %0d raised %b side %0d traded %0d pulled %0d orders %0d levels %0d map %h since %0d",
+        $sampled(result_i.kind), $sampled(result_i.index), $sampled(result_i.raised),
+        $sampled(result_i.trade_side), $sampled(result_i.traded), $sampled(result_i.pulled),
+        $sampled(result_i.orders), $sampled(result_i.levels), $sampled(result_i.level_map),
+        $sampled(result_i.since_trade), $sampled(want.kind), $sampled(want.index),
+        $sampled(want.raised), $sampled(want.trade_side), $sampled(want.traded),
+        $sampled(want.pulled), $sampled(want.orders), $sampled(want.levels),
+        $sampled(want.level_map), $sampled(want.since_trade));
+  end
+
+  a_resp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_ok)
+  else begin
+    failures++;
+    $error("%m: table response %h, expected %h (%0d pending)", $sampled(tbl_resp_i.data),
+           $sampled(resp_data_q[head_q]), $sampled(count_q));
+  end
+
+  a_resp_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resp_due_ok)
+  else begin
+    failures++;
+    $error("%m: table response missing %0d cycles after its read",
+           $sampled(cycle_q - resp_time_q[head_q]));
+  end
+
+  a_eviction :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) eviction_ok)
+  else begin
+    failures++;
+    $error("%m: %0d eviction pulses, expected %0d to %0d", $sampled(dut_evictions_q),
+           $sampled(aligned_evictions_q), $sampled(ref_evictions_q));
+  end
+`endif
+
+endmodule

@@ -1,0 +1,359 @@
+module vq_pattern_ref
+  import vq_pkg::*, vq_cfg_pkg::*;
+#(
+    parameter int unsigned CLOCK_W = 64
+) (
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  vq_cfg_t        cfg_pending_i,
+    input  logic           cfg_load_i,
+    input  vq_slot_t       slot_i,
+    output vq_pat_result_t result_o,
+    output vq_tbl_resp_t   tbl_resp_o,
+    output logic           eviction_o,
+    output logic           trade_o,
+    output logic           withdrawn_o
+);
+
+  localparam logic [CLOCK_W-1:0] STEP_LIMIT = CLOCK_W'(64'd1 << 30);
+
+  // episodes are kept with exact times, and a closed episode is cleared
+  // outright, so no generation or clock ever wraps in the reference
+  typedef struct packed {
+    logic               opened;
+    logic [CLOCK_W-1:0] start;
+    logic [CLOCK_W-1:0] last;
+    logic [CLOCK_W-1:0] deadline;
+    logic [GEN_W-1:0]   generation;
+    logic [QTY_W-1:0]   traded;
+    logic [QTY_W-1:0]   pulled;
+    logic [15:0]        orders;
+    logic [31:0]        level_map;
+    logic [1:0]         fired;
+  } episode_t;
+
+  typedef struct packed {
+    logic [15:0]   participant;
+    logic [15:0]   symbol;
+    episode_t [1:0] episode;
+  } way_t;
+
+  typedef way_t [PAT_WAYS-1:0] set_t;
+
+  function automatic logic episode_open(input episode_t e, input logic [CLOCK_W-1:0] now);
+    return e.opened && (now <= e.deadline);
+  endfunction
+
+  function automatic logic [PAT_SET_W-1:0] set_of(input logic [15:0] participant,
+                                                  input logic [15:0] symbol);
+    logic [31:0] product;
+    product = {participant, symbol} * 32'hCC9E_2D51;
+    return product[31-:PAT_SET_W];
+  endfunction
+
+  function automatic logic [5:0] bits_set(input logic [31:0] map);
+    logic [5:0] count;
+    count = '0;
+    for (int i = 0; i < 32; i++) count += 6'(map[i]);
+    return count;
+  endfunction
+
+  function automatic logic [QTY_W-1:0] add_sat(input logic [QTY_W-1:0] a, input logic [QTY_W-1:0] b);
+    logic [QTY_W:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[QTY_W] ? '1 : sum[QTY_W-1:0];
+  endfunction
+
+  // active configuration
+  typedef struct packed {
+    logic [1:0]              enable;
+    logic [31:0]             spoof_min;
+    logic [15:0]             spoof_num;
+    logic [15:0]             spoof_den;
+    logic [5:0]              layer_levels;
+    logic [31:0]             layer_min;
+    logic [4:0]              layer_ticks;
+    logic [PAT_WINDOW_W-1:0] pattern_ns;
+  } settings_t;
+
+  function automatic settings_t settings_of(input vq_cfg_t cfg);
+    settings_t s;
+    s.enable       = cfg.class_enable[CLASS_LAYER:CLASS_SPOOF];
+    s.spoof_min    = cfg.spoof_min;
+    s.spoof_num    = cfg.spoof_num;
+    s.spoof_den    = cfg.spoof_den;
+    s.layer_levels = cfg.layer_levels;
+    s.layer_min    = cfg.layer_min;
+    s.layer_ticks  = cfg.layer_ticks;
+    s.pattern_ns   = cfg.pattern_ns;
+    return s;
+  endfunction
+
+  settings_t active_q;
+  settings_t settings;
+
+  assign settings = slot_i.epoch ? settings_of(cfg_pending_i) : active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= '0;
+    end else if (cfg_load_i || slot_i.epoch) begin
+      active_q <= settings_of(cfg_pending_i);
+    end
+  end
+
+  // tracker clock
+  logic [TIME_W-1:0]  stream_q;
+  logic [CLOCK_W-1:0] clock_q;
+  logic [TIME_W-1:0]  stream_step;
+  logic [CLOCK_W-1:0] now;
+
+  assign stream_step = slot_i.stream_time - stream_q;
+  assign now = (slot_i.stream_time <= stream_q) ? clock_q :
+      (stream_step >= TIME_W'(STEP_LIMIT)) ? clock_q + STEP_LIMIT : clock_q + CLOCK_W'(stream_step);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stream_q <= '0;
+      clock_q  <= '0;
+    end else if (slot_i.stream_time > stream_q) begin
+      stream_q <= slot_i.stream_time;
+      clock_q  <= now;
+    end
+  end
+
+  // slot classes
+  logic tracked;
+  logic trade;
+  logic pull;
+  logic table_read;
+  logic resync;
+
+  assign tracked = (slot_i.kind == SLOT_EVENT) && (slot_i.cause == CAUSE_NONE) &&
+                   (slot_i.msg.msg_type inside {MSG_ADD, MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE,
+                                                MSG_EXECUTE}) &&
+                   !slot_i.suspect && !slot_i.quarantined;
+  assign trade = tracked && (slot_i.msg.msg_type == MSG_EXECUTE);
+  assign pull = tracked && (slot_i.msg.msg_type inside {MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE});
+  assign table_read = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_TABLE_READ) &&
+                      (slot_i.cmd.table_id == TBL_PATTERN);
+  assign resync = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_SYMBOL_RESYNC) &&
+                  (slot_i.cmd.index < SYMBOLS);
+
+  // pair table and symbol generations
+  set_t             table_q      [PAT_SETS];
+  logic [GEN_W-1:0] generation_q [ SYMBOLS];
+
+  logic [PAT_SET_W-1:0] set_index;
+  set_t                 set_read;
+  set_t                 set_next;
+  logic                 set_write;
+
+  assign set_index = set_of(slot_i.msg.participant, slot_i.msg.symbol);
+  assign set_read  = table_q[set_index];
+
+  // one event at a time
+  always_comb begin
+    logic     [PAT_WAYS-1:0] held;
+    logic     [PAT_WAYS-1:0] busy;
+    logic     [ CLOCK_W-1:0] way_deadline [PAT_WAYS];
+    logic                    found;
+    logic                    any_free;
+    int unsigned             way;
+    logic                    trade_side;
+    episode_t                e;
+    logic                    best_valid;
+    logic     [ PRICE_W-1:0] best;
+    logic                    old_within;
+    logic                    new_within;
+    logic     [   QTY_W-1:0] withdrawn;
+    logic     [        47:0] pulled_scaled;
+    logic     [        47:0] traded_scaled;
+    logic     [         1:0] pass;
+    logic     [PRICE_W+1:0] reach;
+
+    set_next = set_read;
+    set_write = 1'b0;
+    eviction_o = 1'b0;
+    withdrawn_o = 1'b0;
+    result_o = '0;
+    result_o.kind = slot_i.kind;
+    result_o.port = slot_i.port;
+    result_o.index = slot_i.index;
+
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      busy[w] = episode_open(set_read[w].episode[0], now) || episode_open(set_read[w].episode[1], now);
+      held[w] = busy[w] && (set_read[w].participant == slot_i.msg.participant) &&
+                (set_read[w].symbol == slot_i.msg.symbol);
+      way_deadline[w] = '0;
+      for (int side = 0; side < 2; side++) begin
+        if (episode_open(set_read[w].episode[side], now) &&
+            (set_read[w].episode[side].deadline > way_deadline[w])) begin
+          way_deadline[w] = set_read[w].episode[side].deadline;
+        end
+      end
+    end
+
+    found = 1'b0;
+    way = 0;
+    for (int w = PAT_WAYS - 1; w >= 0; w--) begin
+      if (held[w]) begin
+        found = 1'b1;
+        way = w;
+      end
+    end
+
+    // trade
+    if (trade) begin
+      trade_side = slot_i.msg.side;
+      if (!found) begin
+        any_free = 1'b0;
+        for (int w = PAT_WAYS - 1; w >= 0; w--) begin
+          if (!busy[w]) begin
+            any_free = 1'b1;
+            way = w;
+          end
+        end
+        if (!any_free) begin
+          way = 0;
+          for (int w = 1; w < PAT_WAYS; w++) begin
+            if (way_deadline[w] < way_deadline[way]) way = w;
+          end
+          eviction_o = 1'b1;
+        end
+        set_next[way] = '0;
+        set_next[way].participant = slot_i.msg.participant;
+        set_next[way].symbol = slot_i.msg.symbol;
+      end
+      e = set_next[way].episode[trade_side];
+      if (episode_open(e, now) && ((now - e.start) <= CLOCK_W'(settings.pattern_ns))) begin
+        e.traded = add_sat(e.traded, slot_i.msg.qty);
+        e.last = now;
+        e.deadline = now + CLOCK_W'(settings.pattern_ns);
+      end else begin
+        e = '0;
+        e.opened = 1'b1;
+        e.start = now;
+        e.last = now;
+        e.deadline = now + CLOCK_W'(settings.pattern_ns);
+        e.generation = generation_q[slot_i.msg.symbol[SYMBOL_W-1:0]];
+        e.traded = slot_i.msg.qty;
+      end
+      set_next[way].episode[trade_side] = e;
+      set_write = 1'b1;
+    end
+
+    // pull against the episode of the other side
+    if (pull && found) begin
+      trade_side = !slot_i.msg.side;
+      e = set_read[way].episode[trade_side];
+      if (episode_open(e, now)) begin
+        best_valid = (slot_i.msg.side == SIDE_BID) ? slot_i.bbo_before.bid_valid :
+            slot_i.bbo_before.ask_valid;
+        best = (slot_i.msg.side == SIDE_BID) ? slot_i.bbo_before.bid : slot_i.bbo_before.ask;
+        if (slot_i.msg.side == SIDE_BID) begin
+          reach = {2'b00, slot_i.ot.price} + (PRICE_W + 2)'(settings.layer_ticks);
+          old_within = best_valid && (reach >= {2'b00, best});
+          reach = {2'b00, slot_i.msg.price} + (PRICE_W + 2)'(settings.layer_ticks);
+          new_within = best_valid && (reach >= {2'b00, best});
+        end else begin
+          reach = {2'b00, best} + (PRICE_W + 2)'(settings.layer_ticks);
+          old_within = best_valid && ({2'b00, slot_i.ot.price} <= reach);
+          new_within = best_valid && ({2'b00, slot_i.msg.price} <= reach);
+        end
+        withdrawn = '0;
+        if (old_within) begin
+          case (slot_i.msg.msg_type)
+            MSG_CANCEL: withdrawn = slot_i.ot.qty_before;
+            MSG_PARTIAL: withdrawn = slot_i.msg.qty;
+            default: begin
+              if (!new_within) begin
+                withdrawn = slot_i.ot.qty_before;
+              end else if (slot_i.ot.qty_before > slot_i.msg.qty) begin
+                withdrawn = slot_i.ot.qty_before - slot_i.msg.qty;
+              end
+            end
+          endcase
+        end
+        if (withdrawn != '0) begin
+          withdrawn_o = 1'b1;
+          e.pulled = add_sat(e.pulled, withdrawn);
+          e.orders = (e.orders == 16'hFFFF) ? e.orders : e.orders + 16'd1;
+          e.level_map[slot_i.ot.price[4:0]] = 1'b1;
+          pulled_scaled = 48'(e.pulled) * 48'(settings.spoof_den);
+          traded_scaled = 48'(e.traded) * 48'(settings.spoof_num);
+          pass[0] = settings.enable[0] && !e.fired[0] && (e.pulled >= settings.spoof_min) &&
+                    (pulled_scaled > traded_scaled);
+          pass[1] = settings.enable[1] && !e.fired[1] &&
+                    (bits_set(e.level_map) >= settings.layer_levels) &&
+                    (e.pulled >= settings.layer_min);
+          e.fired = e.fired | pass;
+          set_next[way].episode[trade_side] = e;
+          set_write = 1'b1;
+          if (pass != '0) begin
+            result_o.raised = pass;
+            result_o.trade_side = vq_side_e'(trade_side);
+            result_o.traded = e.traded;
+            result_o.pulled = e.pulled;
+            result_o.orders = e.orders;
+            result_o.levels = bits_set(e.level_map);
+            result_o.level_map = e.level_map;
+            result_o.since_trade = 32'(now - e.last);
+          end
+        end
+      end
+    end
+  end
+
+  assign trade_o = trade;
+
+  // pattern table read
+  always_comb begin
+    episode_t e;
+    way_t     held_way;
+    tbl_resp_o = '0;
+    if (table_read) begin
+      tbl_resp_o.valid = 1'b1;
+      if (slot_i.cmd.index < PAT_SETS) begin
+        held_way = table_q[slot_i.cmd.index[PAT_SET_W-1:0]][slot_i.cmd.data[1:0]];
+        e = held_way.episode[slot_i.cmd.data[8]];
+        if (episode_open(e, now)) begin
+          tbl_resp_o.data[0] = 1'b1;
+          tbl_resp_o.data[2:1] = e.fired;
+          tbl_resp_o.data[7:4] = e.generation;
+          tbl_resp_o.data[31:16] = held_way.participant;
+          tbl_resp_o.data[47:32] = held_way.symbol;
+          tbl_resp_o.data[95:64] = e.traded;
+          tbl_resp_o.data[127:96] = e.pulled;
+          tbl_resp_o.data[143:128] = e.orders;
+          tbl_resp_o.data[191:160] = e.level_map;
+          tbl_resp_o.data[223:192] = 32'(now - e.start);
+          tbl_resp_o.data[255:224] = 32'(e.deadline - now);
+        end
+      end
+    end
+  end
+
+  // a symbol resynchronization closes every episode of its symbol
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < PAT_SETS; s++) table_q[s] <= '0;
+      for (int s = 0; s < SYMBOLS; s++) generation_q[s] <= '0;
+    end else begin
+      if (set_write) table_q[set_index] <= set_next;
+      if (resync) begin
+        generation_q[slot_i.cmd.index[SYMBOL_W-1:0]] <=
+            generation_q[slot_i.cmd.index[SYMBOL_W-1:0]] + GEN_W'(1);
+        for (int s = 0; s < PAT_SETS; s++) begin
+          for (int w = 0; w < PAT_WAYS; w++) begin
+            if (table_q[s][w].symbol == 16'(slot_i.cmd.index)) begin
+              table_q[s][w].episode[0].opened <= 1'b0;
+              table_q[s][w].episode[1].opened <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
