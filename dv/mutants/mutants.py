@@ -37,6 +37,7 @@ UNIT_TESTS = {
     "sketch": "test-sketch",
     "alert": "test-alert",
     "csr": "test-csr",
+    "pattern": "test-pattern",
 }
 PREFIX_TESTS = {
     "rtl/window/vq_pdir.sv": "test-pdir",
@@ -211,7 +212,7 @@ def run_one(row, workdir):
     copy = os.path.join(workdir, f"m{row['id']}")
     if os.path.exists(copy):
         shutil.rmtree(copy)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", "build-*", ".git"))
     target = os.path.join(copy, row["file"])
     applied = apply_row(target, row)
     if applied is None:
