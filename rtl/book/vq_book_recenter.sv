@@ -26,6 +26,8 @@ module vq_book_recenter
   logic [BURST_W-1:0] burst_q;
   logic [BURST_W-1:0] burst_d;
   logic waiting_q;
+  logic [FLAG_GROUP_W-1:0] group_q;
+  logic [FLAG_GROUP_W-1:0] group_d;
 
   // A plan is stale once a younger operation has touched its side. Only registered tags
   // are looked at: the slot entering now is seen one cycle later, before any step can
@@ -55,23 +57,41 @@ module vq_book_recenter
   assign yield = (burst_q == '1) && waiting_q;
 
   // waiting requests, one group of flags a cycle
-  logic [FLAG_GROUP_W-1:0] group_flags;
+  //
+  // group_q holds the flags of the group at walk_q. It is formed a cycle ahead for the
+  // group kept and for the next group, and the walk only chooses between them, to keep
+  // the 64:1 select of flags_q off the path into the engine's decision.
   logic [FLAG_IDX_W-1:0] group_first;
+  logic [FLAG_GROUP_W-1:0] first_bit;
+  logic [FLAG_GROUP_W-1:0] plan_bit;
+  logic [FLAG_GROUP_W-1:0] group_ahead;
+  logic plan_in_group;
+  logic plan_in_ahead;
   logic [ROW_W-1:0] walk_row;
-
-  assign group_flags = flags_q[FLAG_GROUP_W*walk_q+:FLAG_GROUP_W];
 
   always_comb begin
     group_first = '0;
     for (int i = FLAG_GROUP_W - 1; i >= 0; i--) begin
-      if (group_flags[i]) group_first = FLAG_IDX_W'(i);
+      if (group_q[i]) group_first = FLAG_IDX_W'(i);
     end
   end
 
+  assign first_bit = FLAG_GROUP_W'(1) << group_first;
+  assign plan_bit  = FLAG_GROUP_W'(1) << plan_row[FLAG_IDX_W-1:0];
+
   if (FLAG_GROUPS > 1) begin : g_walk_row
+    logic [FLAG_SEL_W-1:0] walk_next;
+
+    assign walk_next = walk_q + FLAG_SEL_W'(1);
     assign walk_row = {walk_q, group_first};
+    assign plan_in_group = plan_row[ROW_W-1:FLAG_IDX_W] == walk_q;
+    assign plan_in_ahead = plan_row[ROW_W-1:FLAG_IDX_W] == walk_next;
+    assign group_ahead = flags_q[FLAG_GROUP_W*walk_next+:FLAG_GROUP_W];
   end else begin : g_walk_one
     assign walk_row = ROW_W'(group_first);
+    assign plan_in_group = 1'b1;
+    assign plan_in_ahead = 1'b0;
+    assign group_ahead = '0;
   end
 
   // hold from a plan
@@ -89,7 +109,7 @@ module vq_book_recenter
     plan_hold.anchor_one = plan_i.anchor_one;
     plan_hold.tick_multi = plan_i.tick_multi;
     plan_hold.tick_one = plan_i.tick_one;
-    probe_hold = '0;
+    probe_hold = plan_hold;
     probe_hold.probe = 1'b1;
     probe_hold.symbol = walk_row[ROW_W-1:1];
     probe_hold.side = vq_side_e'(walk_row[0]);
@@ -104,32 +124,40 @@ module vq_book_recenter
   assign hold_stale = hold_q.stale || hold_touched;
   assign inject_o = (mode_q == ENGINE_HOLD) && enable_i && idle_i && !hold_cleared;
 
+  logic row_set;
+  logic row_clear;
+  logic probe_take;
+  logic walk_on;
+
   always_comb begin
     mode_d  = mode_q;
     hold_d  = hold_q;
-    flags_d = flags_q;
     walk_d  = walk_q;
     burst_d = burst_q;
+    row_clear = 1'b0;
+    probe_take = 1'b0;
+    walk_on = 1'b0;
 
     // event plans that the engine cannot take now wait as flags. The side the engine
     // works on needs none, because its next plan sees the event.
-    if (plan_i.valid && !plan_i.engine && plan_i.need && !plan_i.blocked && !plan_own) begin
-      flags_d[plan_row] = 1'b1;
-    end
+    row_set = plan_i.valid && !plan_i.engine && plan_i.need && !plan_i.blocked && !plan_own;
 
     unique case (mode_q)
       ENGINE_FREE: begin
+        // A free engine loads the plan's fields on every cycle, so only the symbol, side
+        // and probe bit wait on the scan. A probe reads none of the others.
         burst_d = '0;
+        hold_d  = plan_hold;
         if (plan_i.valid && !plan_i.engine && plan_take) begin
           mode_d = ENGINE_HOLD;
-          hold_d = plan_hold;
-          flags_d[plan_row] = 1'b0;
-        end else if (enable_i && (group_flags != '0)) begin
+          row_clear = 1'b1;
+        end else if (enable_i && (group_q != '0)) begin
           mode_d = ENGINE_HOLD;
           hold_d = probe_hold;
-          flags_d[walk_row] = 1'b0;
+          probe_take = 1'b1;
         end else begin
           walk_d = (FLAG_GROUPS > 1) ? walk_q + FLAG_SEL_W'(1) : '0;
+          walk_on = 1'b1;
         end
       end
       ENGINE_HOLD: begin
@@ -143,8 +171,8 @@ module vq_book_recenter
       ENGINE_FLIGHT: begin
         if (plan_i.valid && plan_i.engine) begin
           if (plan_take && yield) begin
-            mode_d = ENGINE_FREE;
-            flags_d[plan_row] = 1'b1;
+            mode_d  = ENGINE_FREE;
+            row_set = 1'b1;
           end else if (plan_take) begin
             mode_d  = ENGINE_HOLD;
             hold_d  = plan_hold;
@@ -156,6 +184,23 @@ module vq_book_recenter
       end
       default: mode_d = ENGINE_FREE;
     endcase
+
+    // flag edits, a clear after a set of the same row
+    flags_d = flags_q;
+    if (row_set) flags_d[plan_row] = 1'b1;
+    if (row_clear) flags_d[plan_row] = 1'b0;
+    if (probe_take) flags_d[walk_row] = 1'b0;
+
+    // same edits on the group at the next walk
+    if (walk_on && (FLAG_GROUPS > 1)) begin
+      group_d = group_ahead;
+      if (row_set && plan_in_ahead) group_d |= plan_bit;
+    end else begin
+      group_d = group_q;
+      if (row_set && plan_in_group) group_d |= plan_bit;
+      if (row_clear && plan_in_group) group_d &= ~plan_bit;
+      if (probe_take) group_d &= ~first_bit;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -166,6 +211,7 @@ module vq_book_recenter
       walk_q <= '0;
       burst_q <= '0;
       waiting_q <= 1'b0;
+      group_q <= '0;
     end else begin
       mode_q <= mode_d;
       hold_q <= hold_d;
@@ -173,6 +219,7 @@ module vq_book_recenter
       walk_q <= walk_d;
       burst_q <= burst_d;
       waiting_q <= |flags_q;
+      group_q <= group_d;
     end
   end
 
@@ -197,6 +244,8 @@ module vq_book_recenter
   `VQ_ASSERT(a_engine_alone, clk_i, rst_ni,
              (plan_i.valid && plan_i.engine) |-> (mode_q == ENGINE_FLIGHT))
   `VQ_ASSERT(a_inject_idle, clk_i, rst_ni, inject_o |-> idle_i)
+  `VQ_ASSERT(a_group_current, clk_i, rst_ni,
+             group_q == flags_q[FLAG_GROUP_W*walk_q+:FLAG_GROUP_W])
   `VQ_ASSERT_KNOWN(a_mode_known, clk_i, rst_ni, mode_q)
 
 endmodule
