@@ -111,27 +111,27 @@ so a slot that enters the book is seen by the engine one cycle later, before
 a step can follow it.
 
 Synthesis of the unit alone at full size (``make synth-vq_book``) gives
-389,072 cells, 25,335 registers and 1,271,455 um2 with 5,328 macros. The
-period is not met before layout. The worst setup slack at the slow corner is
--74.2 ps, on a register-to-register path, and 30 endpoints miss it by 616 ps
-in all:
+388,703 cells, 25,367 registers and 1,271,382 um2 with 5,328 macros. The
+period is met before layout with 74.3 ps of setup slack at the slow corner and
+no failing endpoint. The paths with the least slack are all register to
+register:
 
 =================================================================  ==========
 Path                                                               Slack (ps)
 =================================================================  ==========
-execute loop, a far aggregate of the latest result through its     -74.2
+time since the crossing, from the early merge select               74.3
+execute loop, from the operation register to the result register   82.7
+time since the crossing, from the previous operation's time        82.7
+execute loop, a far aggregate of the latest result through its     94.1
 sum and the row edit back to the result register
-execute loop, from the forwarding select                           -50.5
-suspect flag of the slot, through the flag forwarded from the     -29.1
-write stage
-time since the crossing, from the early merge select               -21.4
-time since the crossing, from the previous operation's time        -17.4
+execute loop, from the forwarding select                           96.0
 =================================================================  ==========
 
-The synthesis tool's own estimate after layout meets the period with 26 ps to
-spare, which does not count as meeting it. No path from the unit's inputs
-misses. Before the changes above, and with 2,664 macros from an earlier RAM
-mapping, the unit missed by 115.3 ps with 26,110 ps in all.
+The synthesis tool's own estimate after layout meets the period with 43 ps to
+spare. No path of the re-centering engine is among the 200 worst endpoints,
+the last of which has 187.8 ps. With the scan selecting its group straight
+from the 2,048 flags, the same target missed by 88.0 ps from the walk position
+through the probe decision to the hold register.
 
 Operations
 ----------
@@ -204,10 +204,14 @@ one tick only and checks the anchor and the room in the overflow row in the
 execute stage. The engine works on one side at a time. A side that asks for
 re-centering while the engine is busy with another side is remembered in a
 flag, and the flags are scanned 32 at a time, one group a cycle, when the
-engine is free. An operation on the side that the engine holds sets no flag,
-because the engine's next plan already sees it. After 16 steps in a row on
-one side the engine leaves it for any waiting side and flags it again. A step
-takes at least 8 cycles from plan to plan.
+engine is free. The group under the scan is kept in a register of its own,
+formed a cycle ahead for the group kept and for the next group, so the engine
+decides from that register and not through a select of all 2,048 flags. A
+free engine loads the plan's step fields on every cycle, and only the symbol,
+side and probe bit wait on the scan. An operation on the side that the engine
+holds sets no flag, because the engine's next plan already sees it. After 16
+steps in a row on one side the engine leaves it for any waiting side and flags
+it again. A step takes at least 8 cycles from plan to plan.
 
 A move takes at most 65 steps: each step but the last ends where a level
 leaves or enters the window, at most 32 levels enter, and no more than 32
