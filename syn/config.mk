@@ -13,9 +13,13 @@ export ADDITIONAL_LEFS = $(foreach macro,$(VQ_MACROS),$(PLATFORM_DIR)/lef/$(macr
 export ADDITIONAL_LIBS = $(foreach macro,$(VQ_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 
-# slow corner for optimization, both for sign-off
+# Slow corner for optimization, both for sign-off. The flow's CORNERS stays
+# unset, because it would put both corners under one set of constraints and
+# give each port clock one latency for both. The stages read CORNER's
+# libraries, and from the clock tree on the layout hook adds one mode a
+# corner from VQ_CORNERS, with that corner's libraries and tree latency.
 export CORNER = WC
-export CORNERS = WC BC
+export VQ_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
