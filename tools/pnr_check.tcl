@@ -1,5 +1,5 @@
 # laypnr -exit tools/pnr_check.tcl, with the environment of pnr_check in
-# tools.mk: the routed design of the flow is checked at both corners, and
+# tools.mk: the routed design of the flow is checked at every corner, and
 # OUT/signoff.txt gets a figure a line. Any failing figure ends with exit 1.
 set results $::env(VQ_RESULTS)
 set out $::env(VQ_OUT)
@@ -8,22 +8,22 @@ file mkdir $out
 foreach lef $::env(VQ_LEFS) {
   read_lef $lef
 }
-define_corners WC BC
-foreach lib $::env(VQ_WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(VQ_BC_LIBS) {
-  read_liberty -corner BC $lib
+set ::env(LIB_FILES) $::env(WC_LIB_FILES)
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
 }
 read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
+
+# each corner in its own mode, with its own tree latency on the port clocks
+source [file join [file dirname [info script]] pnr_align.tcl]
 read_spef $results/6_final.spef
 
 set figures {}
 set failures {}
 
-# timing at both corners
-foreach corner {WC BC} {
+# timing at every corner
+foreach corner $::env(VQ_CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
   lappend figures [format "setup_%s %.1f" $corner $setup] [format "hold_%s %.1f" $corner $hold]
@@ -36,6 +36,31 @@ foreach corner {WC BC} {
   report_checks -path_delay max -corner $corner -group_path_count 5 -digits 1 > $out/setup_$corner.txt
   report_checks -path_delay min -corner $corner -group_path_count 5 -digits 1 > $out/hold_$corner.txt
 }
+
+# latencies that the port clocks took at each corner, from the written modes
+foreach corner $::env(VQ_CORNERS) {
+  write_sdc -mode $corner -no_timestamp $out/final_$corner.sdc
+  set channel [open $out/final_$corner.sdc r]
+  set sdc [read $channel]
+  close $channel
+  set latencies [regexp -all -inline -line \
+      {^set_clock_latency -source -(early|late) ([-\d.]+) \[get_clocks \{(\S+)\}\]$} $sdc]
+  if {[llength $latencies] == 0} {
+    lappend failures "no port clock latency at $corner"
+  }
+  foreach {line bound value clock} $latencies {
+    lappend figures [format "latency_%s_%s_%s %.1f" $corner $clock $bound $value]
+  }
+}
+
+# hold buffers of the layout, named by the repair
+set hold_buffers 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[regexp {^hold\d+$} [$inst getName]]} {
+    incr hold_buffers
+  }
+}
+lappend figures "hold_buffers $hold_buffers"
 
 # every port but the clocks has a minimum and a maximum delay in the final
 # SDC, which the flow writes one port a line

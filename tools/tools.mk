@@ -31,14 +31,18 @@ time_run = mkdir -p $(2) && $(SYNTH) tools/time_top.tcl $(1) $(2) $(5) '$(3)' '$
   > $(2).log 2>&1 || { tail -n 30 $(2).log; exit 1; }
 
 # $(call pnr_run,FLOWDIR,CONFIG,NETLIST,VARIABLES,TARGETS) runs the layout flow
-# of OpenROAD-flow-scripts on laypnr in FLOWDIR, from a netlist of synthesis
+# of OpenROAD-flow-scripts on laypnr in FLOWDIR, from a netlist of synthesis.
+# The hook gives each corner its own mode at every stage that times the tree.
+PNR_ALIGN_STAGES := CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
 pnr_run = $(MAKE) --no-print-directory -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(2) \
-  OPENROAD_EXE=$(shell command -v $(PNR)) SYNTH_NETLIST_FILES=$(abspath $(3)) PRE_CTS_TCL=$(abspath tools/pnr_align.tcl) $(4) $(5)
+  OPENROAD_EXE=$(shell command -v $(PNR)) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+  $(foreach stage,$(PNR_ALIGN_STAGES),PRE_$(stage)_TCL=$(abspath tools/pnr_align.tcl)) $(4) $(5)
 
 # $(call pnr_check,RESULTS,OUTDIR,LEFS,SLOW_LIBS,FAST_LIBS) times the routed
-# design at both corners and checks its wiring and design rules
-pnr_check = mkdir -p $(2) && VQ_RESULTS=$(1) VQ_OUT=$(2) VQ_LEFS='$(3)' VQ_WC_LIBS='$(4)' VQ_BC_LIBS='$(5)' \
-  $(PNR) -exit tools/pnr_check.tcl > $(2).log 2>&1 || { tail -n 13 $(2).log; exit 1; }; tail -n 10 $(2).log
+# design at WC and BC, each in its own mode, and checks its wiring and design rules
+pnr_check = mkdir -p $(2) && VQ_RESULTS=$(1) VQ_OUT=$(2) VQ_LEFS='$(3)' VQ_CORNERS='WC BC' \
+  WC_LIB_FILES='$(4)' BC_LIB_FILES='$(5)' \
+  $(PNR) -exit tools/pnr_check.tcl > $(2).log 2>&1 || { tail -n 20 $(2).log; exit 1; }; tail -n 20 $(2).log
 
 # $(call equiv_run,TOP,FILELIST,DEFINES,NETLIST,DIR,LIBS,CLOCKS,HINTS) proves
 # NETLIST equal to the RTL, macros compared at their pins. The clocks are
