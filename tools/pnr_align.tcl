@@ -33,6 +33,9 @@ if {[llength [get_modes]] == 1} {
     define_scene $corner -mode $corner -liberty $::env(${corner}_LIB_FILES)
   }
   file delete $constraints
+
+  # the flow's reports that follow go corner by corner
+  set ::env(CORNERS) $corners
 }
 
 # Early is the first arrival at the registers and late the last one, as the
