@@ -212,8 +212,7 @@ allows a block to be laid out unit by unit, and it is laid out unit by unit.
 and the reduced package, then runs the flow of OpenROAD-flow-scripts with
 ``syn/config.mk`` and the constraints of ``syn/vq_top.sdc`` from the netlist
 to GDS. ``make pnr`` without ``PNR_TOP`` takes the whole ``vq_top`` through
-the same flow, which routes it but misses hold at BC on output ports (see
-below). The netlist tests of the whole reduced ``vq_top`` run on its
+the same flow (see below). The netlist tests of the whole reduced ``vq_top`` run on its
 synthesized netlist.
 
 The flow's settings that are not the platform's defaults:
@@ -221,7 +220,9 @@ The flow's settings that are not the platform's defaults:
 ========================  =====================  ====================================================
 Setting                   Value                  Reason
 ========================  =====================  ====================================================
-``CORNERS``               WC BC                  sign-off at both corners, WC for optimization
+``CORNER``                WC                     the libraries of every stage, so WC for optimization
+``VQ_CORNERS``            WC BC                  one mode a corner from the clock tree on, in repair
+                                                 and sign-off (``CORNERS`` is left unset)
 ``CORE_UTILIZATION``      35%, ``vq_top`` 25%    room for the macros' halos and the repair buffers,
                                                  and for the wiring between the units
 ``PLACE_DENSITY``         0.55, ``vq_top`` 0.45
@@ -238,22 +239,31 @@ After the floorplan, ``syn/placed.sdc`` moves every port delay to a virtual
 clock of the same period (``core_ports``, and ``mac_ports`` or
 ``mac0_ports`` and ``mac1_ports`` where the block has MAC ports), with the
 same budgets, and constrains the crossings between the virtual clocks and the
-other domain as between the real ones. From the clock tree on, each virtual
-clock takes as its source latency the arrival of its real clock at the
-block's registers, early and late, as ``tools/README.rst`` describes. Inside
-``vq_top`` a unit's inputs come from registers of its neighbours behind the
-same kind of tree, so this is the condition the unit meets there. Timed from
-the ideal edge instead, every input looked early by the whole tree delay, and
-hold repair padded every input path by that much. The book then carried
-47,748 hold buffers and missed setup at WC by 28.0 ps on an input path into
+other domain as between the real ones. Inside ``vq_top`` a unit's inputs come
+from registers of its neighbours behind the same kind of tree, and its
+outputs go to such registers, so each virtual clock takes the arrival of its
+real clock at the block's registers as source latency. Timed from the ideal
+edge instead, every input looked early by the whole tree delay, and hold
+repair padded every input path by that much. The book then carried 47,748
+hold buffers and missed setup at WC by 28.0 ps on an input path into
 ``u_header.u_header_ram``.
 
-A virtual clock has one latency for both corners, so its early value is the
-tree's earliest arrival at BC and its late value the latest at WC. Outputs
-must hold past the late value and inputs may change from the early one, so
-ports are padded for the spread between the corners as well. The small units
-carry more hold buffers than with the ideal edge for that reason (the ingest
-port 1,984 against 356, the front end 10,133 against 3,041).
+The tree is faster at BC than at WC, so the latency is set for each corner.
+From the clock tree on, every stage of the flow and the sign-off check time
+each corner in a mode of its own, with that corner's libraries and a copy of
+the stage's constraints. In each mode the virtual clock's early latency is the
+earliest arrival of the real clock at the block's registers at that corner,
+and its late latency the latest, as the clock latency report gives them
+(``tools/README.rst`` describes the hook). The port budgets are unchanged.
+
+With one mode for both corners, a virtual clock had a single latency, early
+from the tree at BC and late from the tree at WC. Outputs then had to hold
+past the WC tree in the BC check, and inputs could change from the BC tree in
+the WC check, so ports were padded for the spread between the corners as
+well. The small units carried more hold buffers than with the ideal edge (the
+ingest port 1,984 against 356, the front end 10,133 against 3,041), the book
+carried 34,186, and the whole ``vq_top`` missed hold at BC by 99.0 ps on its
+output ports.
 
 Checks
 ~~~~~~
@@ -291,47 +301,87 @@ Results
 Every unit top of the design passed ``make pnr PNR_TOP=<top>`` with the
 present RTL and constraints. Slacks, unrouted nets and violations are from
 its ``make pnr-check``, and the proof from its ``make pnr-equiv``. Cells and
-tiles are those of synthesis, before the buffers of layout, and the hold
-buffers those of the routed netlist. Every port of these units has a minimum
-and a maximum delay in the final SDC. The window bank is laid out within the
-participant directory and the sketch engine, which hold its instances.
+tiles are those of synthesis, before the buffers of layout. Every port of
+these units has a minimum and a maximum delay in the final SDC. The window
+bank is laid out within the participant directory and the sketch engine,
+which hold its instances.
 
-==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======  ======
-Top                 Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed   Hold
-                                               WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist  buffers
-==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======  ======
-``vq_port``         10,716   7      86 x 86    629.2    34.6     841.8    16.9     0         0           equal    1,984
-``vq_front``        19,356   2      105 x 105  58.8     34.9     346.6    21.7     0         0           equal    10,133
-``vq_csr``          19,916   0      103 x 103  175.2    33.6     409.4    20.2     0         0           equal    9,968
-``vq_sequencer``    47,654   0      158 x 158  264.8    48.2     726.7    22.8     0         0           equal    15,160
-``vq_alert``        80,972   16     227 x 227  107.1    33.3     352.2    18.7     0         0           equal    21,152
-``vq_pdir``         77,842   148    368 x 368  121.2    38.3     580.1    19.5     0         0           equal    27,832
-``vq_sketch``       69,617   112    328 x 328  101.4    41.4     518.8    19.0     0         0           equal    25,022
-``vq_heavy``        140,427  0      248 x 248  298.1    45.5     694.0    20.4     0         0           equal    3,522
-``vq_order_table``  115,382  160    409 x 409  179.3    35.2     582.8    9.5      0         0           equal    23,109
-``vq_book``         140,870  333    530 x 530  35.1     43.1     389.2    16.6     0         0           equal    34,186
-==================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======  ======
+The ingest port, the front end and the book were laid out again with a port
+clock latency for each corner. The rows marked \* are from the earlier flow,
+with one port clock latency for both corners. The sequencer, the order
+table, the sketch engine and the heavy-hitter tracker have not been laid out
+again yet, and the participant directory, the alert engine and the control
+unit are left until their present changes are in.
+
+=====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
+                                                  WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
+=====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
+``vq_port``            10,716   7      86 x 86    804.9    54.0     899.1    17.5     0         0           equal
+``vq_front``           19,356   2      105 x 105  170.0    52.7     478.9    14.8     0         0           equal
+``vq_sequencer`` \*    47,654   0      158 x 158  264.8    48.2     726.7    22.8     0         0           equal
+``vq_order_table`` \*  115,382  160    409 x 409  179.3    35.2     582.8    9.5      0         0           equal
+``vq_book``            140,870  333    530 x 530  117.0    34.6     629.0    17.8     0         0           equal
+``vq_sketch`` \*       69,617   112    328 x 328  101.4    41.4     518.8    19.0     0         0           equal
+``vq_heavy`` \*        140,427  0      248 x 248  298.1    45.5     694.0    20.4     0         0           equal
+``vq_pdir`` \*         77,842   148    368 x 368  121.2    38.3     580.1    19.5     0         0           equal
+``vq_alert`` \*        80,972   16     227 x 227  107.1    33.3     352.2    18.7     0         0           equal
+``vq_csr`` \*          19,916   0      103 x 103  175.2    33.6     409.4    20.2     0         0           equal
+=====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 
 At reduced size the heavy-hitter tracker's pane RAMs are below the macro size
 and are built from registers, so it has no tiles.
 
-The whole reduced ``vq_top`` was also taken through the flow with the
-present RTL (``make pnr-check``), at 25% utilization and a placement density
-of 0.45, which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of
-1,074 x 1,074 um it was routed in 51 minutes with no unrouted net, no wiring
-fault and no design rule violation. Setup slack is 31.7 ps at WC and 357.6 ps
-at BC, and hold slack 31.5 ps at WC, but hold misses at BC by 99.0 ps on the
-DMA data outputs (``dma_tdata_o``) and the MAC ``tready`` outputs. Its output
-ports are timed against the virtual clock's late latency (the tree at WC,
-949 ps) in the BC check as well, so an output must hold 783 ps past the edge
-at BC while its register is clocked at about 430 ps. The earlier attempt, at
-35% utilization with an older RTL and ports timed from the ideal edge, was
-stopped in global routing with 14,509 tracks of overflow. The routed netlist
-of the whole has not been put through the equivalence check. The whole
-``vq_top`` therefore has no sign-off, and the top's own logic (reset
-synchronizers and sideband registers, about 1,100 cells) and the wiring
-between the units are signed off only in this run's routing and setup
-figures.
+Hold buffers are the instances that hold repair added, counted in the routed
+design by ``make pnr-check``. The port clock latencies are the earliest and
+latest arrival of the core clock at the unit's registers in the routed
+design, which the virtual clock ``core_ports`` takes at that corner. Layout
+time is that of the flow on 8 cores from the netlist of synthesis to GDS.
+Synthesis took under a minute for each unit, the sign-off check 1 to 7
+minutes and the equivalence check 1 to 10 minutes.
+
+==================  =============  =============  ===================  ===================  ======
+Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port clock latency,  Layout
+                    one latency    per corner     WC (ps)              BC (ps)              (min)
+==================  =============  =============  ===================  ===================  ======
+``vq_port``         1,984          1,161          139 to 153           74 to 84             4
+``vq_front``        10,133         4,781          167 to 189           97 to 114            4
+``vq_sequencer``    15,160         \-             \-                   \-                   \-
+``vq_order_table``  23,109         \-             \-                   \-                   \-
+``vq_book``         34,186         13,520         418 to 496           250 to 304           30
+``vq_sketch``       25,022         \-             \-                   \-                   \-
+``vq_heavy``        3,522          \-             \-                   \-                   \-
+``vq_pdir``         27,832         \-             \-                   \-                   \-
+``vq_alert``        21,152         \-             \-                   \-                   \-
+``vq_csr``          9,968          \-             \-                   \-                   \-
+==================  =============  =============  ===================  ===================  ======
+
+The whole reduced ``vq_top`` was laid out again with a port clock latency
+for each corner (``make pnr``), at 25% utilization and a placement density of
+0.45, which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of 1,074 x
+1,074 um the flow took 74 minutes on the shared 8-core machine, with a peak
+of 16 GB in global routing, after 10 minutes of synthesis. Detailed routing
+ended with no design rule violation in its own report. The timing of the
+routed design with the final SDC and extracted parasitics
+(``make pnr-check``) is:
+
+=======  ===========  ==========  ====================  ====================
+Corner   Setup (ps)   Hold (ps)   Port clock latency,   Port clock latency,
+                                  core (ps)             MAC (ps)
+=======  ===========  ==========  ====================  ====================
+WC       92.5         31.5        706 to 843            155 to 182
+BC       668.3        11.7        434 to 530            93 to 114
+=======  ===========  ==========  ====================  ====================
+
+Hold at BC is met, where with one port clock latency for both corners it
+missed by 99.0 ps on the DMA data outputs (``dma_tdata_o``) and the MAC
+``tready`` outputs. The check was stopped by the machine running out of
+memory after the timing and the wiring check, so the counts of unrouted nets,
+design rule violations and ports without a minimum and a maximum delay were
+not taken, and the whole ``vq_top`` has no sign-off from it. The routed
+netlist of the whole has not been proved equal to the RTL either. An earlier
+attempt, at 35% utilization with an older RTL and ports timed from the ideal
+edge, was stopped in global routing with 14,509 tracks of overflow.
 
 The synthesized netlist of the whole reduced ``vq_top`` (686,372 cells,
 168,816 of them registers, and 785 tiles, ``make pnr-synth``) passed both
