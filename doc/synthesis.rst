@@ -361,9 +361,10 @@ for each corner (``make pnr``), at 25% utilization and a placement density of
 0.45, which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of 1,074 x
 1,074 um the flow took 74 minutes on the shared 8-core machine, with a peak
 of 16 GB in global routing, after 10 minutes of synthesis. Detailed routing
-ended with no design rule violation in its own report. The timing of the
-routed design with the final SDC and extracted parasitics, from the reports
-that ``make pnr-check`` wrote before it was stopped (see below), is:
+ended with no design rule violation in its own report. ``make pnr-check``
+passed: no unrouted net, no wiring fault, no design rule violation, every
+port with a minimum and a maximum delay, and these slacks with the final SDC
+and extracted parasitics:
 
 =======  ===========  ==========  ====================  ====================
 Corner   Setup (ps)   Hold (ps)   Port clock latency,   Port clock latency,
@@ -375,15 +376,15 @@ BC       668.3        11.7        434 to 530            93 to 114
 
 Hold at BC is met, where with one port clock latency for both corners it
 missed by 99.0 ps on the DMA data outputs (``dma_tdata_o``) and the MAC
-``tready`` outputs. The routed netlist holds 5,700 hold buffers, counted by
-instance name as ``make pnr-check`` counts them. The earlier run has no such
-count. The check was stopped by the machine running out of memory after the
-timing and the wiring check (no wiring fault), so the counts of unrouted
-nets, design rule violations and ports without a minimum and a maximum delay
-were not taken, and the whole ``vq_top`` has no sign-off from it. The routed
-netlist of the whole has not been proved equal to the RTL either. An earlier
-attempt, at 35% utilization with an older RTL and ports timed from the ideal
-edge, was stopped in global routing with 14,509 tracks of overflow.
+``tready`` outputs. The routed netlist holds 5,700 hold buffers. The earlier
+run has no such count. The first run of the check was stopped by the machine
+running out of memory beside the equivalence check, and it passed when run
+alone. The equivalence check of the whole routed netlist (``make
+pnr-equiv``) was stopped after 6 minutes of its hour to free that memory, so
+the routed netlist of the whole is not proved equal to the RTL. It is flat
+apart from ``vq_front``, so it cannot be proved unit by unit as it stands.
+An earlier attempt, at 35% utilization with an older RTL and ports timed from
+the ideal edge, was stopped in global routing with 14,509 tracks of overflow.
 
 The synthesized netlist of the whole reduced ``vq_top`` (686,372 cells,
 168,816 of them registers, and 785 tiles, ``make pnr-synth``) passed both
