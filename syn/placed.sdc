@@ -5,8 +5,9 @@ if {[llength $async_pins] > 0} {
 }
 
 # Ports move to virtual clocks of the same periods, which the router gives the
-# arrival of the block's own clock tree at its registers. A unit laid out
-# alone then meets neighbours whose registers sit behind a tree like its own.
+# arrival of the block's own clock tree at its registers, corner by corner
+# from the clock tree on. A unit laid out alone then meets neighbours whose
+# registers sit behind a tree like its own.
 # Timed from the ideal edge, every input would look early by the whole tree
 # delay, and hold repair would pad every input path by that much. The port
 # budgets are those of the block's constraints.
