@@ -306,9 +306,9 @@ these units has a minimum and a maximum delay in the final SDC. The window
 bank is laid out within the participant directory and the sketch engine,
 which hold its instances.
 
-The ingest port, the front end and the book were laid out again with a port
-clock latency for each corner. The rows marked \* are from the earlier flow,
-with one port clock latency for both corners. The sequencer, the order
+The ingest port, the front end, the sequencer and the book were laid out
+again with a port clock latency for each corner. The rows marked \* are from
+the earlier flow, with one port clock latency for both corners. The order
 table, the sketch engine and the heavy-hitter tracker have not been laid out
 again yet, and the participant directory, the alert engine and the control
 unit are left until their present changes are in.
@@ -319,7 +319,7 @@ Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hol
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 ``vq_port``            10,716   7      86 x 86    804.9    54.0     899.1    17.5     0         0           equal
 ``vq_front``           19,356   2      105 x 105  170.0    52.7     478.9    14.8     0         0           equal
-``vq_sequencer`` \*    47,654   0      158 x 158  264.8    48.2     726.7    22.8     0         0           equal
+``vq_sequencer``       47,654   0      158 x 158  262.6    48.9     853.7    21.1     0         0           equal
 ``vq_order_table`` \*  115,382  160    409 x 409  179.3    35.2     582.8    9.5      0         0           equal
 ``vq_book``            140,870  333    530 x 530  117.0    34.6     629.0    17.8     0         0           equal
 ``vq_sketch`` \*       69,617   112    328 x 328  101.4    41.4     518.8    19.0     0         0           equal
@@ -336,9 +336,9 @@ Hold buffers are the instances that hold repair added, counted in the routed
 design by ``make pnr-check``. The port clock latencies are the earliest and
 latest arrival of the core clock at the unit's registers in the routed
 design, which the virtual clock ``core_ports`` takes at that corner. Layout
-time is that of the flow on 8 cores from the netlist of synthesis to GDS.
-Synthesis took under a minute for each unit, the sign-off check 1 to 7
-minutes and the equivalence check 1 to 10 minutes.
+time is that of the flow on the shared 8-core machine from the netlist of
+synthesis to GDS. Synthesis took under a minute for each unit, ``make
+pnr-check`` 1 to 7 minutes and ``make pnr-equiv`` 1 to 13 minutes.
 
 ==================  =============  =============  ===================  ===================  ======
 Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port clock latency,  Layout
@@ -346,7 +346,7 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ==================  =============  =============  ===================  ===================  ======
 ``vq_port``         1,984          1,161          139 to 153           74 to 84             4
 ``vq_front``        10,133         4,781          167 to 189           97 to 114            4
-``vq_sequencer``    15,160         \-             \-                   \-                   \-
+``vq_sequencer``    15,160         6,343          218 to 246           126 to 143           3
 ``vq_order_table``  23,109         \-             \-                   \-                   \-
 ``vq_book``         34,186         13,520         418 to 496           250 to 304           30
 ``vq_sketch``       25,022         \-             \-                   \-                   \-
