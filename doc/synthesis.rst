@@ -306,12 +306,12 @@ these units has a minimum and a maximum delay in the final SDC. The window
 bank is laid out within the participant directory and the sketch engine,
 which hold its instances.
 
-The ingest port, the front end, the sequencer and the book were laid out
-again with a port clock latency for each corner. The rows marked \* are from
-the earlier flow, with one port clock latency for both corners. The order
-table, the sketch engine and the heavy-hitter tracker have not been laid out
-again yet, and the participant directory, the alert engine and the control
-unit are left until their present changes are in.
+The ingest port, the front end, the sequencer, the book and the sketch
+engine were laid out again with a port clock latency for each corner. The
+rows marked \* are from the earlier flow, with one port clock latency for
+both corners. The order table and the heavy-hitter tracker have not been
+laid out again yet, and the participant directory, the alert engine and the
+control unit are left until their present changes are in.
 
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
@@ -322,7 +322,7 @@ Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hol
 ``vq_sequencer``       47,654   0      158 x 158  262.6    48.9     853.7    21.1     0         0           equal
 ``vq_order_table`` \*  115,382  160    409 x 409  179.3    35.2     582.8    9.5      0         0           equal
 ``vq_book``            140,870  333    530 x 530  117.0    34.6     629.0    17.8     0         0           equal
-``vq_sketch`` \*       69,617   112    328 x 328  101.4    41.4     518.8    19.0     0         0           equal
+``vq_sketch``          69,617   112    328 x 328  75.5     47.1     644.0    19.1     0         0           equal
 ``vq_heavy`` \*        140,427  0      248 x 248  298.1    45.5     694.0    20.4     0         0           equal
 ``vq_pdir`` \*         77,842   148    368 x 368  121.2    38.3     580.1    19.5     0         0           equal
 ``vq_alert`` \*        80,972   16     227 x 227  107.1    33.3     352.2    18.7     0         0           equal
@@ -349,7 +349,7 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_sequencer``    15,160         6,343          218 to 246           126 to 143           3
 ``vq_order_table``  23,109         \-             \-                   \-                   \-
 ``vq_book``         34,186         13,520         418 to 496           250 to 304           30
-``vq_sketch``       25,022         \-             \-                   \-                   \-
+``vq_sketch``       25,022         10,556         336 to 396           194 to 239           7
 ``vq_heavy``        3,522          \-             \-                   \-                   \-
 ``vq_pdir``         27,832         \-             \-                   \-                   \-
 ``vq_alert``        21,152         \-             \-                   \-                   \-
