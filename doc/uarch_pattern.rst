@@ -48,10 +48,11 @@ Stages are counted from the cycle in which a slot is on ``slot_i`` (stage 0).
 =====  ======================================================================
 Stage  Work
 =====  ======================================================================
-0      classification, scrubber set and active configuration, after which
-       the slot's fields are registered
-1      hash products, prices plus the layer distance, resting less new
-       quantity, stream-time difference in a low and a high part
+0      classification and scrubber set, after which the slot's fields, the
+       epoch and load strobes and the pending configuration are registered
+1      the slot's active configuration, hash products, prices plus the layer
+       distance, resting less new quantity, stream-time difference in a low
+       and a high part
 2      set, withdrawn quantity, clamped clock step
 3      set address to the control RAM, lower part of the clock
 4      read in flight, upper part of the clock

@@ -44,16 +44,35 @@ module vq_pattern
     return result;
   endfunction
 
+  // The epoch and load strobes and the pending set are registered before
+  // they select the configuration, because the book's epoch output would
+  // otherwise fan out to every configuration bit in the slot's first cycle
+  // here. The selection is then that of the slot in stage 1.
+  logic     epoch_q;
+  logic     load_q;
+  pat_cfg_t pending_q;
   pat_cfg_t cfg_q;
-  pat_cfg_t cfg;
+  pat_cfg_t cfg1;
 
-  assign cfg = slot_i.epoch ? pattern_cfg(cfg_pending_i) : cfg_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q   <= 1'b0;
+      load_q    <= 1'b0;
+      pending_q <= '0;
+    end else begin
+      epoch_q   <= slot_i.epoch;
+      load_q    <= cfg_load_i;
+      pending_q <= pattern_cfg(cfg_pending_i);
+    end
+  end
+
+  assign cfg1 = epoch_q ? pending_q : cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_q <= '0;
-    end else if (cfg_load_i || slot_i.epoch) begin
-      cfg_q <= pattern_cfg(cfg_pending_i);
+    end else if (load_q || epoch_q) begin
+      cfg_q <= pending_q;
     end
   end
 
@@ -169,8 +188,6 @@ module vq_pattern
     logic [PRICE_W-1:0]       best;
     logic [PRICE_W-1:0]       old_price;
     logic [PRICE_W-1:0]       new_price;
-    logic [4:0]               layer_ticks;
-    logic [PAT_WINDOW_W-1:0]  window;
     logic [TIME_W-1:0]        stream_time;
   } stage1_t;
 
@@ -205,8 +222,6 @@ module vq_pattern
     stage1.best = best;
     stage1.old_price = slot_i.ot.price;
     stage1.new_price = slot_i.msg.price;
-    stage1.layer_ticks = cfg.layer_ticks;
-    stage1.window = cfg.window;
     stage1.stream_time = slot_i.stream_time;
   end
 
@@ -272,7 +287,7 @@ module vq_pattern
   logic    [TIME_W-1:0] last_time_q;
   logic    [ PRICE_W:0] ticks;
 
-  assign ticks = (PRICE_W + 1)'(stage1_q.layer_ticks);
+  assign ticks = (PRICE_W + 1)'(cfg1.layer_ticks);
 
   always_comb begin
     stage2.trade = arrived_q[1] && stage1_q.trade;
@@ -300,7 +315,7 @@ module vq_pattern
     stage2.new_price = {1'b0, stage1_q.new_price};
     stage2.new_plus = {1'b0, stage1_q.new_price} + ticks;
     stage2.remainder = {1'b0, stage1_q.resting} - {1'b0, stage1_q.qty};
-    stage2.window = stage1_q.window;
+    stage2.window = cfg1.window;
     stage2.hash_symbol_low = 32'(stage1_q.symbol) * 32'(HASH_LOW);
     stage2.hash_symbol_high = 16'(stage1_q.symbol * HASH_HIGH);
     stage2.hash_participant = 16'(stage1_q.participant * HASH_LOW);
@@ -425,10 +440,10 @@ module vq_pattern
   assign eviction_o = eviction;
 
   // class settings travel with the slot to the totals
-  pat_limits_t [TOTALS_AT:1] limits_q;
+  pat_limits_t [TOTALS_AT:2] limits_q;
 
   always_ff @(posedge clk_i) begin
-    limits_q <= {limits_q[TOTALS_AT-1:1], cfg.limits};
+    limits_q <= {limits_q[TOTALS_AT-1:2], cfg1.limits};
   end
 
   // totals, class tests and fired bits

@@ -299,11 +299,10 @@ module vq_top
     .hh_dropped_o (hh_dropped)
   );
 
-  // The tracker works beside the participant directory and the sketch, and
-  // its result is delayed to line up with the sketch's output slot.
-  vq_pattern #(
-    .ALIGN(PDIR_LATENCY + SKETCH_LATENCY)
-  ) u_pattern (
+  // The tracker works beside the participant directory and the sketch. Its
+  // default alignment is their latency in series, so its result lines up
+  // with the sketch's output slot, and the unit's own netlist links as it is.
+  vq_pattern u_pattern (
     .clk_i         (clk_i),
     .rst_ni        (core_rst_n),
     .cfg_pending_i (cfg_pending),
