@@ -134,6 +134,30 @@ package vq_pattern_pkg;
 
   typedef logic [1:0][MARGIN_W-1:0] pat_margin_t;
 
+  localparam int unsigned HALF_W = MARGIN_W / 2;
+
+  // Half of the margin's final add, with its carries from a prefix network.
+  // Written out because synthesis otherwise builds this add as a ripple
+  // chain that fills the whole period.
+  function automatic logic [HALF_W:0] half_add(input logic [HALF_W-1:0] left,
+                                               input logic [HALF_W-1:0] right,
+                                               input logic carry_in);
+    logic [HALF_W-1:0] carry_generate;
+    logic [HALF_W-1:0] carry_propagate;
+    logic [HALF_W-1:0] half_sum;
+    carry_generate  = left & right;
+    carry_propagate = left ^ right;
+    half_sum        = carry_propagate;
+    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
+    for (int span = 1; span < HALF_W; span *= 2) begin
+      for (int i = HALF_W - 1; i >= span; i--) begin
+        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
+        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
+      end
+    end
+    return {carry_generate[HALF_W-1], half_sum ^ {carry_generate[HALF_W-2:0], carry_in}};
+  endfunction
+
   // The 16 rows of Q x DEN and the 16 inverted rows of X x NUM, with 16 to
   // complete the negation, are reduced by 3:2 counters, eight deep, so that
   // the carry chain of the difference gets cycles of its own.

@@ -170,8 +170,6 @@ module vq_pattern_totals
 
   // stage 11: the spoof margin in carry-save form, the level count and the
   // quantity floors
-  localparam int unsigned HALF_W = MARGIN_W / 2;
-
   pat_totals_t [FIRE:UPDATE+2] result_q;
   pat_margin_t                 margin12_q;
   logic        [ LEVELS_W-1:0] levels12_q;
@@ -199,11 +197,13 @@ module vq_pattern_totals
   logic              layer13_q;
 
   always_ff @(posedge clk_i) begin
-    lower13_q <= (HALF_W + 1)'(margin12_q[0][HALF_W-1:0]) +
-                 (HALF_W + 1)'(margin12_q[1][HALF_W-1:0]);
-    upper13_q <= margin12_q[0][MARGIN_W-1:HALF_W] + margin12_q[1][MARGIN_W-1:HALF_W];
-    upper_carry13_q <= margin12_q[0][MARGIN_W-1:HALF_W] + margin12_q[1][MARGIN_W-1:HALF_W] +
-                       HALF_W'(1);
+    lower13_q <= half_add(margin12_q[0][HALF_W-1:0], margin12_q[1][HALF_W-1:0], 1'b0);
+    upper13_q <= HALF_W'(half_add(
+        margin12_q[0][MARGIN_W-1:HALF_W], margin12_q[1][MARGIN_W-1:HALF_W], 1'b0
+    ));
+    upper_carry13_q <= HALF_W'(half_add(
+        margin12_q[0][MARGIN_W-1:HALF_W], margin12_q[1][MARGIN_W-1:HALF_W], 1'b1
+    ));
     spoof_floor13_q <= spoof_floor12_q;
     layer13_q <= layer_floor12_q && (levels12_q >= limits_q[UPDATE+2].layer_levels);
   end
