@@ -381,6 +381,43 @@ and the tests after the plan was fixed.
        and fields that no later stage reads left undefined: 442,819 and
        616,682 states, 77 s and 75 s.
      - ``make model``
+   * - 41
+     - A virtual port clock had one latency for both corners, so in the BC
+       check an output had to hold past the WC tree. The whole reduced
+       ``vq_top`` missed hold at BC by 99.0 ps on ``dma_tdata_o`` and the
+       MAC ``tready`` outputs, and every unit laid out alone was padded for
+       the spread between the corners (the book held 34,186 hold buffers).
+     - medium
+     - From the clock tree on, each corner is timed in a mode of its own, in
+       which the port clocks take that corner's earliest and latest tree
+       arrival. The port budgets are unchanged.
+     - ``make pnr PNR_TOP=<unit>``, ``make pnr`` and ``make pnr-check`` on
+       ``vq_top``
+   * - 42
+     - A clean-clone CI run took 32 minutes against the half-hour aim, 20 of
+       them in ``make coverage``, which rebuilt every test from a scrape of
+       make's dry-run output and compiled the order table testbench's
+       150,000-line test program at ``-O1`` for each of its five parameter
+       sets.
+     - medium
+     - The test targets take the simulator as ``SIM``, and coverage reruns
+       them under Verilator, each model built once and ahead and a large
+       generated file compiled at ``-O0``. Lint builds run side by side,
+       formal tasks at once, and the longest tests start first.
+     - ``.ci/run`` on a clean clone, ``make coverage``
+   * - 43
+     - After the shared configuration struct grew, synthesis built the
+       book's re-centering scan differently: from the walk position through
+       the 64:1 select of a flag group, its priority encoder and the probe
+       decision to about 150 bits of the hold register, unbuffered, it missed
+       575 MHz by 88.0 ps at full size. The book's RTL had not changed.
+     - high
+     - The scanned group is kept in a register, formed a cycle ahead for the
+       group kept and for the next one, and a free engine loads the plan's
+       step fields every cycle, so only symbol, side and probe wait on the
+       scan. The engine's timing and outcomes are unchanged.
+     - ``make synth-vq_book``; ``test-book``, ``test-top-replace_window``,
+       ``test-top-crossed``, ``test-top-suspect``
 
 Spoofing and layering detection
 -------------------------------
