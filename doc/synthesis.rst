@@ -171,29 +171,31 @@ budgets above, so a slack that starts at an input of a unit is 30% of the
 period tighter than it will be behind a register of its neighbour. The
 register-to-register column leaves such paths out. The estimate column is the
 synthesis tool's own estimate of the worst slack after layout. Every figure
-below was measured by ``make synth`` on the present RTL, except that the
-``vq_top`` row predates the window bank's prefix adder and has not been
-rerun. The rows of ``vq_window_bank``, ``vq_pdir`` and ``vq_sketch`` were
-measured by ``make synth-vq_window_bank``, ``make synth-vq_pdir`` and
-``make synth-vq_sketch``.
+below was measured on the present RTL by ``make synth-units``, which
+synthesizes every unit top in turn, except that ``vq_book`` and
+``vq_pattern`` were synthesized again alone after their last changes
+(``make synth-vq_book``, ``make synth-vq_pattern``). The ``vq_top`` row was
+timed by ``make synth-top`` from those netlists. The sketch engine's worst
+path of all starts at an input under the 30% port budget.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
                                                                  all (ps)  registers   (ps)    after
                                                                            (ps)                layout (ps)
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
-``vq_port``           10,716     2,765      2,216        7       700.5     907.6       373.6   246
-``vq_front``          20,241     5,589      10,544       32      127.5     127.5       \-      8
-``vq_sequencer``      45,049     12,517     11,533       16      137.0     137.0       \-      23
-``vq_order_table``    364,200    37,765     1,343,376    5,632   51.9      51.9        \-      10
-``vq_book``           395,416    25,335     1,271,984    5,328   22.3      22.3        \-      41
+``vq_port``           10,716     2,765      2,217        7       700.5     907.6       373.6   246
+``vq_front``          20,241     5,589      10,545       32      127.5     127.5       \-      8
+``vq_sequencer``      45,158     12,517     11,531       16      120.1     120.1       \-      29
+``vq_order_table``    367,773    37,765     1,343,516    5,632   64.5      64.5        \-      9
+``vq_book``           388,703    25,367     1,271,382    5,328   74.3      74.3        \-      43
 ``vq_window_bank``    24,951     2,873      106,335      448     72.8      72.8        \-      19
-``vq_pdir``           163,658    22,544     566,562      2,368   75.8      75.8        \-      47
-``vq_sketch``         123,311    20,331     429,110      1,792   -260.9    120.2       \-      69
-``vq_heavy``          228,022    40,870     47,824       66      144.0     144.0       \-      55
-``vq_alert``          126,087    28,600     401,436      1,664   31.0      31.0        \-      41
-``vq_csr``            19,952     5,486      3,441        0       164.1     164.1       \-      8
-``vq_top``            1,518,301  204,493    4,091,339    16,912  3.4       3.4         177.1   \-
+``vq_pdir``           164,394    22,544     566,606      2,368   131.1     131.1       \-      93
+``vq_sketch``         123,799    20,331     429,168      1,792   -81.6     153.3       \-      26
+``vq_heavy``          227,725    40,870     47,783       66      138.9     138.9       \-      32
+``vq_pattern``        121,224    21,884     269,843      1,096   56.9      56.9        \-      15
+``vq_alert``          133,830    31,054     402,671      1,664   54.4      54.4        \-      49
+``vq_csr``            21,508     5,937      3,713        0       157.5     157.5       \-      2
+``vq_top``            1,636,848  229,394    4,361,342    18,008  -18.2     -18.2       177.1   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
@@ -201,8 +203,15 @@ Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 ``vq_sketch`` starts at its slot input, which comes from a register in
 ``vq_top``. The worst path of ``vq_top``, with the wire estimate of the
-whole die, was that of ``vq_pdir`` alone before the prefix adder, and no
-path from an input of ``vq_top`` was worse. The MAC column of ``vq_top`` is the worse of
+whole die, misses by 18.2 ps. It runs from the book's slot register through
+the gate that forms the book's ``side`` output to the participant
+directory's away test and the pattern tracker's first stage. In the book's
+own netlist that gate is a ``NOR2x1``, sized for the 2 fF load of a lone
+unit's output, and in ``vq_top`` it drives 102 loads, because the tracker
+now reads the book's slot beside the participant directory. The whole
+design is timed as written, so nothing buffers that net, which layout would
+do. The same cause made the tracker's configuration select miss by 156.4 ps
+before it was registered (see the pattern tracker chapter). The MAC column of ``vq_top`` is the worse of
 the two MAC clocks, which are alike. The whole design has no estimate after
 layout, because it is timed as written rather than synthesized.
 
@@ -302,8 +311,8 @@ from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
 Results
 ~~~~~~~
 
-Every unit top of the design passed ``make pnr PNR_TOP=<top>`` with the
-present RTL and constraints. Slacks, unrouted nets and violations are from
+Every unit top of the design passed ``make pnr PNR_TOP=<top>``, on the
+RTL and flow that the paragraph below the table names. Slacks, unrouted nets and violations are from
 its ``make pnr-check``, and the proof from its ``make pnr-equiv``. Cells and
 tiles are those of synthesis, before the buffers of layout. Every port of
 these units has a minimum and a maximum delay in the final SDC. The window
@@ -311,11 +320,16 @@ bank is laid out within the participant directory and the sketch engine,
 which hold its instances.
 
 The ingest port, the front end, the sequencer, the book and the sketch
-engine were laid out again with a port clock latency for each corner. The
-rows marked \* are from the earlier flow, with one port clock latency for
-both corners. The order table and the heavy-hitter tracker have not been
-laid out again yet, and the participant directory, the alert engine and the
-control unit are left until their present changes are in.
+engine were laid out again with a port clock latency for each corner, and
+the pattern tracker was laid out with it on the present RTL. The rows marked
+\* are from the earlier flow, with one port clock latency for both corners.
+The order table and the heavy-hitter tracker have not been laid out again.
+Several rows are of earlier RTL: the book's and the sketch engine's were
+laid out before the book's flag scan and the window bank's prefix adder
+changed, and the order table's, the participant directory's, the alert
+engine's and the control unit's before their present changes. The ingest
+port, front end, sequencer and heavy-hitter tracker are unchanged since
+their layouts.
 
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
@@ -328,6 +342,7 @@ Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hol
 ``vq_book``            140,870  333    530 x 530  117.0    34.6     629.0    17.8     0         0           equal
 ``vq_sketch``          69,617   112    328 x 328  75.5     47.1     644.0    19.1     0         0           equal
 ``vq_heavy`` \*        140,427  0      248 x 248  298.1    45.5     694.0    20.4     0         0           equal
+``vq_pattern``         68,895   34     234 x 234  241.8    45.5     812.7    17.6     0         0           equal
 ``vq_pdir`` \*         77,842   148    368 x 368  121.2    38.3     580.1    19.5     0         0           equal
 ``vq_alert`` \*        80,972   16     227 x 227  107.1    33.3     352.2    18.7     0         0           equal
 ``vq_csr`` \*          19,916   0      103 x 103  175.2    33.6     409.4    20.2     0         0           equal
@@ -355,6 +370,7 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_book``         34,186         13,520         418 to 496           250 to 304           30
 ``vq_sketch``       25,022         10,556         336 to 396           194 to 239           7
 ``vq_heavy``        3,522          \-             \-                   \-                   \-
+``vq_pattern``      \-             3,304          246 to 287           143 to 171           12
 ``vq_pdir``         27,832         \-             \-                   \-                   \-
 ``vq_alert``        21,152         \-             \-                   \-                   \-
 ``vq_csr``          9,968          \-             \-                   \-                   \-

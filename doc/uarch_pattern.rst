@@ -255,40 +255,42 @@ figures below.
 =================================  ====================================
 Figure                             Full size, slow corner
 =================================  ====================================
-cells                              123,114
-registers                          21,883
-area                               269,828 um2, of which 251,339 um2 in
+cells                              121,224
+registers                          21,884
+area                               269,843 um2, of which 251,339 um2 in
                                    1,096 register-file macros
-worst slack at 1,739 ps            27.6 ps, register to register
-slack by synthesis's estimate of   29 ps
+worst slack at 1,739 ps            56.9 ps, register to register
+slack by synthesis's estimate of   15 ps
 the layout
 =================================  ====================================
 
-The latest path is the move of a copy of the write stage to the next slot's
-clock in stage 6: the set compare with the write stage, the select, and the
-31-bit add of the clock step. The loop of stage 7 is not among the 200
-latest endpoints, so it has more than 165 ps to spare. Synthesis trades spare
-time for area, and by its own guess a build for speed would leave about
-360 ps.
+The latest path runs from the set compare with the write stage in stage 6
+to the copy of the control word that the next slot sees. Two paths were
+changed after synthesis showed them. The final adds of the spoof margin are
+written with a prefix network (``half_add``), because synthesis built them
+as ripple chains that missed the period by 0.7 ps. The epoch strobe, the
+load strobe and the pending configuration are registered before they select
+the slot's configuration, because in the whole ``vq_top`` the book's epoch
+output reached every configuration bit through an unbuffered fan-out and
+missed by 156.4 ps. The selection therefore belongs to stage 1, and its
+outcome is unchanged.
 
 The reduced build of the unit alone was laid out by ``make pnr
-PNR_TOP=vq_pattern`` with the layout configuration and constraints of the
-synthesis chapter.
+PNR_TOP=vq_pattern`` on the present RTL, with the layout configuration and
+constraints of the synthesis chapter and a port clock latency for each
+corner.
 
 ==============================  ==========================================
 Figure                          Reduced size, routed
 ==============================  ==========================================
-cells after synthesis           69,459, with 18,588 registers and 34 macros
-setup slack, WC and BC          221.7 ps and 734.7 ps
-hold slack, WC and BC           39.5 ps and 16.1 ps
+cells after synthesis           68,895, with 18,589 registers and 34 macros
+die                             234 x 234 um
+setup slack, WC and BC          241.8 ps and 812.7 ps
+hold slack, WC and BC           45.5 ps and 17.6 ps
+hold buffers                    3,304
 unrouted nets, DRC violations   0 and 0
 routed netlist against the RTL  equivalent
 ==============================  ==========================================
-
-Both runs were made before two later changes, which were not run through
-synthesis or layout again. ``resync_ready_o`` became a register, and the
-event register in front of the control pipeline and that pipeline's slot
-line gained a reset. Neither adds logic to a path between registers.
 
 Assertions
 ----------
