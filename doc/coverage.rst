@@ -91,13 +91,13 @@ The figures below were measured with ``make coverage``.
      - Lines
      - Branches
    * - ``alert``
-     - 471 of 471 (100%)
-     - 138 of 138 (100%)
+     - 486 of 486 (100%)
+     - 146 of 146 (100%)
    * - ``book``
      - 540 of 542 (99.6%)
      - 215 of 222 (96.8%)
    * - ``csr``
-     - 139 of 141 (98.6%)
+     - 140 of 142 (98.6%)
      - 72 of 72 (100%)
    * - ``front``
      - 68 of 68 (100%)
@@ -109,8 +109,11 @@ The figures below were measured with ``make coverage``.
      - 12 of 12 (100%)
      - 20 of 20 (100%)
    * - ``order``
-     - 418 of 418 (100%)
-     - 185 of 188 (98.4%)
+     - 434 of 434 (100%)
+     - 193 of 196 (98.5%)
+   * - ``pattern``
+     - 417 of 417 (100%)
+     - 130 of 130 (100%)
    * - ``seq``
      - 127 of 127 (100%)
      - 78 of 78 (100%)
@@ -121,17 +124,17 @@ The figures below were measured with ``make coverage``.
      - 5 of 5 (100%)
      - none
    * - ``window``
-     - 192 of 192 (100%)
-     - 104 of 104 (100%)
+     - 198 of 198 (100%)
+     - 106 of 106 (100%)
    * - Total
-     - 2,415 of 2,429 (99.4%)
-     - 1,169 of 1,180 (99.1%)
+     - 2,870 of 2,884 (99.5%)
+     - 1,317 of 1,328 (99.2%)
 
-Every one of the 64 cover properties was hit (the test plan lists the counts,
-and this run gave the same), and the three points in the exclusions file are
-not measured. The run took 39 minutes on 8 cores shared with other
-synthesis, layout and simulation jobs, at a load average of about 40. It was
-not timed on an idle machine.
+Every one of the 88 cover properties was hit, 24 of them the pattern
+tracker's, and the three points in the exclusions file are not measured.
+The whole CI run on a clean clone, ``make coverage`` included, took 30
+minutes on 8 cores shared with synthesis and layout jobs. It was not timed
+on an idle machine.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the

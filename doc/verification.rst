@@ -373,6 +373,31 @@ cause.
      - ``c_frame_at_core_reset``
      - ``core_reset_frame``
      - 15
+   * - episode steps: open, extend, restart past the window, pull counted,
+       pull that withdraws nothing, pull without an episode, spoof, layer,
+       expiry, closed by a generation
+     - ``c_pattern_open``, ``c_pattern_extend``,
+       ``c_pattern_restart_past_window``, ``c_pattern_pull_counted``,
+       ``c_pattern_pull_nothing``, ``c_pattern_pull_no_episode``,
+       ``c_pattern_spoof``, ``c_pattern_layer``, ``c_pattern_expiry``,
+       ``c_pattern_closed_by_generation``
+     - the ``pattern_`` tests
+     - 2,172, 5,732, 2,400, 417, 1,235, 10,027, 60, 27, 108, 3
+   * - allocation: own way, lowest free way, free way not yet scrubbed,
+       eviction, eviction tie
+     - ``c_pattern_own_way``, ``c_pattern_lowest_free``,
+       ``c_pattern_free_unscrubbed``, ``c_pattern_eviction``,
+       ``c_pattern_eviction_tie``
+     - ``pattern_sets``, ``pattern_line_rate``
+     - 8,251, 1,651, 2, 521, 30
+   * - the tracker's forwarding: from the update ahead, from the write at
+       each of stages 3 to 6, from the scrubber, to a read, in the totals
+       and in the fired bits
+     - ``c_pattern_forward_update``, ``c_pattern_forward_write_3`` to
+       ``_6``, ``c_pattern_forward_scrub``, ``c_pattern_forward_read``,
+       ``c_pattern_forward_totals``, ``c_pattern_forward_fired``
+     - the ``pattern_`` tests
+     - 327, 1,434, 708, 679, 701, 1,472, 30, 387, 149
 
 The frame drop causes are covered by cause. Their variants (EtherType,
 version, IHL and protocol, fragment by flag and by offset, filter by MAC,
@@ -451,6 +476,18 @@ Test                   Result  Measured
                                duplicates
 ``apb_stress``         pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live
                                reads as the model gives
+``pattern_spoof``      pass    4 alerts, one for each class and trade side, evidence beats as
+                               the model gives, worst latency 60 cycles
+``pattern_requote``    pass    nothing raised by 20 requotes, 1 alert for the replace out of
+                               the distance
+``pattern_steady``     pass    2 alerts, the second an hour of stream time after the first
+``pattern_sets``       pass    1 alert, 3 evictions and every pattern table read as the model
+                               gives
+``pattern_resync``     pass    2 alerts after the resynchronizations, none while excluded
+``pattern_silence``    pass    1 alert, for the silence just below the window
+``pattern_limits``     pass    11 alerts, suppressed and dropped pattern alerts counted and
+                               not raised again
+``pattern_line_rate``  pass    48 pattern alerts, worst latency 62 cycles, no message lost
 =====================  ======  ==============================================================
 
 In ``stash`` 80 adds are accepted and 8 refused, then 8 accepted and 1
