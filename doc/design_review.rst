@@ -418,6 +418,25 @@ and the tests after the plan was fixed.
        scan. The engine's timing and outcomes are unchanged.
      - ``make synth-vq_book``; ``test-book``, ``test-top-replace_window``,
        ``test-top-crossed``, ``test-top-suspect``
+   * - 44
+     - The pattern tracker's first two stages carried their slot without a
+       reset. After a core reset with only empty slots, their stale flags made
+       a phantom eviction pulse, a phantom symbol resynchronization that left
+       one symbol's generation at 1, and non-zero evidence on the result.
+     - high
+     - The flags of those stages count only once a slot has arrived after
+       the reset, through a two-bit line that is reset.
+     - ``test-pattern`` (reset from random start states), ``make formal``
+   * - 45
+     - With the tracker in ``vq_top``, the book's epoch output reached every
+       bit of the tracker's active configuration through one unbuffered
+       select, and the whole design missed 575 MHz by 156.4 ps there.
+     - medium
+     - The epoch and load strobes and the pending configuration are
+       registered before they select the slot's configuration, which moves
+       the selection to the tracker's stage 1 with the same outcome.
+     - ``make synth-top``, ``test-pattern``, ``test-top-pattern_limits``,
+       ``test-top-reconfig``
 
 Spoofing and layering detection
 -------------------------------
