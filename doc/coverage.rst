@@ -94,8 +94,8 @@ The figures below were measured with ``make coverage``.
      - 486 of 486 (100%)
      - 146 of 146 (100%)
    * - ``book``
-     - 540 of 542 (99.6%)
-     - 215 of 222 (96.8%)
+     - 545 of 547 (99.6%)
+     - 229 of 236 (97.0%)
    * - ``csr``
      - 140 of 142 (98.6%)
      - 72 of 72 (100%)
@@ -112,8 +112,8 @@ The figures below were measured with ``make coverage``.
      - 434 of 434 (100%)
      - 193 of 196 (98.5%)
    * - ``pattern``
-     - 417 of 417 (100%)
-     - 130 of 130 (100%)
+     - 416 of 416 (100%)
+     - 132 of 132 (100%)
    * - ``seq``
      - 127 of 127 (100%)
      - 78 of 78 (100%)
@@ -127,12 +127,12 @@ The figures below were measured with ``make coverage``.
      - 198 of 198 (100%)
      - 106 of 106 (100%)
    * - Total
-     - 2,870 of 2,884 (99.5%)
-     - 1,317 of 1,328 (99.2%)
+     - 2,874 of 2,888 (99.5%)
+     - 1,333 of 1,344 (99.2%)
 
 Every one of the 88 cover properties was hit, 24 of them the pattern
 tracker's, and the three points in the exclusions file are not measured.
-The whole CI run on a clean clone, ``make coverage`` included, took 30
+The whole CI run on a clean clone, ``make coverage`` included, took 27.5
 minutes on 8 cores shared with synthesis and layout jobs. It was not timed
 on an idle machine.
 

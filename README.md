@@ -4,7 +4,8 @@ Voltaic-QSD is an in-line quote-stuffing and order-abuse surveillance engine
 for an exchange's drop-copy network. It takes two 25GbE feeds of 32-byte
 order events in Ethernet/IPv4/UDP frames, keeps the live orders and a
 full-depth book per symbol, counts every participant and participant-symbol
-pair over sliding windows, and writes alert records to a host DMA stream.
+pair over sliding windows, follows spoofing and layering episodes per
+participant and symbol, and writes alert records to a host DMA stream.
 
 ```
             MAC clock            |                         core clock, 575 MHz
@@ -12,9 +13,11 @@ pair over sliding windows, and writes alert records to a host DMA stream.
                                  |            merge -> validate -> sequencer -> order table -> book
  mac1 AXIS -> ingest -> FIFO ====|=> decode --/                                                  |
                                  |   participant directory <-----------------------------------------+
-                                 |        |
-                                 |   sketch -> alert engine -> alert/statistics FIFOs -> DMA AXIS
-                                 |        \-> heavy hitters ------------^
+                                 |        |                                                      |
+                                 |   sketch -> alert engine -> alert/statistics FIFOs -> DMA AXIS  |
+                                 |        \-> heavy hitters -----^         ^                       |
+                                 |                                         |                       |
+                                 |   pattern tracker <-----------------------------------------------+
                                  |   APB -> control and status (registers, configuration, counters, interrupts)
 ```
 
@@ -28,22 +31,30 @@ pair over sliding windows, and writes alert records to a host DMA stream.
   symbol quarantine, and session resynchronization at a given start number
   for sessions carried on both ports.
 - Order table of 128K entries (4-way cuckoo hash, buckets of 4, 64-entry
-  stash, background relocation).
+  stash, background relocation with a stated bound on its wait).
 - Book per symbol and side: a 256-tick window and 32 overflow levels, best
   prices after every event.
 - Windowed counters for 4,096 participants and a 4 x 4,096 count-min sketch
   with conservative update, 16 panes per window.
-- 256 heavy-hitter slots, five alert classes with hysteresis and a rate limit
-  per participant.
+- 256 heavy-hitter slots, five rate alert classes with hysteresis and a rate
+  limit per participant.
+- Spoofing and layering detection: episodes per participant, symbol and
+  trade side in a 4-way pair table of 2,048 sets, two pattern alert classes
+  tested by cross-multiplication, and the episode's evidence in the alert
+  record.
 - APB4 registers, shadowed configuration switched at a pane boundary,
   counters for every drop and reject cause, and interrupts.
 
 ## Release
 
-This is release 1.0. Every feature of the requirements is in the RTL, no
-test fails, and every figure in the results table below was measured on this
-state with the make target it names. The reduced build is laid out unit by
-unit. What is still short is listed under the known issues.
+Main holds release 1.0 and the first addition of the later work,
+spoofing and layering detection (`VERSION` 0x00010100). The addition is
+complete in the RTL, the specification, the reference model, the unit and
+top-level tests, the cover points, the planted faults and the synthesis of
+its unit at 575 MHz. Its unit is laid out at reduced size on the present RTL. The
+whole reduced `vq_top` was laid out before the addition and so does not
+contain it, and several units were laid out on their earlier RTL. Both are
+listed under the known issues.
 
 ## Layout
 
@@ -67,10 +78,11 @@ unit and top-level test in the simulator, `make elab` checks the whole
 design for latches, loops and undriven or multiply driven nets, `make formal`
 runs the SymbiYosys proofs, and `make mutants` runs the planted faults of
 `dv/mutants/mutants.tsv` (deliberate test bugs, each applied to a copy)
-against their tests. `make coverage` reruns the unit tests and fifteen
-top-level tests under Verilator, reports line and branch coverage of the
-RTL, and counts the hits of every cover point of the test plan. The tools
-that run each step are listed in `tools/README.rst`.
+against their tests. `make coverage` reruns the unit and top-level test
+targets under Verilator (`SIM=verilator`), except those that
+`dv/coverage/coverage.mk` leaves out with their reasons, reports line and
+branch coverage of the RTL, and counts the hits of every cover point of the
+test plan. The tools that run each step are listed in `tools/README.rst`.
 
 Protocol models (`make model`, Rumur), synthesis and layout run outside
 CI. `make synth` synthesizes each unit at full size and then builds
@@ -81,66 +93,95 @@ PNR_TOP=<unit>` takes one unit top of `rtl/vq_reduced.f` through
 synthesis, layout at both corners and the sign-off checks with
 `syn/config.mk` and the constraints in `syn/vq_top.sdc`, for each of
 `vq_port`, `vq_front`, `vq_sequencer`, `vq_order_table`, `vq_book`,
-`vq_pdir`, `vq_sketch`, `vq_heavy`, `vq_alert` and `vq_csr`. `make
-pnr-gates` and `make pnr-reset` run the synthesized netlist of the whole
-reduced `vq_top` in the top-level test `smoke` and through reset from
-unknown values. `doc/synthesis.rst` describes both.
+`vq_pdir`, `vq_sketch`, `vq_heavy`, `vq_pattern`, `vq_alert` and `vq_csr`.
+From the clock tree on, each corner is timed in a mode of its own, in which
+the port clocks take that corner's tree latency. `make pnr` without
+`PNR_TOP` takes the whole reduced `vq_top`. `make pnr-gates` and
+`make pnr-reset` run the synthesized netlist of the whole reduced `vq_top`
+in the top-level test `smoke` and through reset from unknown values.
+`doc/synthesis.rst` describes both.
 
 ## Results
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | alert latency, last byte at the MAC to first DMA beat, packed frames at line rate on both ports | 120 core cycles | 62 worst (full and reduced) | `make test-top-line_rate`, `make test-top-line_rate_full` |
-| alert latency with DMA backpressure and statistics records | 120 core cycles | 75 worst | `make test-top-backpressure` |
+| latency of spoofing and layering alerts in line-rate traffic | 120 core cycles | 62 worst, 48 pattern alerts | `make test-top-pattern_line_rate` |
+| alert latency with DMA backpressure and statistics records | 120 core cycles | 77 worst | `make test-top-backpressure` |
 | events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 19.9% of adds relocating | `make test-top-throughput` |
 | the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.3% of adds relocating (518 of 4,600) | `make test-top-throughput_full` |
+| wait of a stash entry for its relocation step, and steps of one relocation | at most 128 idle slots and 13 steps (specification) | 2 idle slots and 9 steps (reduced), 2 and 6 (full) | `make test-top-throughput`, `make test-top-throughput_full` |
 | adds rejected for a full table at 90% load with random keys | none | none in 117,964 (full) and 3,686 (reduced) | `make test-order` |
 | sketch estimates below the exact windowed count | none | none | every top-level test, `make test-sketch` |
 | pairs within (e/width) of the window total at pane boundaries | 99% | 100% | `make test-top-line_rate_full`, `make test-top-clean` |
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
+| spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 9.9 | `make test-ingest` |
-| planted faults caught by their unit test | every row, at most two waived | 43 of 46 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | 99.4% of lines, 99.1% of branches | `make coverage` |
-| cover points of the test plan | every point hit or excluded with a reason | 64 of 64 cover properties hit, 3 points of the plan excluded with their reasons | `make coverage` |
+| planted faults caught by their unit test | every row, at most two waived | 53 of 57 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
+| cover points of the test plan | every point hit or excluded with a reason | 88 of 88 cover properties hit (24 of them the pattern tracker's), 3 points of the plan excluded with their reasons | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone and the whole `vq_top` at full size | 0 ps | +3.4 ps worst (`vq_pdir`, and the same path in `vq_top`, where no path from an input under the port budget is worse) | `make synth` |
-| heavy-hitter tracker registers at full size | about 40,000 | 40,870 | `make synth-vq_heavy` |
-| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every block | all 10 unit tops pass; worst setup slack +35.1 ps at WC (`vq_book`), worst hold slack +9.5 ps at BC (`vq_order_table`) | `make pnr PNR_TOP=<unit>` |
-| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass | `make pnr-gates` |
-| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles | `make pnr-reset` |
+| pattern tracker's pipelined pair table against one event at a time | proved | bounded proof, 20 steps at 2 sets, which covers the first two events after the sweep and a read right after them | `make formal` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | +54.4 ps worst (`vq_alert`), `vq_pattern` +56.9 ps | `make synth-units`, `make synth-vq_book`, `make synth-vq_pattern` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -18.2 ps, on the book's `side` output, which its unit netlist drives with a gate sized for a lone unit and which now fans out to 102 loads | `make synth-top` |
+| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every block | all 11 unit tops pass, each on the RTL named in `doc/synthesis.rst`; worst setup slack +75.5 ps at WC (`vq_sketch`), worst hold slack +9.5 ps at BC (`vq_order_table`) | `make pnr PNR_TOP=<unit>` |
+| hold buffers of a unit laid out alone, one port clock latency for both corners against one per corner | fewer | `vq_book` 34,186 to 13,520, `vq_sketch` 25,022 to 10,556, `vq_front` 10,133 to 4,781 | `make pnr PNR_TOP=<unit>` |
+| whole reduced `vq_top` (without the pattern tracker): routing, setup and hold at WC and BC | every net routed, no violation, no negative slack | 0 unrouted, 0 violations, setup +92.5 / +668.3 ps, hold +31.5 / +11.7 ps at WC / BC | `make pnr`, `make pnr-check` |
+| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, before the pattern tracker | `make pnr-gates` |
+| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, before the pattern tracker | `make pnr-reset` |
 
 ## Known issues
 
-- The reduced build is signed off unit by unit. The whole reduced `vq_top`
-  routes with no design rule violation and meets setup at both corners, but
-  misses hold at BC by 99.0 ps on the DMA data and MAC `tready` outputs,
-  because its output ports are held to the virtual clock's WC latency in the
-  BC check, and its routed netlist has not been proved equal to the RTL
-  (`make pnr-check`). The top's own logic (reset synchronizers and sideband
-  registers, about 1,100 cells) and the wiring between the units therefore
-  have no sign-off.
-- A unit laid out alone times its ports against virtual clocks that take the
-  clock tree's arrival at its registers, with one latency for both corners.
-  Ports are therefore padded for the spread between WC and BC as well, and
-  the book holds 34,186 hold buffers (`make pnr PNR_TOP=vq_book`).
+- The whole reduced `vq_top` was laid out and passed `make pnr-check` on the
+  RTL before the pattern tracker was added, and its routed netlist has not
+  been proved equal to the RTL: `make pnr-equiv` was stopped after 6 of its
+  60 minutes to free memory for the check. The netlist tests `make
+  pnr-gates` and `make pnr-reset` were not rerun with the tracker in the
+  design.
+- Layouts on earlier RTL: `vq_book` and `vq_sketch` were laid out with a
+  port clock latency per corner before their present timing changes (the
+  book's flag scan, the window bank's prefix adder). `vq_order_table`,
+  `vq_heavy`, `vq_pdir`, `vq_alert` and `vq_csr` still carry layouts of the
+  earlier flow with one port clock latency for both corners, and
+  `vq_order_table`, `vq_pdir`, `vq_alert` and `vq_csr` on their earlier RTL.
+  Their synthesis figures are of the present RTL.
+- The whole `vq_top` at full size, timed from the unit netlists, misses
+  575 MHz by 18.2 ps (`make synth-top`, one attempt). The path ends in the
+  participant directory and the pattern tracker, from a gate of the book's
+  `side` output that its unit netlist sized for a lone unit's 2 fF load and
+  that now drives 102 loads. The design is timed as written there, so
+  nothing buffers the net. Registering the book's slot outputs without a
+  gate behind the register would remove the path; not done.
+- The pattern tracker meets 575 MHz at full size by 56.9 ps before layout,
+  and the synthesis tool's own estimate after layout leaves 15 ps
+  (`make synth-vq_pattern`).
+- The pattern tracker's proof is bounded at 20 steps, which covers only the
+  first two events after the initialization sweep. A third event did not
+  finish in 15 minutes. Longer sequences are checked in simulation against
+  the unit reference (`make test-pattern`).
+- The specification gives no bound on the pattern scrubber's pass. The unit
+  test holds its own: resync ready must return within 16 times the number
+  of sets in idle slots.
+- A clean-clone CI run has not been timed on an idle machine. With a
+  layout and synthesis running beside it, `.ci/run` took 27.5 minutes.
+- The session protocol model with two sessions took 595 s under a load of
+  35 to 45, over the five-minute limit; it took 216 s on a quiet machine
+  (`make model`).
 - The whole design at full size is timed from the units' own netlists,
   because a flat synthesis needs more than the machine's 24 GB, so no
   logic is optimized across unit boundaries.
-- `vq_pdir` meets 575 MHz by 3.4 ps before layout, and the synthesis
-  tool's own estimate after layout misses by 12 ps (`make synth-vq_pdir`).
-  It met the clock in its reduced layout by 121.2 ps.
 - The session protocol model's run with two sessions holds a
   resynchronization with the start flag until no copy of the session is in
   a port, because with copies it ran past five minutes. The run with one
   session covers copies in flight (`make model`).
 - The order-table pipeline model has one RAM read register where the RTL has
-  two, because the version with two ran past five minutes. Its relocation
-  run took 379 s on a loaded machine, over the five-minute limit
-  (`make model`).
+  two, because the version with two ran past five minutes, and it adds
+  orders of quantity 1 only (`make model`).
 - The order-table proof uses eight fixed keys and watches one of them. From
   reset it is bounded at 18 steps, which reach the stash but not a full
-  stash or a relocation. Those are reached only from a fixed filled start
+  stash or a relocation. Those are reached only from a fixed filled start,
+  where the 13-step relocation bound lies beyond the proof's depth
   (`make formal`).
 - Three cover points of the test plan are not measured, because nothing in
   the design marks them: padding after a short payload, a frame with no
@@ -152,9 +193,6 @@ unknown values. `doc/synthesis.rst` describes both.
   takes its outcome from the next counter read, and an add that no read
   decides is taken as accepted. A window move that may start anywhere in a
   range is followed from the two ends of the range only.
-- The specification bounds no relocation latency. The unit test holds its own
-  bound of 100 cycles, and one planted fault (row 30) is caught only by its
-  monitor of the relocation issue rule.
 - The top-level APB bus model always writes with every byte strobe set, so
   a write with a strobe low is tested in the control unit's own test only.
   Status and counter reads under traffic are accepted against any model
@@ -168,3 +206,6 @@ unknown values. `doc/synthesis.rst` describes both.
 - Arrays of more than 64 words are built from 64 x 64 tiles, because the
   128 x 64 tile cannot be routed, which makes their tile area 1.67 times as
   large.
+- At BC the libraries leave out the A to Y arcs of several XOR2 and XNOR2
+  cells, which the router reports and passes by, so BC paths through those
+  cells may not be timed.
