@@ -42,7 +42,12 @@ UNIT_TESTS = {
 PREFIX_TESTS = {
     "rtl/window/vq_pdir.sv": "test-pdir",
     "rtl/sketch/vq_heavy": "test-heavy",
+    # the shared adders, through the window bank that sums with both
+    "rtl/lib/vq_prefix_adder.sv": "test-window",
+    "rtl/lib/vq_carry_save.sv": "test-window",
 }
+# library files that a draw may take, each with the test of PREFIX_TESTS
+LIB_FILES = [path for path in PREFIX_TESTS if path.startswith("rtl/lib/")]
 
 
 def test_for(path):
@@ -75,20 +80,47 @@ CONTROL = re.compile(r"\b(if|case|valid|ready|enable|state|busy|full|empty|done|
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|end|begin|else\s*begin|\)|\(|always|assign\s+\w+\s*=\s*\w+;|genvar|for\b|default)")
 
 
-def candidate_lines(units):
+def changed_lines(base):
+    # lines added or changed since base, as path -> set of line numbers
+    diff = subprocess.run(["git", "diff", "-U0", base, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    changed, path = {}, None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            path = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and path:
+            start, _, count = re.search(r"\+(\d+)(,(\d+))?", text).groups()
+            count = 1 if count is None else int(count)
+            changed.setdefault(path, set()).update(range(int(start), int(start) + count))
+    return changed
+
+
+def unit_files(unit):
+    if unit == "lib":
+        return LIB_FILES
+    folder = os.path.join(ROOT, "rtl", unit)
+    if not os.path.isdir(folder):
+        return []
+    # checkers that run only in simulation are not design lines
+    return [os.path.join("rtl", unit, name) for name in sorted(os.listdir(folder))
+            if name.endswith(".sv") and not name.endswith("_check.sv")]
+
+
+def candidate_lines(units, changed=None):
     control, data = [], []
     for unit in sorted(units):
-        folder = os.path.join(ROOT, "rtl", unit)
-        if not os.path.isdir(folder):
-            continue
-        for name in sorted(os.listdir(folder)):
-            # checkers that run only in simulation are not design lines
-            if not name.endswith(".sv") or name.endswith("_check.sv"):
-                continue
-            path = os.path.join("rtl", unit, name)
+        for path in unit_files(unit):
             with open(os.path.join(ROOT, path)) as handle:
+                checker = False
                 for number, text in enumerate(handle, start=1):
-                    if SKIP.match(text) or "VQ_ASSERT" in text or "VQ_COVER" in text or "rst_n" in text:
+                    # code for simulation alone is a checker, not design
+                    if re.match(r"\s*`ifndef\s+SYNTHESIS", text):
+                        checker = True
+                    elif checker and re.match(r"\s*`(endif|else)", text):
+                        checker = False
+                    if checker or SKIP.match(text) or "VQ_ASSERT" in text or "VQ_COVER" in text or "rst_n" in text:
+                        continue
+                    if changed is not None and number not in changed.get(path, ()):
                         continue
                     if mutate(text) is None:
                         continue
@@ -151,11 +183,12 @@ def draw(args):
     # a line already in the table is known by its text, since it may have moved
     taken = {(row["file"], row["old"]) for row in rows}
     units = args.units.split(",") if args.units else list(UNIT_TESTS)
-    unknown = [unit for unit in units if unit not in UNIT_TESTS]
+    unknown = [unit for unit in units if unit not in UNIT_TESTS and unit != "lib"]
     if unknown:
         print(f"no unit test for {', '.join(unknown)}")
         return 1
-    control, data = candidate_lines(units)
+    changed = changed_lines(args.changed) if args.changed else None
+    control, data = candidate_lines(units, changed)
     control = [entry for entry in control if (entry.split(":")[0], line_text(entry)) not in taken]
     data = [entry for entry in data if (entry.split(":")[0], line_text(entry)) not in taken]
     # half of a draw is control logic, unless it evens out earlier draws
@@ -313,6 +346,8 @@ def main():
     draw_parser.add_argument("--seed", type=int, default=1)
     draw_parser.add_argument("--units", default="")
     draw_parser.add_argument("--kind", choices=["half", "control", "data"], default="half")
+    # limit the draw to lines added or changed since this commit
+    draw_parser.add_argument("--changed", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
