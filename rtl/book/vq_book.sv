@@ -206,7 +206,6 @@ module vq_book
   logic overflow_full5_q;
   logic [RESP_W-1:0] read_data4_q;
   logic [RESP_W-1:0] read_data5_q;
-  logic [RESP_W-1:0] read_data6_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -225,13 +224,12 @@ module vq_book
   always_ff @(posedge clk_i) begin
     read_data4_q <= read_data3;
     read_data5_q <= read_data4_q;
-    read_data6_q <= read_data5_q;
   end
 
   // slot pipeline, empty at a stage no slot has reached since reset
-  vq_slot_t [LATENCY:1] slot_q;
-  vq_slot_t [LATENCY:1] slot;
-  logic [LATENCY:1] slot_live_q;
+  vq_slot_t [LATENCY-1:1] slot_q;
+  vq_slot_t [LATENCY-1:1] slot;
+  logic [LATENCY-1:1] slot_live_q;
   logic [LATENCY:1] book_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,18 +237,29 @@ module vq_book
       slot_live_q <= '0;
       book_read_q <= '0;
     end else begin
-      slot_live_q <= {slot_live_q[LATENCY-1:1], 1'b1};
+      slot_live_q <= {slot_live_q[LATENCY-2:1], 1'b1};
       book_read_q <= {book_read_q[LATENCY-1:1], book_read};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slot_q <= {slot_q[LATENCY-1:1], slot_i};
+    slot_q <= {slot_q[LATENCY-2:1], slot_i};
   end
 
   always_comb begin
-    for (int k = 1; k <= LATENCY; k++) begin
+    for (int k = 1; k < LATENCY; k++) begin
       slot[k] = slot_live_q[k] ? slot_q[k] : '0;
+    end
+  end
+
+  // outgoing slot, gated ahead of its register
+  vq_slot_t slot_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_out_q <= '0;
+    end else begin
+      slot_out_q <= slot[LATENCY-1];
     end
   end
 
@@ -279,7 +288,7 @@ module vq_book
   vq_bbo_t bbo_before6;
   vq_bbo_t bbo_after6;
   logic suspect6;
-  logic [RESP_W-1:0] symbol_data6;
+  logic [RESP_W-1:0] resp_data6;
 
   vq_book_header u_header (
       .clk_i          (clk_i),
@@ -296,11 +305,13 @@ module vq_book
       .crossed_pulse_o(crossed_o),
       .agg_overflow_o (agg_overflow_o),
       .overflow_full_o(overflow_full_o),
-      .symbol_data_o  (symbol_data6)
+      .read_valid_i   (book_read_q[LATENCY-1]),
+      .read_data_i    (read_data5_q),
+      .resp_data_o    (resp_data6)
   );
 
   always_comb begin
-    slot_o = slot[LATENCY];
+    slot_o = slot_out_q;
     slot_o.bbo_before = bbo_before6;
     slot_o.bbo_after = bbo_after6;
     slot_o.suspect = suspect6;
@@ -309,7 +320,7 @@ module vq_book
   always_comb begin
     tbl_resp_o = '0;
     tbl_resp_o.valid = book_read_q[LATENCY];
-    tbl_resp_o.data[RESP_W-1:0] = book_read_q[LATENCY] ? (read_data6_q | symbol_data6) : '0;
+    tbl_resp_o.data[RESP_W-1:0] = resp_data6;
   end
 
   logic unused_cfg;

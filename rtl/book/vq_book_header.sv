@@ -19,7 +19,9 @@ module vq_book_header
     output logic                    crossed_pulse_o,
     output logic                    agg_overflow_o,
     output logic                    overflow_full_o,
-    output logic       [RESP_W-1:0] symbol_data_o
+    input  logic                    read_valid_i,
+    input  logic       [RESP_W-1:0] read_data_i,
+    output logic       [RESP_W-1:0] resp_data_o
 );
 
   localparam int unsigned HDR_BITS = $bits(vq_header_t);
@@ -259,7 +261,7 @@ module vq_book_header
     new8_q <= new7_q;
     bbo_before_o <= op5.report ? prior.bbo : '0;
     bbo_after_o <= op5.report ? after_bbo : '0;
-    symbol_data_o <= symbol_data;
+    resp_data_o <= read_valid_i ? (read_data_i | symbol_data) : '0;
   end
 
 `ifndef SYNTHESIS
