@@ -127,13 +127,39 @@ module vq_port
 
   logic status_head;
   logic flushed_msg;
+  logic rd_message;
+  logic out_load;
 
   assign status_head = rd_valid && rd_entry.is_status;
   assign flushed_msg = rd_valid && rd_flush && !rd_entry.is_status;
-  assign msg_valid_o = rd_valid && !rd_flush && !rd_entry.is_status;
-  assign msg_index_o = rd_entry.index;
-  assign msg_data_o  = rd_entry.data;
-  assign rd_ready    = rd_valid && (rd_flush || rd_entry.is_status || msg_ready_i);
+  assign rd_message  = rd_valid && !rd_flush && !rd_entry.is_status;
+  assign rd_ready    = rd_valid && (rd_flush || rd_entry.is_status || out_load);
+
+  // message output register, refilled in the cycle it is taken
+  logic                out_valid_q;
+  logic [        31:0] out_index_q;
+  logic [MSG_BITS-1:0] out_data_q;
+
+  assign out_load = !out_valid_q || msg_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= rd_message;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load && rd_message) begin
+      out_index_q <= rd_entry.index;
+      out_data_q  <= rd_entry.data;
+    end
+  end
+
+  assign msg_valid_o = out_valid_q;
+  assign msg_index_o = out_index_q;
+  assign msg_data_o  = out_data_q;
 
   logic [PORT_COUNTS-1:0][15:0] count_d;
 

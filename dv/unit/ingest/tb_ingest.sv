@@ -800,19 +800,19 @@ module tb_ingest;
     check_phase("fifo full", 1'b0);
     if (sums[PORT_FIFO_FULL] == 0) fail("fifo full: no message was dropped");
 
-    // while the core waits, the fifo holds its depth of messages and one more
-    // is presented
+    // while the core waits, the fifo holds its depth of messages, its read
+    // register one more and the output register the presented one
     phase_begin(1'b0);
     ready_mode = 1;
     repeat (20) @(negedge clk);
     s = good_spec(cfg);
-    s.n_msgs = FIFO_DEPTH + 1 + 8;
+    s.n_msgs = FIFO_DEPTH + 2 + 8;
     s.ihl = 4'd5;
     send_spec(s);
     repeat (100) @(negedge mac_clk);
     drain();
     check_phase("fifo depth", 1'b0);
-    if (sums[PORT_MESSAGES] != FIFO_DEPTH + 1 || sums[PORT_FIFO_FULL] != 8) begin
+    if (sums[PORT_MESSAGES] != FIFO_DEPTH + 2 || sums[PORT_FIFO_FULL] != 8) begin
       fail($sformatf(
            "fifo depth: %0d delivered and %0d dropped", sums[PORT_MESSAGES], sums[PORT_FIFO_FULL]));
     end
