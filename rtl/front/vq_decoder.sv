@@ -148,14 +148,30 @@ module vq_decoder
   end
 
   // credits: messages in the two stages hold their place in the queue
+  logic [CREDIT_W:0] in_use_next;
+  logic              ready_q;
+
   assign in_use = CREDIT_W'(count_q) + CREDIT_W'(raw_valid_q) + CREDIT_W'(split_valid_q);
-  assign in_ready_o = enable_i && 32'(in_use) < DEPTH;
+  assign in_use_next = (CREDIT_W + 1)'(in_use) + (CREDIT_W + 1)'(take) - (CREDIT_W + 1)'(pop);
+
+  // Ready is registered from next cycle's credit count. It follows enable a cycle
+  // late, which only holds messages back for one cycle after the sweep.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= enable_i && 32'(in_use_next) < DEPTH;
+    end
+  end
+
+  assign in_ready_o = ready_q;
 
   assign out_valid_o = count_q != '0;
   assign out_o = entry_q[head_q];
 
   `VQ_ASSERT(a_dec_no_overflow, clk_i, rst_ni, push |-> (32'(count_q) < DEPTH || pop))
   `VQ_ASSERT(a_dec_pop_valid, clk_i, rst_ni, out_pop_i |-> out_valid_o)
+  `VQ_ASSERT(a_dec_credit, clk_i, rst_ni, in_ready_o |-> 32'(in_use) < DEPTH)
   `VQ_ASSERT(a_dec_take_enabled, clk_i, rst_ni, take |-> enable_i)
   `VQ_ASSERT_KNOWN(a_dec_ready_known, clk_i, rst_ni, in_ready_o)
   `VQ_ASSERT_KNOWN(a_dec_valid_known, clk_i, rst_ni, out_valid_o)

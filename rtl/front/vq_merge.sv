@@ -78,7 +78,17 @@ module vq_merge
     merge_slot_o.stream_time = time_ns_i;
   end
 
-  assign merge_valid_o = slot_q.kind != SLOT_EMPTY;
+  logic valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+    end else begin
+      valid_q <= take_msg || take_cmd;
+    end
+  end
+
+  assign merge_valid_o = valid_q;
 
   `VQ_ASSERT_NEVER(a_merge_one_port, clk_i, rst_ni, take0 && take1)
   `VQ_ASSERT(a_merge_pop0_valid, clk_i, rst_ni, dec0_pop_o |-> dec0_valid_i)
@@ -91,5 +101,6 @@ module vq_merge
   `VQ_ASSERT_KNOWN(a_merge_cmd_known, clk_i, rst_ni, take_cmd ? cmd_i.op : CMD_NONE)
   `VQ_ASSERT_KNOWN(a_merge_kind_known, clk_i, rst_ni, slot_q.kind)
   `VQ_ASSERT_KNOWN(a_merge_ready_known, clk_i, rst_ni, cmd_ready_o)
+  `VQ_ASSERT(a_merge_valid_kind, clk_i, rst_ni, merge_valid_o == (slot_q.kind != SLOT_EMPTY))
 
 endmodule

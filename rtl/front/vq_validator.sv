@@ -18,20 +18,23 @@ module vq_validator
   // initialization sweep
   logic                sweep_q;
   logic [SYMBOL_W-1:0] sweep_index_q;
+  logic                init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q       <= 1'b1;
       sweep_index_q <= '0;
+      init_done_q   <= 1'b0;
     end else if (sweep_q) begin
       sweep_index_q <= sweep_index_q + 1'b1;
       if (32'(sweep_index_q) == SYMBOLS - 1) begin
-        sweep_q <= 1'b0;
+        sweep_q     <= 1'b0;
+        init_done_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = !sweep_q;
+  assign init_done_o = init_done_q;
 
   // table access; a write and every later read meet in this cycle's order,
   // so no forwarding is needed
@@ -184,5 +187,6 @@ module vq_validator
   `VQ_ASSERT_KNOWN(a_val_cause_known, clk_i, rst_ni,
                    slot_o.kind == SLOT_EVENT ? slot_o.cause : CAUSE_NONE)
   `VQ_ASSERT_KNOWN(a_val_done_known, clk_i, rst_ni, init_done_o)
+  `VQ_ASSERT(a_val_done_sweep, clk_i, rst_ni, init_done_o == !sweep_q)
 
 endmodule
