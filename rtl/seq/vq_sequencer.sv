@@ -32,20 +32,23 @@ module vq_sequencer
   // map sweep after reset
   logic                 sweep_q;
   logic [SESSION_W-1:0] sweep_index_q;
+  logic                 init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q       <= 1'b1;
       sweep_index_q <= '0;
+      init_done_q   <= 1'b0;
     end else if (sweep_q) begin
       sweep_index_q <= sweep_index_q + 1'b1;
       if (32'(sweep_index_q) == SESSIONS - 1) begin
-        sweep_q <= 1'b0;
+        sweep_q     <= 1'b0;
+        init_done_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = !sweep_q;
+  assign init_done_o = init_done_q;
 
   // stage 0: the slot is registered, and so is the pending allowance
   vq_slot_t        s1_q;
@@ -471,6 +474,7 @@ module vq_sequencer
   `VQ_ASSERT(a_seq_record_state, clk_i, rst_ni, record_write |-> record_d.state != 2'd3)
   `VQ_ASSERT(a_seq_start_resync, clk_i, rst_ni,
              s3_resync_q && s3_resync_data.start |-> records_q[s3_session] == s3_start_record)
+  `VQ_ASSERT(a_seq_done_sweep, clk_i, rst_ni, init_done_o == !sweep_q)
   `VQ_ASSERT_KNOWN(a_seq_out_known, clk_i, rst_ni, {slot_o.kind, gap_o, accepted_any_o})
 
 endmodule
