@@ -59,6 +59,7 @@ module vq_order_table
   logic                                       full_q;
   logic                                       stash_full_q;
   logic                                       relocation_q;
+  logic                                       resync_ready_q;
 
   logic                                       init_done;
 
@@ -429,18 +430,21 @@ module vq_order_table
     end
   end
 
-  // status
+  // Status. Resync ready follows the scrubber a cycle late, which is safe because a
+  // second resync is offered only after the first has left the whole pipeline.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lfsr_q <= 16'hACE1;
       full_q <= 1'b0;
       stash_full_q <= 1'b0;
       relocation_q <= 1'b0;
+      resync_ready_q <= 1'b0;
     end else begin
       lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
       full_q <= stash_full;
       stash_full_q <= stash_full && !full_q;
       relocation_q <= w_active && wrec_q7.kind == OP_RELOC && wrec_q7.moved;
+      resync_ready_q <= scrub_done_q && init_done;
     end
   end
 
@@ -449,7 +453,7 @@ module vq_order_table
   assign init_done_o = init_done;
   assign stash_full_o = stash_full_q;
   assign relocation_o = relocation_q;
-  assign resync_ready_o = scrub_done_q && init_done;
+  assign resync_ready_o = resync_ready_q;
 
   // the slot behind an accepted replace is empty, so it can carry the add
   `VQ_ASSERT(a_replace_bubble, clk_i, rst_ni, !replace_ahead || slot_q[7].kind == SLOT_EMPTY)
