@@ -185,8 +185,20 @@ module vq_sketch
     );
   end
 
-  assign bank_ready  = &row_ready;
-  assign init_done_o = bank_ready;
+  assign bank_ready = &row_ready;
+
+  // init done, registered a cycle after the banks
+  logic init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+    end else begin
+      init_done_q <= bank_ready;
+    end
+  end
+
+  assign init_done_o = init_done_q;
 
   // conservative update: a row is incremented when its current-pane counter
   // is the smallest; the comparisons are made for both outcomes of the
