@@ -39,18 +39,23 @@ module vq_heavy_history
   // initialization sweep
   logic              init_q;
   logic [SLOT_W-1:0] init_slot_q;
+  logic              init_done_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_q      <= 1'b1;
       init_slot_q <= '0;
+      init_done_q <= 1'b0;
     end else if (init_q) begin
       init_slot_q <= init_slot_q + SLOT_W'(1);
-      if (32'(init_slot_q) == SLOTS - 1) init_q <= 1'b0;
+      if (32'(init_slot_q) == SLOTS - 1) begin
+        init_q      <= 1'b0;
+        init_done_q <= 1'b1;
+      end
     end
   end
 
-  assign init_done_o = !init_q;
+  assign init_done_o = init_done_q;
 
   // read stages 1 and 2, while the RAMs read
   logic        stage1_valid_q;

@@ -154,6 +154,8 @@ module vq_heavy_records
   logic [  SLOT_W+1:0] dropped_count;
   logic [  DEBT_W-1:0] dropped_total_q;
   logic [  DEBT_W-1:0] pulses_q;
+  logic                owed;
+  logic                dropped_pulse_q;
 
   always_comb begin
     dropped_count = (SLOT_W + 2)'(dropped_read_q);
@@ -169,18 +171,21 @@ module vq_heavy_records
       dropped_count_q <= '0;
       dropped_total_q <= '0;
       pulses_q        <= '0;
+      dropped_pulse_q <= 1'b0;
     end else begin
       dropped_q       <= round_start_i ? pending_q : '0;
       dropped_read_q  <= round_start_i ? credit_q - CREDIT_W'(pop) : '0;
       dropped_count_q <= dropped_count;
       dropped_total_q <= dropped_total_q + DEBT_W'(dropped_count_q);
-      if (hh_dropped_o) pulses_q <= pulses_q + DEBT_W'(1);
+      if (owed) pulses_q <= pulses_q + DEBT_W'(1);
+      dropped_pulse_q <= owed;
     end
   end
 
   // the drops counted and the pulses given run apart, so that neither loop
   // holds more than one carry chain
-  assign hh_dropped_o = (dropped_total_q != pulses_q);
+  assign owed = (dropped_total_q != pulses_q);
+  assign hh_dropped_o = dropped_pulse_q;
 
   `VQ_ASSERT_KNOWN(a_records_ready_known, clk_i, rst_ni, hh_ready_i)
   `VQ_ASSERT(a_records_stable, clk_i, rst_ni,
