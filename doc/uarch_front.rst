@@ -36,6 +36,24 @@ Port                   Dir   Type                  Description
 
 No message and no command is taken before ``init_done_o``.
 
+Every output that goes to another unit is driven straight from a register,
+because a gate behind the last register is sized by the unit's own synthesis
+for the load of the unit alone. ``slot_o``, ``tbl_resp_o``, ``init_done_o``,
+``msg0_ready_o`` and ``msg1_ready_o`` follow that rule. Two outputs are
+exceptions.
+
+=================  ===============================================================
+Output             Reason
+=================  ===============================================================
+``cmd_ready_o``    It depends on this cycle's ``pause_i`` and on the messages that
+                   the merge takes. A registered ready would need a command skid
+                   buffer and would change the command handshake. It drives only
+                   the control unit's command register.
+``merge_slot_o``   Its ``stream_time`` field is ``time_ns_i`` of the same cycle. It
+                   goes only to the validator inside the unit and to the testbench.
+                   ``merge_valid_o`` is a register.
+=================  ===============================================================
+
 Decoders
 --------
 
@@ -51,8 +69,10 @@ to 6 gets ``UNKNOWN_TYPE``.
 
 The decoded message, its index and its cause are written into a queue of 4
 entries. The decoder counts the messages in its two stages against the
-queue's room, so ``msgN_ready_o`` is a function of registers and a message
-never waits inside a stage. One port alone is taken every cycle.
+queue's room, and a message never waits inside a stage. ``msgN_ready_o`` is
+registered from the count of the next cycle, the message taken and the entry
+popped in this cycle included, so it has the value that the count gives in
+every cycle, except that it rises one cycle after ``init_done_o``. One port alone is taken every cycle.
 
 Merge
 -----

@@ -118,7 +118,7 @@ the round, whether or not it takes a round of its own, and the records that
 have not reached the port by then are dropped. A record already on the port
 is kept until taken. Every round therefore delivers a leading part of its
 records in order, and drops the rest. Each dropped record gives one pulse of
-``hh_dropped_o``, at most one a cycle, from the fifth cycle after the ending
+``hh_dropped_o``, at most one a cycle, from the sixth cycle after the ending
 advance is on ``slot_i``, so pulses can trail the drop.
 
 The alert engine writes a pane record for the same advance, which can come
@@ -153,6 +153,13 @@ Port                      Dir  Type                Description
 ``hh_ready_i``            in   logic               record taken
 ``hh_dropped_o``          out  logic               one pulse per dropped record
 ========================  ===  ==================  =============================================
+
+Every output is driven straight from a register, because a gate behind the
+last register is sized by the unit's own synthesis for the load of the unit
+alone. The record handshake keeps ``hh_valid_o`` and ``hh_rec_o`` in the output
+register of the record queue, and ``hh_ready_i`` is only an input. The drop
+pulse is registered from the comparison of the drops counted and the pulses
+given, and ``init_done_o`` is a register of its own beside the sweep state.
 
 Pane RAM
 --------

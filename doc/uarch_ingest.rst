@@ -142,17 +142,23 @@ side sees the other's pointer through a two-stage ``vq_sync``. The write side
 counts an entry in flight as written when it checks for room, so an entry is
 never written over before it is read.
 
-The read side reads an entry when the FIFO is not empty and its output
-register is free or being emptied. The RAM's read register is that output, so
-a message reaches ``msg_valid_o`` one core cycle after the write pointer
-arrives. While the core does not take messages, the port holds 32 entries
-and one presented message. Status entries are consumed in the cycle they
-reach the output.
+The read side reads an entry when the FIFO is not empty and its read
+register is free or being emptied. Status entries and flushed messages are
+consumed at the read register. Every other message moves on to the port's
+output register, which is refilled in the cycle that the core takes it, so a
+message reaches ``msg_valid_o`` two core cycles after the write pointer
+arrives. While the core does not take messages, the port holds 32 entries,
+one message in the read register and one presented message.
+
+Every output to the core (``msg_valid_o``, ``msg_index_o``, ``msg_data_o`` and
+``count_inc_o``) is driven straight from a register, because a gate behind the
+last register is sized by the unit's own synthesis for the load of the unit
+alone. ``mac_tready_o`` leaves the block and is timed by its port constraint.
 
 The latency from the MAC edge that takes the beat holding a message's last
 byte to the core edge at which ``msg_valid_o`` is first sampled high with that
-message is four MAC cycles, the synchronizer and one read cycle. The unit
-test measured at most 9.9 core cycles.
+message is four MAC cycles, the synchronizer, one read cycle and the output
+register. The unit test measured at most 10.9 core cycles.
 
 Resets
 ------
@@ -197,9 +203,8 @@ The write side writes no message between the reset and the end of the
 handshake, although status entries may still go out and count either way. So
 every message that the core discards was written before the reset, and a
 frame that starts in the first cycle that ``tready`` is high is received
-whole. A message that was already presented to the core when the
-request arrived is not withdrawn, and the flush continues when the core takes
-it.
+whole. A message that was already read from the FIFO when the request
+arrived is not withdrawn, and the flush continues as the core takes it.
 
 Core reset
 ~~~~~~~~~~
@@ -262,7 +267,7 @@ bubbles         random frames with ``tvalid`` low inside frames
 line rate       60 frames of packed messages, back to back, every beat valid
 backpressure    random ``msg_ready_i``
 fifo full       the core stops reading during packed traffic
-fifo depth      41 messages while the core waits, 33 held
+fifo depth      42 messages while the core waits, 34 held
 count backlog   33,000 one-beat frames behind a held message
 enable          frames while disabled, configuration changes, MAC filter off
 core ready      frames while the core is not ready
@@ -276,7 +281,7 @@ both resets     both resets at once, then line rate
 =========================================  =========================================
 Result                                     Value
 =========================================  =========================================
-message latency, core cycles, maximum      9.9 (at most 12 required)
+message latency, core cycles, maximum      10.9 (at most 12 required)
 messages lost at line rate                 0
 synthesis, cells and registers             10,697 and 2,765, with 7 RAM macros
 slack at the slow corner, core and MAC     686 ps and 371 ps

@@ -32,6 +32,11 @@ Port                Dir  Description
                          last symbol resynchronization, and after the sweep
 ==================  ===  ====================================================
 
+Every output is driven straight from a register, because a gate behind the
+last register is sized by the unit's own synthesis for the load of the unit
+alone. ``resync_ready_o`` is registered from the scrubber's done flag and the
+end of the sweep, a cycle behind them.
+
 The parameters ``BUCKETS`` and ``STASH`` default to the configuration sizes.
 Tests set them lower to make keys collide. The configuration does not affect
 the table, so ``cfg_pending_i`` and ``cfg_load_i`` are unused.
@@ -194,7 +199,9 @@ lookup per candidate entry and stash entry. A resync that arrives while
 A resync restarts the scrub pass as it enters the table. The pass reads
 bucket address 0 to ``BUCKETS - 1`` in all 4 ways, clears the stale entries it
 finds, and ends with a step that clears every stale stash entry.
-``resync_ready_o`` rises the cycle after that last step has written. A pass
+``resync_ready_o`` rises two cycles after that last step has written. It also
+falls a cycle after the resync enters, which is safe because the register
+block offers no further command until the resync has left the pipeline. A pass
 needs ``BUCKETS + 1`` idle slots, or at most twice as many while relocation
 also waits. Relocation drops a stale stash entry instead of moving it, and a
 stale entry is never displaced, so no stale entry can move behind the scrub

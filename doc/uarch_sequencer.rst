@@ -31,6 +31,10 @@ Port                   Dir   Type               Description
 ``accepted_any_o``     out   logic              a message has passed checks 1 to 10 since reset
 =====================  ====  =================  ================================================
 
+Every output is driven straight from a register, because a gate behind the
+last register is sized by the unit's own synthesis for the load of the unit
+alone. ``init_done_o`` is a register of its own beside the sweep state.
+
 ``cfg_pending_i`` must hold its value for 4 cycles before ``cfg_load_i`` and
 before ``commit_pending_i`` rises, as the register block does. The sequencer
 derives the multiples of the pending pane width in that time, and an

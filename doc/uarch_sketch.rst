@@ -118,6 +118,11 @@ Port                      Dir  Description
                                ``slot_i``
 ========================  ===  ======================================================
 
+Every output is driven straight from a register, because a gate behind the
+last register is sized by the unit's own synthesis for the load of the unit
+alone. ``init_done_o`` is registered a cycle after the last of the four banks
+finishes its sweep.
+
 Requests that meet
 ------------------
 
