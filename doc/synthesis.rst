@@ -171,27 +171,29 @@ budgets above, so a slack that starts at an input of a unit is 30% of the
 period tighter than it will be behind a register of its neighbour. The
 register-to-register column leaves such paths out. The estimate column is the
 synthesis tool's own estimate of the worst slack after layout. Every figure
-below was measured on the present RTL by ``make synth-units``, which
-synthesizes every unit top in turn, except that ``vq_book`` and
-``vq_pattern`` were synthesized again alone after their last changes
-(``make synth-vq_book``, ``make synth-vq_pattern``). The ``vq_top`` row was
-timed by ``make synth-top`` from those netlists. The sketch engine's worst
-path of all starts at an input under the 30% port budget.
+below was measured by ``make synth-units``, which synthesizes every unit
+top in turn, except that ``vq_pattern`` and every unit whose outputs became
+registers (``vq_port``, ``vq_front``, ``vq_sequencer``, ``vq_order_table``,
+``vq_book``, ``vq_sketch`` and ``vq_heavy``) were synthesized again alone
+after their last changes (``make synth-<unit>``). The ``vq_top`` row was timed
+by ``make synth-top`` from the unit netlists before the output registers and
+has not been run since. The worst paths of all of the order table and the
+sketch engine start at ``slot_i`` under the 30% port budget.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
                                                                  all (ps)  registers   (ps)    after
                                                                            (ps)                layout (ps)
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
-``vq_port``           10,716     2,765      2,217        7       700.5     907.6       373.6   246
-``vq_front``          20,241     5,589      10,545       32      127.5     127.5       \-      8
-``vq_sequencer``      45,158     12,517     11,531       16      120.1     120.1       \-      29
-``vq_order_table``    367,773    37,765     1,343,516    5,632   64.5      64.5        \-      9
-``vq_book``           388,703    25,367     1,271,382    5,328   74.3      74.3        \-      43
+``vq_port``           11,545     3,054      2,347        7       626.8     946.2       431.8   224
+``vq_front``          20,221     5,593      10,549       32      118.8     118.8       \-      17
+``vq_sequencer``      44,325     12,518     11,493       16      152.5     152.5       \-      34
+``vq_order_table``    367,626    37,766     1,343,441    5,632   -101.1    11.3        \-      1
+``vq_book``           389,182    25,329     1,271,489    5,328   82.7      86.8        \-      28
 ``vq_window_bank``    24,951     2,873      106,335      448     72.8      72.8        \-      19
 ``vq_pdir``           164,394    22,544     566,606      2,368   131.1     131.1       \-      93
-``vq_sketch``         123,799    20,331     429,168      1,792   -81.6     153.3       \-      26
-``vq_heavy``          227,725    40,870     47,783       66      138.9     138.9       \-      32
+``vq_sketch``         124,371    20,332     429,216      1,792   -64.6     144.5       \-      41
+``vq_heavy``          226,786    40,872     47,738       66      104.2     104.2       \-      41
 ``vq_pattern``        121,224    21,884     269,843      1,096   56.9      56.9        \-      15
 ``vq_alert``          133,830    31,054     402,671      1,664   54.4      54.4        \-      49
 ``vq_csr``            21,508     5,937      3,713        0       157.5     157.5       \-      2
@@ -203,14 +205,19 @@ Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 ``vq_sketch`` starts at its slot input, which comes from a register in
 ``vq_top``. The worst path of ``vq_top``, with the wire estimate of the
-whole die, misses by 18.2 ps. It runs from the book's slot register through
-the gate that forms the book's ``side`` output to the participant
+whole die, missed by 18.2 ps. It ran from the book's slot register through
+the gate that formed the book's ``side`` output to the participant
 directory's away test and the pattern tracker's first stage. In the book's
-own netlist that gate is a ``NOR2x1``, sized for the 2 fF load of a lone
-unit's output, and in ``vq_top`` it drives 102 loads, because the tracker
-now reads the book's slot beside the participant directory. The whole
+own netlist that gate was a ``NOR2x1``, sized for the 2 fF load of a lone
+unit's output, and in ``vq_top`` it drove 102 loads, because the tracker
+reads the book's slot beside the participant directory. The whole
 design is timed as written, so nothing buffers that net, which layout would
-do. The same cause made the tracker's configuration select miss by 156.4 ps
+do. Every output of the ingest port, front end, sequencer, order table, book,
+participant directory, sketch engine and heavy-hitter tracker that goes to
+another unit now comes straight from a register, apart from the front end's
+``cmd_ready_o`` (see its chapter). Synthesis builds those registers from flip-flops
+with an inverted output, so each unit netlist still has an inverter, sized
+for the lone unit's load, between the register and the port. The same cause made the tracker's configuration select miss by 156.4 ps
 before it was registered (see the pattern tracker chapter). The MAC column of ``vq_top`` is the worse of
 the two MAC clocks, which are alike. The whole design has no estimate after
 layout, because it is timed as written rather than synthesized.

@@ -111,23 +111,22 @@ so a slot that enters the book is seen by the engine one cycle later, before
 a step can follow it.
 
 Synthesis of the unit alone at full size (``make synth-vq_book``) gives
-388,703 cells, 25,367 registers and 1,271,382 um2 with 5,328 macros. The
-period is met before layout with 74.3 ps of setup slack at the slow corner and
-no failing endpoint. The paths with the least slack are all register to
-register:
+389,182 cells, 25,329 registers and 1,271,489 um2 with 5,328 macros. The
+period is met before layout with 82.7 ps of setup slack at the slow corner and
+no failing endpoint. That path runs from ``slot_i`` under the input budget to
+the header RAM's read enable. The register-to-register paths with the least
+slack are these:
 
 =================================================================  ==========
 Path                                                               Slack (ps)
 =================================================================  ==========
-time since the crossing, from the early merge select               74.3
-execute loop, from the operation register to the result register   82.7
-time since the crossing, from the previous operation's time        82.7
-execute loop, a far aggregate of the latest result through its     94.1
-sum and the row edit back to the result register
-execute loop, from the forwarding select                           96.0
+time since the crossing, from the header written last              86.8
+execute loop, from the result register back to itself             100.9
+execute loop, from the operation register to the result register   123.1
+execute loop, from the row select                                  127.5
 =================================================================  ==========
 
-The synthesis tool's own estimate after layout meets the period with 43 ps to
+The synthesis tool's own estimate after layout meets the period with 28 ps to
 spare. No path of the re-centering engine is among the 200 worst endpoints,
 the last of which has 187.8 ps. With the scan selecting its group straight
 from the 2,048 flags, the same target missed by 88.0 ps from the walk position

@@ -188,7 +188,8 @@ reset in mid-traffic       a reset with messages in flight, the sweep, then traf
 
 All three runs pass, and the testbench also runs under Verilator.
 
-Synthesis of ``vq_front`` at full size gives 19,625 cells, 5,588 of them
-registers, and 16 register-file macros for the limits table. It meets the
-1,739 ps clock at the slow corner with 34 ps of slack before layout. The
-closest path is the first CRC half in a decoder.
+Synthesis of ``vq_front`` at full size (``make synth-vq_front``) gives 20,221
+cells, 5,593 of them registers, and 32 register-file macros for the limits
+table. It meets the 1,739 ps clock at the slow corner with 118.8 ps of slack
+before layout, on all paths and between registers alike. The closest path is
+the first CRC half in a decoder.

@@ -283,6 +283,6 @@ Result                                     Value
 =========================================  =========================================
 message latency, core cycles, maximum      10.9 (at most 12 required)
 messages lost at line rate                 0
-synthesis, cells and registers             10,697 and 2,765, with 7 RAM macros
-slack at the slow corner, core and MAC     686 ps and 371 ps
+synthesis, cells and registers             11,545 and 3,054, with 7 RAM macros
+slack at the slow corner, core and MAC     627 ps and 432 ps
 =========================================  =========================================

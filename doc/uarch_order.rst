@@ -281,16 +281,19 @@ file tiles.
 ===============================  ==========================================
 Figure                           Value
 ===============================  ==========================================
-cells                            364,200, of them 37,765 registers
+cells                            367,626, of them 37,766 registers
 RAM macros                       5,632 (4 ways of 8,192 x 648)
-area                             1,343,377, of it 1,291,553 in macros
-worst slack, all paths           +51.9 ps
-worst slack, register to         +51.9 ps (X1 view after the write at W),
-register                         then +57.3 ps (relocation candidate pick)
-estimate after layout            met by 10 ps
+area                             1,343,441, of it 1,291,553 in macros
+worst slack, all paths           -101.1 ps (``slot_i`` to the scrub pointer)
+worst slack, register to         +11.3 ps (X1 view after the write at W),
+register                         then +22.6 ps (stash candidate pick)
+estimate after layout            met by 1 ps
 ===============================  ==========================================
 
-The unit meets the core clock before layout. The hash product is carried
+The unit meets the core clock between registers before layout. The worst
+path of all starts at ``slot_i`` under the unit's input budget of 30% of the
+period and decides the idle slot that the scrubber takes. In the block that
+input comes from the sequencer's output register. The hash product is carried
 from stage 1 to stage 2 as a sum and a carry word, and the key of stage 1
 does not wait for the relocation issue decision. The estimate after layout
 is the synthesis tool's own, with wires, clock tree and port buffers.

@@ -278,10 +278,10 @@ All three runs pass. Each run takes under a second in the simulator, and
 the testbench also runs under Verilator.
 
 Synthesis of ``vq_sequencer`` at full size (``make synth-vq_sequencer``)
-gives 45,049 cells, 12,517 of them registers, and 16 register-file macros for
-the map. It meets the 1,739 ps clock at the slow corner with 137.0 ps of slack
-before layout, on all paths and between registers alike, on a path of the
-pane stage from the pane end back to the pane end. The low halves of the skew
+gives 44,325 cells, 12,518 of them registers, and 16 register-file macros for
+the map. It meets the 1,739 ps clock at the slow corner with 152.5 ps of slack
+before layout, on all paths and between registers alike, on a path from the
+stage 2 slot register into the pane stage's distance to the pane end. The low halves of the skew
 limit are added in quarters because a single 32-bit add missed the clock by
 11 ps, and the differences to the pane end are carry-select subtractions
 because a plain 66-bit subtraction missed it by 130 ps.

@@ -105,10 +105,10 @@ in the top-level test `smoke` and through reset from unknown values.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| alert latency, last byte at the MAC to first DMA beat, packed frames at line rate on both ports | 120 core cycles | 62 worst (full and reduced) | `make test-top-line_rate`, `make test-top-line_rate_full` |
-| latency of spoofing and layering alerts in line-rate traffic | 120 core cycles | 62 worst, 48 pattern alerts | `make test-top-pattern_line_rate` |
-| alert latency with DMA backpressure and statistics records | 120 core cycles | 77 worst | `make test-top-backpressure` |
-| events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 19.9% of adds relocating | `make test-top-throughput` |
+| alert latency, last byte at the MAC to first DMA beat, packed frames at line rate on both ports | 120 core cycles | 63 worst (full and reduced) | `make test-top-line_rate`, `make test-top-line_rate_full` |
+| latency of spoofing and layering alerts in line-rate traffic | 120 core cycles | 63 worst, 48 pattern alerts | `make test-top-pattern_line_rate` |
+| alert latency with DMA backpressure and statistics records | 120 core cycles | 81 worst | `make test-top-backpressure` |
+| events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 19.7% of adds relocating | `make test-top-throughput` |
 | the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.3% of adds relocating (518 of 4,600) | `make test-top-throughput_full` |
 | wait of a stash entry for its relocation step, and steps of one relocation | at most 128 idle slots and 13 steps (specification) | 2 idle slots and 9 steps (reduced), 2 and 6 (full) | `make test-top-throughput`, `make test-top-throughput_full` |
 | adds rejected for a full table at 90% load with random keys | none | none in 117,964 (full) and 3,686 (reduced) | `make test-order` |
@@ -116,7 +116,7 @@ in the top-level test `smoke` and through reset from unknown values.
 | pairs within (e/width) of the window total at pane boundaries | 99% | 100% | `make test-top-line_rate_full`, `make test-top-clean` |
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
-| message latency, MAC last byte to the core | 12 core cycles budget | 9.9 | `make test-ingest` |
+| message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 53 of 57 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | line and branch coverage of the RTL | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
 | cover points of the test plan | every point hit or excluded with a reason | 88 of 88 cover properties hit (24 of them the pattern tracker's), 3 points of the plan excluded with their reasons | `make coverage` |
@@ -124,7 +124,7 @@ in the top-level test `smoke` and through reset from unknown values.
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | pattern tracker's pipelined pair table against one event at a time | proved | bounded proof, 20 steps at 2 sets, which covers the first two events after the sweep and a read right after them | `make formal` |
 | setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | +54.4 ps worst (`vq_alert`), `vq_pattern` +56.9 ps | `make synth-units`, `make synth-vq_book`, `make synth-vq_pattern` |
-| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -18.2 ps, on the book's `side` output, which its unit netlist drives with a gate sized for a lone unit and which now fans out to 102 loads | `make synth-top` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -18.2 ps before the unit outputs became registers, on the book's `side` output, which its unit netlist drove with a gate sized for a lone unit and which fans out to 102 loads; not run since | `make synth-top` |
 | layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every block | all 11 unit tops pass, each on the RTL named in `doc/synthesis.rst`; worst setup slack +75.5 ps at WC (`vq_sketch`), worst hold slack +9.5 ps at BC (`vq_order_table`) | `make pnr PNR_TOP=<unit>` |
 | hold buffers of a unit laid out alone, one port clock latency for both corners against one per corner | fewer | `vq_book` 34,186 to 13,520, `vq_sketch` 25,022 to 10,556, `vq_front` 10,133 to 4,781 | `make pnr PNR_TOP=<unit>` |
 | whole reduced `vq_top` (without the pattern tracker): routing, setup and hold at WC and BC | every net routed, no violation, no negative slack | 0 unrouted, 0 violations, setup +92.5 / +668.3 ps, hold +31.5 / +11.7 ps at WC / BC | `make pnr`, `make pnr-check` |
@@ -146,13 +146,14 @@ in the top-level test `smoke` and through reset from unknown values.
   earlier flow with one port clock latency for both corners, and
   `vq_order_table`, `vq_pdir`, `vq_alert` and `vq_csr` on their earlier RTL.
   Their synthesis figures are of the present RTL.
-- The whole `vq_top` at full size, timed from the unit netlists, misses
-  575 MHz by 18.2 ps (`make synth-top`, one attempt). The path ends in the
+- The whole `vq_top` at full size, timed from the unit netlists, missed
+  575 MHz by 18.2 ps (`make synth-top`, one attempt). The path ended in the
   participant directory and the pattern tracker, from a gate of the book's
   `side` output that its unit netlist sized for a lone unit's 2 fF load and
-  that now drives 102 loads. The design is timed as written there, so
-  nothing buffers the net. Registering the book's slot outputs without a
-  gate behind the register would remove the path; not done.
+  that drives 102 loads. The outputs of the book and the other units of the
+  slot pipeline now come straight from registers, and `make synth-top` has
+  not been run since. Each unit netlist still drives its ports through the
+  inverter of a flip-flop's inverted output, sized for the unit's own load.
 - The pattern tracker meets 575 MHz at full size by 56.9 ps before layout,
   and the synthesis tool's own estimate after layout leaves 15 ps
   (`make synth-vq_pattern`).
