@@ -430,8 +430,7 @@ module vq_order_table
     end
   end
 
-  // Status. Resync ready follows the scrubber a cycle late, which is safe because a
-  // second resync is offered only after the first has left the whole pipeline.
+  // status
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lfsr_q <= 16'hACE1;
@@ -444,6 +443,8 @@ module vq_order_table
       full_q <= stash_full;
       stash_full_q <= stash_full && !full_q;
       relocation_q <= w_active && wrec_q7.kind == OP_RELOC && wrec_q7.moved;
+      // a cycle behind the scrubber, which is safe because a second resync is
+      // offered only after the first has left the whole pipeline
       resync_ready_q <= scrub_done_q && init_done;
     end
   end
