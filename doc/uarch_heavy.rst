@@ -118,7 +118,7 @@ the round, whether or not it takes a round of its own, and the records that
 have not reached the port by then are dropped. A record already on the port
 is kept until taken. Every round therefore delivers a leading part of its
 records in order, and drops the rest. Each dropped record gives one pulse of
-``hh_dropped_o``, at most one a cycle, from the fifth cycle after the ending
+``hh_dropped_o``, at most one a cycle, from the sixth cycle after the ending
 advance is on ``slot_i``, so pulses can trail the drop.
 
 The alert engine writes a pane record for the same advance, which can come
@@ -153,6 +153,13 @@ Port                      Dir  Type                Description
 ``hh_ready_i``            in   logic               record taken
 ``hh_dropped_o``          out  logic               one pulse per dropped record
 ========================  ===  ==================  =============================================
+
+Every output is driven straight from a register, because a gate behind the
+last register is sized by the unit's own synthesis for the load of the unit
+alone. The record handshake keeps ``hh_valid_o`` and ``hh_rec_o`` in the output
+register of the record queue, and ``hh_ready_i`` is only an input. The drop
+pulse is registered from the comparison of the drops counted and the pulses
+given, and ``init_done_o`` is a register of its own beside the sweep state.
 
 Pane RAM
 --------
@@ -260,10 +267,10 @@ A slot keeps 32 bits of key, 32 of rank, 24 of current-pane count, 5 of age
 and the occupied bit in registers, and a record round keeps a copy of every
 key and age. The pane RAMs hold 16 x 56 bits a slot and the estimate RAM 32.
 Synthesized alone at full size on the slow corner (``make synth-vq_heavy``),
-the tracker has 226,383 cells, 40,870 of them registers, 66 macros and
-47,634 um2, macros included. Every path meets the clock, the worst with 9 ps
-to spare on the re-rank sum in cycle 0, and synthesis's own estimate of the
-layout meets it with 73 ps to spare. Layout of the unit has not been run.
+the tracker has 226,786 cells, 40,872 of them registers, 66 macros and
+47,738 um2, macros included. Every path meets the clock, the worst with
+104.2 ps to spare between two levels of the comparison tree, and synthesis's
+own estimate of the layout meets it with 41 ps to spare. Layout of the unit has not been run.
 
 At the reduced size each pane RAM is 1,792 bits, below the size at which
 the RAM wrapper uses macros, so the 16 RAMs are built from 28,672 registers.
