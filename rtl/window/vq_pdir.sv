@@ -315,8 +315,11 @@ module vq_pdir
   assign init_done_o = bank_ready;
 
   // pre-restart message count
-  logic       [PANES-1:0][TOTAL_W-1:0] pre_restart_panes;
-  redundant_t                          pre_restart_parts_q;
+  logic       [  PANES-1:0][TOTAL_W-1:0] pre_restart_panes;
+  redundant_t                            pre_restart_parts;
+  redundant_t                            pre_restart_parts_q;
+  logic       [TOTAL_W-1:0]              pre_restart_sum;
+  logic                                  pre_restart_carry;
 
   always_comb begin
     for (int j = 0; j < PANES; j++) begin
@@ -325,9 +328,32 @@ module vq_pdir
     end
   end
 
+  vq_carry_save #(
+      .WIDTH(TOTAL_W),
+      .ROWS (SUM_ROWS)
+  ) u_pre_restart_rows (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rows_i (pre_restart_panes),
+      .sum_o  (pre_restart_parts[0]),
+      .carry_o(pre_restart_parts[1])
+  );
+
   always_ff @(posedge clk_i) begin
-    pre_restart_parts_q <= carry_save(pre_restart_panes);
+    pre_restart_parts_q <= pre_restart_parts;
   end
+
+  vq_prefix_adder #(
+      .WIDTH(TOTAL_W)
+  ) u_pre_restart_adder (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .left_i (pre_restart_parts_q[0]),
+      .right_i(pre_restart_parts_q[1]),
+      .carry_i(1'b0),
+      .sum_o  (pre_restart_sum),
+      .carry_o(pre_restart_carry)
+  );
 
   // slot delay line and output registers
   vq_slot_t [RESULT_AT-1:0] slot_line_q;
@@ -367,7 +393,7 @@ module vq_pdir
     slot_q <= slot_line_q[RESULT_AT-1];
     slot_q.counts <= counted_line_q[RESULT_AT-1] ? bank_res_total : '0;
     pre_restart_q <= counted_line_q[RESULT_AT-1] ?
-        TOTAL_W'(WINDOW_W'(prefix_add(pre_restart_parts_q))) : '0;
+        TOTAL_W'(WINDOW_W'(pre_restart_sum)) : '0;
     read_data_q   <= (read_line_q[RESULT_AT-1] && range_line_q[RESULT_AT-1]) ?
         TBL_DATA_W'(bank_res_total) : '0;
   end

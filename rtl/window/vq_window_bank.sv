@@ -360,26 +360,22 @@ module vq_window_bank
   // cycle 4: expire, then count. The base plus two is formed here from the
   // register while inc_i settles, and the increments select late among the
   // base, plus one and plus two, so the loop through inc_i stays short.
-  counts_t                                  base_plus2_s4;
-  logic       [     LANES-1:0]              inc_s4;
-  logic       [     PANES-1:0]              mask_s4;
-  panes_t                                   source_s4;
-  panes_t                                   aged_s4;
-  counts_t                                  new_cur_s4;
-  redundant_t [     LANES-1:0]              part_s4;
-  logic       [     PANES-1:0][TOTAL_W-1:0] others_ahead_s4;
-  logic       [     PANES-1:0][TOTAL_W-1:0] others_word_s4;
-  redundant_t                               others_s4;
-  logic       [PANE_IDX_W-1:0]              cur_s4;
+  counts_t                                             base_plus2_s4;
+  logic       [     LANES-1:0]                         inc_s4;
+  logic       [     PANES-1:0]                         mask_s4;
+  panes_t                                              source_s4;
+  panes_t                                              aged_s4;
+  counts_t                                             new_cur_s4;
+  redundant_t [     LANES-1:0]                         part_s4;
+  logic       [     LANES-1:0][PANES-1:0][TOTAL_W-1:0] others_ahead_s4;
+  logic       [     LANES-1:0][PANES-1:0][TOTAL_W-1:0] others_word_s4;
+  logic       [PANE_IDX_W-1:0]                         cur_s4;
 
   assign inc_s4 = (s4_valid_q && s4_req_q) ? inc_i : '0;
   assign mask_s4 = s4_same_key_q ? s4_mask_ahead_q : s4_mask_word_q;
   assign source_s4 = s4_same_key_q ? s5_pane_count_q : s4_pane_count_q;
   assign cur_s4 = s4_pane_q[PANE_IDX_W-1:0];
 
-  // The other 15 counters are reduced for both sources of the word and the
-  // pair is selected after the 3:2 counters. The select drives every counter
-  // bit of the word, so its buffer tree is kept out of the counters.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       base_plus2_s4[l] = s4_base_q[l] + COUNT_W'(2);
@@ -392,15 +388,68 @@ module vq_window_bank
       endcase
       for (int j = 0; j < PANES; j++) begin
         aged_s4[l][j] = mask_s4[j] ? '0 : source_s4[l][j];
-        others_ahead_s4[j] = s4_keep_ahead_q[j] ? TOTAL_W'(s5_pane_count_q[l][j]) : '0;
-        others_word_s4[j] = s4_keep_word_q[j] ? TOTAL_W'(s4_pane_count_q[l][j]) : '0;
+        others_ahead_s4[l][j] = s4_keep_ahead_q[j] ? TOTAL_W'(s5_pane_count_q[l][j]) : '0;
+        others_word_s4[l][j] = s4_keep_word_q[j] ? TOTAL_W'(s4_pane_count_q[l][j]) : '0;
       end
-      others_s4 = s4_same_key_q ? carry_save(others_ahead_s4) : carry_save(others_word_s4);
-      // the bias, then the late current counter, go in at the last counters
-      part_s4[l] = carry_save_add(carry_save_add(others_s4, TOTAL_W'(bias_i)),
-                                  TOTAL_W'(new_cur_s4[l]));
       aged_s4[l][cur_s4] = new_cur_s4[l];
     end
+  end
+
+  // The other 15 counters are reduced for both sources of the word and the
+  // pair is selected after the 3:2 counters. The select drives every counter
+  // bit of the word, so its buffer tree is kept out of the counters.
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    redundant_t others_ahead;
+    redundant_t others_word;
+    redundant_t others;
+    redundant_t biased;
+
+    vq_carry_save #(
+        .WIDTH(TOTAL_W),
+        .ROWS (SUM_ROWS)
+    ) u_others_ahead (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i (others_ahead_s4[l]),
+        .sum_o  (others_ahead[0]),
+        .carry_o(others_ahead[1])
+    );
+
+    vq_carry_save #(
+        .WIDTH(TOTAL_W),
+        .ROWS (SUM_ROWS)
+    ) u_others_word (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i (others_word_s4[l]),
+        .sum_o  (others_word[0]),
+        .carry_o(others_word[1])
+    );
+
+    assign others = s4_same_key_q ? others_ahead : others_word;
+
+    // the bias, then the late current counter, go in at the last counters
+    vq_carry_save #(
+        .WIDTH(TOTAL_W),
+        .ROWS (3)
+    ) u_bias (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i ({TOTAL_W'(bias_i), others}),
+        .sum_o  (biased[0]),
+        .carry_o(biased[1])
+    );
+
+    vq_carry_save #(
+        .WIDTH(TOTAL_W),
+        .ROWS (3)
+    ) u_current (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i ({TOTAL_W'(new_cur_s4[l]), biased}),
+        .sum_o  (part_s4[l][0]),
+        .carry_o(part_s4[l][1])
+    );
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -426,14 +475,25 @@ module vq_window_bank
   assign upd_pane_o  = s5_pane_count_q;
 
   // cycle 5: the running total is the sum of the updated pane counters
-  totals_t                total_s5;
-  logic    [BIASED_W-1:0] biased_s5;
+  totals_t total_s5;
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      biased_s5   = BIASED_W'(prefix_add(s5_part_q[l]));
-      total_s5[l] = SUM_W'(biased_s5);
-    end
+  for (genvar l = 0; l < LANES; l++) begin : g_total
+    logic [TOTAL_W-1:0] total_sum;
+    logic               total_carry;
+
+    vq_prefix_adder #(
+        .WIDTH(TOTAL_W)
+    ) u_adder (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .left_i (s5_part_q[l][0]),
+        .right_i(s5_part_q[l][1]),
+        .carry_i(1'b0),
+        .sum_o  (total_sum),
+        .carry_o(total_carry)
+    );
+
+    assign total_s5[l] = SUM_W'(BIASED_W'(total_sum));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

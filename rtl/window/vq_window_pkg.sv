@@ -34,30 +34,4 @@ package vq_window_pkg;
     return {row[1], row[0]};
   endfunction
 
-  // one more value into a sum and carry word, one counter deep
-  function automatic redundant_t carry_save_add(input redundant_t value,
-                                                input logic [TOTAL_W-1:0] addend);
-    return {
-      ((value[0] & value[1]) | (value[0] & addend) | (value[1] & addend)) << 1,
-      value[0] ^ value[1] ^ addend
-    };
-  endfunction
-
-  // A sum and carry word added, with the carries formed by a prefix network
-  // of log depth. Written as a plain +, synthesis built the sum as one
-  // ripple chain of full adders, which missed the clock once laid out.
-  function automatic logic [TOTAL_W-1:0] prefix_add(input redundant_t value);
-    logic [TOTAL_W-1:0] carry_generate;
-    logic [TOTAL_W-1:0] carry_propagate;
-    carry_generate  = value[0] & value[1];
-    carry_propagate = value[0] ^ value[1];
-    for (int span = 1; span < TOTAL_W; span *= 2) begin
-      for (int i = TOTAL_W - 1; i >= span; i--) begin
-        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
-        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
-      end
-    end
-    return value[0] ^ value[1] ^ {carry_generate[TOTAL_W-2:0], 1'b0};
-  endfunction
-
 endpackage

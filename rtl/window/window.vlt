@@ -8,3 +8,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_base*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_link*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_res_tag*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*bank_upd_pane*"
+// a window total fits in the low bits of its adder, so the carry out and the
+// upper sum bits are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_window_bank.sv" -match "*total_sum*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_window_bank.sv" -match "*total_carry*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*pre_restart_sum*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/window/vq_pdir.sv" -match "*pre_restart_carry*"
