@@ -172,9 +172,11 @@ period tighter than it will be behind a register of its neighbour. The
 register-to-register column leaves such paths out. The estimate column is the
 synthesis tool's own estimate of the worst slack after layout. Every figure
 below was measured on the present RTL by ``make synth-units``, which
-synthesizes every unit top in turn, except that ``vq_book`` and
-``vq_pattern`` were synthesized again alone after their last changes
-(``make synth-vq_book``, ``make synth-vq_pattern``). The ``vq_top`` row was
+synthesizes every unit top in turn, except that ``vq_book``,
+``vq_pattern``, ``vq_window_bank``, ``vq_pdir`` and ``vq_sketch`` were
+synthesized again alone after their last changes (``make synth-vq_book``,
+``make synth-vq_pattern``, ``make synth-vq_window_bank``,
+``make synth-vq_pdir``, ``make synth-vq_sketch``). The ``vq_top`` row was
 timed by ``make synth-top`` from those netlists. The sketch engine's worst
 path of all starts at an input under the 30% port budget.
 

@@ -120,9 +120,12 @@ access ahead. The current counter joins the sum of the others at the last
 total is the one in cycle 5. A window total is below 2^28 and the bias below
 the same bound, so that sum is 29 bits wide.
 
-The sum of cycle 5 is written as a prefix adder (``prefix_add`` of
-``vq_window_pkg``), with generate and propagate bits combined over spans of
-1, 2, 4, 8 and 16 bits. Synthesis builds a plain sum of that width as a
+The 3:2 counters of cycle 4 are instances of the library reducer
+``vq_carry_save``, two of 16 rows for the two sources of the word and two of
+3 rows for the bias and the current counter. The sum of cycle 5 is the
+library's ``vq_prefix_adder`` at 32 bits with no carry in, which combines
+generate and propagate bits over spans of 1, 2, 4, 8 and 16 bits. Only its
+low 29 sum bits are used. Synthesis builds a plain sum of that width as a
 ripple chain of 29 full adders, which leaves no margin for the wiring of a
 layout, and it merges a sum split into two halves chosen by the lower carry
 back into one chain. From the prefix network it keeps a ripple chain only
@@ -251,8 +254,8 @@ The restart pane ``R`` is the pane of the latest slot with
 15 with ``a > N - R``, from the counters after the event. ``N - R`` is kept
 as a count of panes since the restart that stops at 16. It is zero from 15
 panes after the restart on, and zero for slots that are not counted. The
-selected counters are reduced to two words in cycle 5 and added by
-``prefix_add`` in cycle 6.
+selected counters are reduced to two words in cycle 5 by ``vq_carry_save``
+and added by ``vq_prefix_adder`` in cycle 6.
 
 ========================  ===  =====================================================
 Port                      Dir  Description
@@ -320,13 +323,14 @@ Unit                  Cells    Registers  Area (um2)   Macros  Slack, all      S
                                                                paths (ps)      registers (ps)   (ps)
 ====================  =======  =========  ===========  ======  ==============  ===============  ==========
 window bank, 1 lane   24,951   2,873      106,335      448     72.8            72.8             19
-participant dir.      163,658  22,544     566,562      2,368   75.8            75.8             47
+participant dir.      164,394  22,544     566,606      2,368   131.1           131.1            93
 ====================  =======  =========  ===========  ======  ==============  ===============  ==========
 
 Both units meet the clock. In both netlists the worst path is the sum of the
-running totals in cycle 5. In the directory every other path between
-registers has at least 350 ps to spare, and the worst path of the estimate
-runs from the pane flags of cycle 4 through the 3:2 counters. The layout of
-the participant directory at reduced size in the chapter Synthesis and
-layout was made on the RTL before the prefix adder and the 3:2 counters of
-both sources, and it has not been rerun.
+running totals in cycle 5. In the directory the next worst path between
+registers, the pre-restart sum, has 277.4 ps to spare, and the worst path of
+the estimate runs from the current-pane decode of cycle 3 through the base
+select to the base plus one. The layout of the participant directory at
+reduced size in the chapter Synthesis and layout was made on the RTL before
+the prefix adder and the 3:2 counters of both sources, and it has not been
+rerun.
