@@ -278,7 +278,8 @@ def prove(args):
     packages = ["rtl/pkg/full/vq_cfg_pkg.sv", "rtl/pkg/vq_pkg.sv"]
     packages += sorted(os.path.join(folder, name) for name in os.listdir(os.path.join(ROOT, folder))
                        if name.endswith("_pkg.sv"))
-    packages += ["rtl/lib/vq_ram_1r1w.sv", "rtl/lib/vq_ram_dc.sv"]
+    packages += ["rtl/lib/vq_ram_1r1w.sv", "rtl/lib/vq_ram_dc.sv", "rtl/lib/vq_prefix_adder.sv",
+                 "rtl/lib/vq_carry_save.sv"]
     files = " ".join(os.path.join(ROOT, name) for name in packages)
     miter = os.path.join(ROOT, "dv", "mutants", "equivalence", f"{module}_miter.sv")
     if os.path.exists(miter):
