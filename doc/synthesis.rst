@@ -172,13 +172,14 @@ period tighter than it will be behind a register of its neighbour. The
 register-to-register column leaves such paths out. The estimate column is the
 synthesis tool's own estimate of the worst slack after layout. Every figure
 below was measured by ``make synth-units``, which synthesizes every unit
-top in turn, except that ``vq_pattern`` and every unit whose outputs became
-registers (``vq_port``, ``vq_front``, ``vq_sequencer``, ``vq_order_table``,
-``vq_book``, ``vq_sketch`` and ``vq_heavy``) were synthesized again alone
-after their last changes (``make synth-<unit>``). The ``vq_top`` row was timed
-by ``make synth-top`` from the unit netlists before the output registers and
-has not been run since. The worst paths of all of the order table and the
-sketch engine start at ``slot_i`` under the 30% port budget.
+top in turn, except that ``vq_pattern``, ``vq_window_bank``, ``vq_pdir`` and
+every unit whose outputs became registers (``vq_port``, ``vq_front``,
+``vq_sequencer``, ``vq_order_table``, ``vq_book``, ``vq_sketch`` and
+``vq_heavy``) were synthesized again alone after their last changes
+(``make synth-<unit>``). The ``vq_top`` row was timed by ``make synth-top``
+from the unit netlists before the output registers and has not been run
+since. The worst paths of all of the order table and the sketch engine start
+at ``slot_i`` under the 30% port budget.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
