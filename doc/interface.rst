@@ -33,8 +33,8 @@ panes per window               16        16
 window ticks per book side     256       256
 overflow levels per book side  32        32
 message FIFO entries per port  32        32
-pattern table sets             2,048     64
-pattern table ways per set     4         4
+pair table sets                2,048     64
+pair table ways per set        4         4
 =============================  ========  =======
 
 Ports
@@ -409,8 +409,9 @@ with ``STALE_ORDER`` when its message carries the stale symbol, and with
 ``UNKNOWN_ORDER`` otherwise. The cause does not depend on whether an old entry
 of the key is still in the table. A background scrubber removes the entries
 that are not live. A symbol resynchronization command waits in the command
-register until the scrubber, and the pattern tracker's scrubber, have each
-finished one pass after the previous symbol resynchronization.
+register until the scrubber, and the pattern tracker's scrubber over both
+pair tables, have each finished one pass after the previous symbol
+resynchronization.
 
 Book
 ~~~~
@@ -582,8 +583,8 @@ spread over several price levels.
 Tracker clock. Episode times are kept on a clock ``C`` of the tracker, 0
 after a core reset. When a message raises stream time from ``T`` to ``T'``,
 ``C`` grows by ``min(T' - T, 2^30)`` ns, and no other slot changes it. The
-pattern window is below 2^30 ns, so a limited step closes every open
-episode, and within an open episode differences of ``C`` are differences of
+pattern and ignition windows are below 2^30 ns, so a limited step closes
+every open episode, and within an open episode differences of ``C`` are differences of
 stream time. The outcomes below are those of exact arithmetic on ``C``.
 
 An episode holds its start ``S``, last trade ``L``, deadline ``D``, the
@@ -595,7 +596,7 @@ Otherwise it is closed, and a closed episode holds nothing. ``W`` is the
 pattern window ``PATTERN_NS`` of the active configuration at the event.
 
 The tracker sees every accepted add, cancel, partial cancel, replace and
-execute. Adds change no episode. An event on a symbol that is suspect or
+execute. Adds change no spoofing episode. An event on a symbol that is suspect or
 quarantined, with the flags after the event's own updates as for alert
 suppression, changes no episode and raises no pattern class.
 
@@ -670,13 +671,109 @@ The episodes of the way taken are discarded, which is counted under
 ``PATTERN_EVICTIONS`` when any of them was open. The new pair's other episode
 starts closed.
 
-Every outcome above is a function of the slots alone. A background scrubber
-clears free ways in slots that carry no event so that stored times stay in
-range, and it changes no outcome. The initialization sweep after a core
-reset clears the whole table. A symbol resynchronization also waits, as
-described under Order table, until the tracker's scrubber has finished one
-pass after the previous symbol resynchronization, so that a generation cannot
-come round to an old episode.
+Every outcome above is a function of the slots alone. The initialization
+sweep after a core reset clears the whole table. The scrubber that keeps
+stored times in range is described under Momentum ignition, and it changes
+no outcome.
+
+Momentum ignition
+~~~~~~~~~~~~~~~~~
+
+Momentum ignition is a participant leading the price away with orders that
+improve the best price of one side, so that others follow, and then trading
+its resting orders on the other side once that side has moved too. The
+tracker keeps an episode per participant ``p``, symbol ``s`` and direction
+``u``. Direction up (``u = 0``) drives on the bid and exits on the ask.
+Direction down (``u = 1``) drives on the ask and exits on the bid. The
+direction therefore equals the side code of its drive side.
+
+An episode holds its start ``S``, deadline ``D``, the symbol generation ``g``
+at its opening, the drive reference ``R``, the exit reference ``Rx`` with its
+valid bit ``Rv``, the peak ``K`` (prices of 32 bits), the drive count ``V`` (16 bits), the exit
+quantity ``E`` (32 bits) and one fired bit. It is open or closed by the rule
+for spoofing episodes, on the same tracker clock ``C``, and a closed episode
+holds nothing. ``W`` is the ignition window ``IGN_NS`` of the active
+configuration at the event. Events on a suspect or quarantined symbol change
+no episode, as described under Spoofing and layering.
+
+Adds and replaces can be drives and executes can be exits. Cancels and
+partial cancels change no momentum episode. With ``b`` the best price of side
+``d`` before the event (before the first book operation of a replace):
+
+=======  ===============================================================================
+Event    Effect on the episode ``(p, s, u)``
+=======  ===============================================================================
+drive    An add of ``p`` on side ``d`` at price ``x``, or a replace of ``p``'s order on
+         side ``d`` with new price ``x``, where side ``d`` had a best price and ``x``
+         is better than ``b`` (bid: ``x > b``, ask: ``x < b``). The direction is
+         ``u = d``. When the episode is closed it is opened with ``S = C``,
+         ``D = C + W``, ``g`` the symbol's current generation, ``R = b``, ``K = x``,
+         ``V = 1``, ``E = 0`` and the fired bit clear. ``Rx`` is the exit side's best
+         price before the event with ``Rv`` set, or zero with ``Rv`` clear when that
+         side had no best price. When the episode is open and ``C - S <= W``, then
+         ``V = min(V + 1, 65535)``, ``D = C + W``, and ``K = x`` when ``x`` is beyond
+         ``K`` in direction ``u`` (up: ``x > K``, down: ``x < K``). When the episode
+         is open and ``C - S > W``, nothing changes.
+exit     An execute of ``p``'s order on the exit side of direction ``u``, with executed
+         quantity ``q`` and stored price ``P``. Nothing happens unless the episode is
+         open. The exit is counted when ``Rv`` is set and ``P >= Rx + IGN_TICKS`` (up)
+         or ``P + IGN_TICKS <= Rx`` (down), compared without wrap. A counted exit
+         sets ``E = min(E + q, 2^32 - 1)`` and makes the class test. An exit that is
+         not counted changes nothing.
+=======  ===============================================================================
+
+A side without a best price gives no drive. A drive more than one window
+after the start leaves the episode to close at its deadline, so an episode
+lasts at most two windows, and the next drive after that opens a new one.
+The exit is measured against the exit side's best at the opening, because
+quotes that only narrow the spread must not count as a move.
+
+After every counted exit the momentum class is tested on the episode after
+the exit, when the class is enabled and the fired bit is clear:
+
+=========  ===================================================================
+Class      Test
+=========  ===================================================================
+momentum   ``V >= IGN_DRIVES``, ``E >= IGN_MIN``, and ``K - R >= IGN_TICKS`` up
+           or ``R - K >= IGN_TICKS`` down
+=========  ===================================================================
+
+A pass raises the class at the event and sets the fired bit, whether or not
+the alert engine then queues a record, as for the spoof and layer classes. A
+disabled class is not tested and its fired bit stays as it is. Episodes are
+kept whether or not the class is enabled.
+
+``IGN_NS`` is meant to be at most 1 s. Any larger value that the field holds,
+up to 2^30 - 1 ns, is used as written. An episode then lasts at most
+2 x (2^30 - 1) ns, and a limited step of the tracker clock still closes every
+open episode.
+
+Momentum pair table. The episodes are held in a table of their own, with the
+sets, ways and set function of the spoofing pair table and its own tags. A
+way holds one pair and its two episodes, one per direction, and is free when
+both are closed. Only a drive allocates, by the rule of the spoofing table:
+the pair's way, else the lowest free way of the set, else the way whose
+deadline is earliest, the deadline of a way being the later of its open
+episodes' deadlines, and the lowest such way on a tie. The episodes of the
+way taken are discarded, which is counted under ``MOMENTUM_EVICTIONS`` when
+any of them was open. The new pair's other episode starts closed. An exit of
+a pair without a way changes nothing. No drive takes a way of the spoofing
+table, so every spoofing outcome is what it would be without this class. The
+initialization sweep after a core reset clears both tables.
+
+Scrubber. A background scrubber keeps stored times in range. Each visit
+takes one set of the spoofing table and the same set of the momentum table,
+and clears every closed episode of every way of both, including a closed
+episode beside an open one in the same way. It takes the sets in turn and
+changes no outcome. A slot is idle for the scrubber when it carries no
+accepted add, cancel, partial cancel, replace or execute and no read of
+table 10 or 11. The scrubber visits a set in every idle slot, and may visit
+in other slots too, so a pass ends within as many idle slots as the table
+has sets (2,048 full, 64 reduced) after it starts. A symbol
+resynchronization waits, as described under Order table, until the scrubber
+has made one whole pass over both tables after the previous symbol
+resynchronization, so that a generation cannot come round to an old episode.
+The wait lasts at most two passes (4,096 idle slots full, 128 reduced).
 
 Alerts
 ~~~~~~
@@ -698,8 +795,9 @@ fleeting    ``F > FLEET_ON``                          ``F <= FLEET_OFF``
 pair        ``S > PAIR_ON``                           ``S <= PAIR_OFF``
 ==========  ========================================  ========================================
 
-The spoof and layer classes of the tracker join these five in the event's
-mask when the tracker raises them, as described under Spoofing and layering.
+The pattern classes of the tracker (spoof, layer and momentum) join these
+five in the event's mask when the tracker raises them, as described under
+Spoofing and layering and under Momentum ignition.
 
 The suspect and quarantine flags are those after the event's own updates,
 for the away lane and for alert suppression alike. Each participant has a
@@ -748,7 +846,7 @@ Alert record, type 0x01, 12 beats:
 ====  =================================================================================
 Beat  Contents
 ====  =================================================================================
-0     63:56 type, 55:48 length, 46:40 class mask, 31:16 participant, 15:0 symbol
+0     63:56 type, 55:48 length, 47:40 class mask, 31:16 participant, 15:0 symbol
 1     63:56 session, 55:52 message type, 31:0 sequence
 2     63:32 order ID, 31:0 pane number
 3     message timestamp
@@ -757,14 +855,27 @@ Beat  Contents
 6     63:32 cancels, 31:0 executions
 7     63:32 fleeting, 31:0 away
 8     63:32 pair estimate, 31:0 zero
-9     63:32 traded quantity ``X``, 31:0 pulled quantity ``Q``
-10    63:48 pulled orders ``N``, 40 trade side, 37:32 bits set in ``M``, 31:0 level map ``M``
-11    ``C - L``, the time since the episode's last trade in ns
+9-11  evidence of the episode that raised a pattern class, below
 ====  =================================================================================
 
-The class mask has bit 0 rate, 1 cancel, 2 order, 3 fleeting, 4 pair, 5 spoof
-and 6 layer. Beats 9 to 11 give the episode that raised a pattern class,
-after the event. They are zero when the mask holds neither pattern class.
+The class mask has bit 0 rate, 1 cancel, 2 order, 3 fleeting, 4 pair, 5 spoof,
+6 layer and 7 momentum. Beats 9 to 11 give the episode that raised a pattern
+class, after the event, and are zero when the mask holds no pattern class.
+Pulls raise spoof and layer and counted exits raise momentum, so one event
+raises pattern classes of one kind only.
+
+====  ==========================================  ==========================================
+Beat  Spoof and layer                             Momentum
+====  ==========================================  ==========================================
+9     63:32 traded quantity ``X``, 31:0 pulled    63:32 drive reference ``R``, 31:0 exit
+      quantity ``Q``                              reference ``Rx``
+10    63:48 pulled orders ``N``, 40 trade side,   63:32 peak ``K``, 31:0 exit quantity ``E``
+      37:32 bits set in ``M``, 31:0 level map
+      ``M``
+11    ``C - L``, the time since the episode's     63:48 drive count ``V``, 40 direction
+      last trade in ns                            ``u``, 31:0 ``C - S``, the time since the
+                                                  episode's start in ns
+====  ==========================================  ==========================================
 
 Pane record, type 0x02, 5 beats, queued for every slot that advances the pane
 number when pane statistics are enabled:
@@ -815,7 +926,7 @@ second cycle after the reset.
 Address     Name                 Type  Description
 ==========  ===================  ====  ==========================================================
 0x000       ``ID``               RO    0x56515344
-0x004       ``VERSION``          RO    0x00010100
+0x004       ``VERSION``          RO    0x00010200
 0x008       ``CTRL``             RW    0 port 0 enable, 1 port 1 enable, 2 pane statistics
                                        enable, 3 heavy-hitter statistics enable, 4 merge pause
 0x00C       ``STATUS``           RO    0 initialization done, 1 commit pending, 2 command busy
@@ -834,10 +945,10 @@ Address     Name                 Type  Description
 0x108       ``FLEETING_NS``      RW    fleeting-order lifetime in ns
 0x10C       ``AWAY_TICKS``       RW    away-from-touch distance in ticks
 0x110       ``CROSS_GRACE_NS``   RW    crossed-book grace in ns
-0x114       ``CLASS_ENABLE``     RW    6:0 enables of rate, cancel, order, fleeting, pair,
-                                       spoof, layer
+0x114       ``CLASS_ENABLE``     RW    7:0 enables of rate, cancel, order, fleeting, pair,
+                                       spoof, layer, momentum
 0x118       ``KEY_MODE``         RW    0 participant-symbol, 1 participant-session
-0x120-12C   ``SEED0`` - ``SEED3``  RW  sketch row seeds
+0x120-12C   ``SEED0-3``          RW    sketch row seeds
 0x130       ``RATE_ON``          RW
 0x134       ``RATE_OFF``         RW
 0x138       ``CANCEL_NUM``       RW    15:0 on numerator, 31:16 off numerator
@@ -859,7 +970,11 @@ Address     Name                 Type  Description
 0x178       ``LAYER_MIN``        RW    smallest pulled quantity of a layer
 0x17C       ``LAYER_TICKS``      RW    4:0 layer distance in ticks
 0x180       ``PATTERN_NS``       RW    29:0 pattern window in ns
-0x200-280   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
+0x184       ``IGN_NS``           RW    29:0 ignition window in ns
+0x188       ``IGN_TICKS``        RW    15:0 ignition distance in ticks
+0x18C       ``IGN_DRIVES``       RW    15:0 fewest drives of an ignition
+0x190       ``IGN_MIN``          RW    smallest exit quantity of an ignition
+0x200-290   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
 0x300       ``TBL_CTRL``         RW    2:0 operation, 7:4 table; a write starts the command;
                                        an error while a command is busy
 0x304       ``TBL_INDEX``        RW    command index
@@ -867,7 +982,7 @@ Address     Name                 Type  Description
 0x320       ``TBL_STATUS``       RO    0 busy, 1 done since the last start
 0x340-35C   ``TBL_RDATA0-7``     RO    read response, bits 31:0 at 0x340
 0x400-440   message counters     RO    see Counters
-0x480-4AC   event counters       RO    see Counters
+0x480-4B0   event counters       RO    see Counters
 0x500-53C   port 0 counters      RO    see Counters
 0x540-57C   port 1 counters      RO    see Counters
 ==========  ===================  ====  ==========================================================
@@ -877,13 +992,13 @@ as zero. Reset values are zero except ``ID``, ``VERSION``, ``PANE_NS`` (6,250,00
 ``SKEW_NS`` (1,000,000), ``TOKEN_NS`` (1,000), ``TOKEN_DEPTH`` (4),
 ``CANCEL_DEN``, ``ORDER_DEN`` and ``SPOOF_DEN`` (1), ``SEED0`` to ``SEED3`` (0x2545F491,
 0x9E3779B9, 0x7FEB352D, 0x846CA68B), ``LAYER_LEVELS`` (63), ``PATTERN_NS``
-(1,000,000) and every ``*_ON``, ``*_OFF`` and ``*_MIN`` register (0xFFFFFFFF,
+and ``IGN_NS`` (1,000,000), ``IGN_TICKS`` and ``IGN_DRIVES`` (0xFFFF) and every ``*_ON``, ``*_OFF`` and ``*_MIN`` register (0xFFFFFFFF,
 with the numerators 0xFFFF).
 
 Configuration
 ~~~~~~~~~~~~~
 
-The registers from 0x100 to 0x180 are shadows. A commit copies all of them at
+The registers from 0x100 to 0x190 are shadows. A commit copies all of them at
 once into a pending set. The sequencer marks the next slot that advances the
 pane number as an epoch, and each unit loads its active copy from the pending
 set as that slot reaches it, so that slot and every later one see only the
@@ -940,8 +1055,10 @@ Address    Counter
 0x4A0      ``CROSSED``
 0x4A4      ``SUSPECT_SYMBOLS``, symbols that became suspect
 0x4A8      ``RELOCATIONS``, stash entries moved into free way entries
-0x4AC      ``PATTERN_EVICTIONS``, pattern table ways taken from a pair with an open
-           episode
+0x4AC      ``PATTERN_EVICTIONS``, spoofing pair table ways taken from a pair with an
+           open episode
+0x4B0      ``MOMENTUM_EVICTIONS``, momentum pair table ways taken from a pair with an
+           open episode
 0x500 +    port 0, at 0x500 + 4 x index: 0 ``MESSAGES`` (read by the core), 1 ``FRAMES``,
            2 ``NOT_IP_UDP``, 3 ``FILTERED``, 4 ``FRAGMENT``, 5 ``OVERSIZE``,
            6 ``IP_CHECKSUM``, 7 ``RUNT``, 8 ``NOT_READY``, 9 ``DISABLED``,
@@ -1003,11 +1120,18 @@ Table  Name             Index, data                      Response
                                                          127:96 pulled ``Q``, 143:128 pulled orders
                                                          ``N``, 191:160 level map ``M``,
                                                          223:192 ``C - S``, 255:224 ``D - C``
+11     momentum         set; data 1:0 way, 8 direction   0 open, 1 fired, 2 ``Rv``, 7:4 generation,
+                        ``u``                            31:16 participant, 47:32 symbol, 63:48 drive
+                                                         count ``V``, 95:64 ``R``, 127:96 ``Rx`` (zero
+                                                         while ``Rv`` is clear), 159:128 ``K``,
+                                                         191:160 ``E``, 223:192 ``C - S``,
+                                                         255:224 ``D - C``
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number
-of the command slot. A pattern read returns the episode as it stands at the
-command slot's tracker clock, and zero when the episode is closed. A best price is meaningful only while its valid bit is
+of the command slot. A pattern or momentum read returns the episode as it
+stands at the command slot's tracker clock, and zero when the episode is
+closed. A best price is meaningful only while its valid bit is
 set. Every command leaves its response in ``TBL_RDATA``, which is zero for a
 resynchronization, a table write, an operation or table not listed and a read
 of an index out of range. Operations and tables not listed, and commands with
@@ -1067,7 +1191,12 @@ an APB read of a counter and its increment               the read returns the va
                                                          free
 a trade and a pull of one pair, or events of two pairs   the second sees the first's result,
 of one pattern set, in consecutive slots                 allocation and eviction included
-a pattern table read and an event on its set in the      the read returns the state after the event
-slot before
-an event and the pattern scrubber on one set             the scrubber changes no outcome
+drives and exits of one pair in consecutive slots        the second sees the first's result
+drives of two pairs of one momentum set in consecutive   the second sees the first's allocation and
+slots                                                    eviction
+an execute that is a spoofing trade and a momentum       both tables are updated in the same slot,
+exit, or a replace that is a pull and a drive            each as if the other did not exist
+a pattern or momentum table read and an event on its     the read returns the state after the event
+set in the slot before
+an event and the scrubber on one set of either table     the scrubber changes no outcome
 =======================================================  ===========================================
