@@ -505,3 +505,71 @@ whole plan, before its design.
        step limited to 2^30 ns, with stored times wide enough that no
        scrubber pass can wrap them.
      - ``test-top-pattern_silence``, ``test-pattern``
+
+Momentum ignition
+-----------------
+
+The second addition was reviewed in the same way, from the requirements and
+the whole plan, before its design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - With ``IGN_TICKS`` at 3, a best bid of 100 and p's own offer resting
+       at 106, p bids 101 and replaces the bid to 102 and then 103, three
+       drives with a move of 3. A buyer lifts p's offer at 106 for 200. Taken
+       against the bid reference, 106 is beyond 100 + 3 and the class fires,
+       although the ask never moved and p only narrowed the spread.
+     - high
+     - The opening drive also stores the exit side's best before the event.
+       An exit counts only at a price ``IGN_TICKS`` beyond that reference,
+       and never when the exit side had no best at the opening.
+     - ``test-top-momentum_narrow`` (spread-narrowing quotes that must raise
+       nothing, and an ignition in which the ask moves)
+   * - M2
+     - Pairs (100, 7), (2, 643), (5, 546), (8, 449) and (9, 136) share a
+       set. Participant 100 trades and takes way 0, the other four each add
+       a bid above the best, the drives take ways 1 to 3 and evict way 0,
+       and 100's layered pulls find no way. The spoof alert of the previous
+       release is lost, even with momentum disabled.
+     - high
+     - Momentum episodes are held in a pair table of their own, with their
+       own tags, allocation and eviction counter. A drive never evicts a
+       spoofing episode, and the spoofing outcomes stay as released.
+     - ``test-top-momentum_sets`` (colliding pairs with drives and a spoof
+       in one set, table reads against the model), the unchanged
+       ``test-top-pattern_*`` tests
+   * - M3
+     - Under a 1 s window with R at 100, p bids 101, 103 and 106 over
+       0.8 s, then 107 at 1.1 s. If that drive restarts the episode, it
+       reopens with R at 106, one drive and a move of 1, so the exit at 112
+       at 1.2 s raises nothing and a clear ignition is missed.
+     - medium
+     - A drive more than one window after the start of an open episode
+       changes nothing. The episode closes at its deadline, at most two
+       windows after its start, and the next drive opens a new one.
+     - ``test-top-momentum_window`` (a ramp across one window from its
+       start, and a drive after the deadline)
+   * - M4
+     - One episode that never closes keeps its way busy all day. If the
+       scrubber clears only free ways, the closed episode beside it keeps its
+       stale times, and after some hours its deadline compares as later than
+       the clock, so an event reads the old episode as open.
+     - medium
+     - Each scrubber visit clears every closed episode of every way of both
+       tables, and the width of stored times is sized on that pass.
+     - ``test-pattern`` (a way held open across scrubber passes with a
+       closed episode beside it, the scrubber bound asserted),
+       ``test-top-momentum_scrub``
+
+The latency budget was also checked and kept. The momentum path comes to
+about 76 cycles of the 120, and about 112 with three 12-beat alert records
+ahead of it in the alert FIFO. The momentum evidence fits in beats 9 to 11,
+and each pair table and totals RAM keeps one read and one write per slot.
