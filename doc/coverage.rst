@@ -68,15 +68,35 @@ header length, UDP checksum flag and payload offset of each port's header
 parser, the book's re-centering strobe and its crossing test within the
 grace.
 
+Three points leave no mark in the design and are counted by the testbench.
+The MAC bus-functional model collects the bytes of every frame that it
+delivers whole and checks its headers as the block's header checks would,
+apart from the address filter (EtherType after an optional tag, IPv4
+version and header length, UDP protocol, no fragment, IP header checksum,
+IP and UDP lengths that agree and fit in the frame, and no frame error). Such
+a frame hits ``c_frame_padding`` when bytes follow its IP datagram and
+``c_frame_empty_payload`` when its UDP length is 8. The model also records
+each message's position in its frame (0 to 45), which the testbench carries
+from the merge to the alert record that the message raised. The covergroup
+``cg_alert_position`` in ``tb`` samples port and position at every alert
+record, and its cross ``c_alert_frame_position`` has 92 bins.
+
 Verilator's ``get_coverage()`` returns 0, so hits are counted from the
-merged data. The report takes every property declared in a source file of
-``dv/cover`` and sums its hits over the runs, and ``build/coverage/cover.txt``
-lists every point with its hits. The target fails when a declared property
-has no data, or has no hit and is not listed with its reason in
+merged data. The report takes every cover property and every covergroup
+cross declared in its sources (the files of ``dv/cover``, ``dv/tb/tb.sv``
+and ``dv/tb/vq_tb_mac.sv``), sums the hits of each property and of each
+bin over the runs, and lists them in ``build/coverage/cover.txt``. The target
+fails when a declared property or cross has no data, or when a property or
+a bin of a cross has no hit and its point is not listed with its reason in
 ``dv/cover/exclusions.txt``. A point of the test plan that is listed in that
-file and has no cover property is reported as excluded and not measured. A
+file and is declared nowhere is reported as excluded and not measured. A
 test listed as a known failure still runs, but its lines, branches and hits
 are left out, because a hit counts only when the test passes.
+
+``make coverage-report`` makes the report alone from the runs already in
+``build/coverage``, over the tests named in ``COVERAGE_TESTS``. With a subset
+of the tests its line and branch figures fall short, and only its cover point
+counts are of use.
 
 Results
 -------
@@ -130,8 +150,10 @@ The figures below were measured with ``make coverage``.
      - 2,874 of 2,888 (99.5%)
      - 1,333 of 1,344 (99.2%)
 
-Every one of the 88 cover properties was hit, 24 of them the pattern
-tracker's, and the three points in the exclusions file are not measured.
+Every one of the 88 cover properties of ``vq_top_cover`` was hit, 24 of them
+the pattern tracker's. The three points that the testbench counts were added
+after that run and measured over the tests that hit them, as the test plan
+states.
 The whole CI run on a clean clone, ``make coverage`` included, took 27.5
 minutes on 8 cores shared with synthesis and layout jobs. It was not timed
 on an idle machine.
@@ -143,7 +165,7 @@ figures of those folders include the ``pdir`` and ``heavy`` testbenches.
 Exclusions
 ----------
 
-No line or branch of the RTL is excluded. An exclusion would be a line
+No line or branch of the RTL and no cover point is excluded. An exclusion would be a line
 ``rtl/<file>:<line> <reason>`` in ``dv/cover/exclusions.txt``, which takes
 the line's points out of both figures and is listed in the summary.
 

@@ -264,11 +264,14 @@ Cover points
 ------------
 
 Each cover point is an SVA cover property of the checker ``vq_top_cover``,
-bound into ``vq_top`` and counted by ``make coverage`` over the top-level
-tests that it runs (the code coverage chapter describes the measurement). A
-hit counts only in a test that passes. The hits below are the sums over those
-tests of the clock cycles in which each property holds, so a frame variant
-counts once for each payload beat. The model's counters in the checker's output confirm the count of each
+bound into ``vq_top``, or, where the design keeps no trace of the case, a
+cover property or covergroup of the testbench. All are counted by
+``make coverage`` over the top-level tests that it runs (the code coverage
+chapter describes the measurement). A hit counts only in a test that
+passes. The hits below are the sums over those tests of the clock cycles in
+which each property holds, so a frame variant seen in ``vq_top`` counts once
+for each payload beat. The testbench's frame points count frames, and its
+alert position cross counts alert records. The model's counters in the checker's output confirm the count of each
 cause.
 
 .. list-table::
@@ -299,9 +302,9 @@ cause.
      - ``errors``
      - 5,944, 628, 36
    * - accepted variants: padding, empty payload
-     - not measured
+     - ``c_frame_padding``, ``c_frame_empty_payload``
      - ``errors``
-     - none
+     - 2, 1
    * - payload at byte 2 and byte 6 of a beat, each port
      - ``c_payload_lane2_port0``, ``c_payload_lane6_port0``,
        ``c_payload_lane2_port1``, ``c_payload_lane6_port1``
@@ -340,9 +343,10 @@ cause.
      - ``reconfig``
      - 1
    * - alert at each of the 46 positions of a frame, both ports
-     - not measured
-     - ``line_rate``
-     - none
+     - ``c_alert_frame_position``, a cross of port and position with 92
+       bins
+     - ``line_rate``, ``errors``
+     - every bin, 176 alerts
    * - statistics record dropped, alert record dropped
      - ``c_stats_dropped``, ``c_alert_dropped``
      - ``backpressure``
@@ -403,8 +407,13 @@ The frame drop causes are covered by cause. Their variants (EtherType,
 version, IHL and protocol, fragment by flag and by offset, filter by MAC,
 address and port) are one count each and are checked by the model comparison
 of ``errors`` alone. Padding, an empty payload and an alert's position in its
-frame leave no mark that a property in the design can see, so they are listed
-as not measured in ``dv/cover/exclusions.txt``.
+frame leave no mark in the design, so the testbench counts them. Their hits
+above were measured over ``errors`` and ``line_rate`` alone, with
+``make coverage-report``, and not in a whole ``make coverage`` run.
+``line_rate`` places a burst's last message at a different position in every
+frame and hits all 92 bins by itself with its 121 alerts. In ``errors`` the
+empty frame is padded to the Ethernet minimum of 60 bytes, so it counts as
+padding too.
 
 A cancel whose own slot advances the pane is the requirements' case of a
 cancel in the same cycle as the expiry of its counter's pane, because the

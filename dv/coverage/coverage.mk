@@ -23,11 +23,13 @@ COVERAGE_FIRST := test-order
 COVERAGE_PREBUILD_ORDER := coverage-testbench $(filter $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS)) \
   $(filter-out $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS))
 
-# cover points of the test plan, bound into the top-level testbench
+# cover points of the test plan, bound into the top-level testbench, and
+# those that the testbench counts itself
 VERILATOR_FILES_tb := -f dv/cover/cover.f
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
+COVERAGE_SOURCES := $(wildcard dv/cover/*.sv) dv/tb/tb.sv dv/tb/vq_tb_mac.sv
 
-.PHONY: coverage coverage-testbench
+.PHONY: coverage coverage-testbench coverage-report
 coverage:
 	@rm -rf $(COVERAGE_BUILD)/verilator/data $(COVERAGE_BUILD)/log
 	@mkdir -p $(COVERAGE_BUILD)/log
@@ -36,8 +38,13 @@ coverage:
 	@printf '%s\n' $(filter $(COVERAGE_FIRST),$(COVERAGE_TESTS)) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS)) | xargs -P $(JOBS) -I{} sh -c \
 	  '$(MAKE) --no-print-directory SIM=verilator BUILD=$(COVERAGE_BUILD) {} > $(COVERAGE_BUILD)/log/{}.log 2>&1; \
 	   echo $$? > $(COVERAGE_BUILD)/log/{}.rc'
+	@$(MAKE) --no-print-directory coverage-report
+
+# the report alone, from the runs already in the coverage build; a subset is
+# given as COVERAGE_TESTS='test-top-errors test-top-line_rate'
+coverage-report:
 	python3 dv/coverage/coverage.py --build $(COVERAGE_BUILD) --tests '$(COVERAGE_TESTS)' \
-	  --known-fail '$(KNOWN_FAIL)' --exclusions $(COVERAGE_EXCLUSIONS) --cover-sources '$(wildcard dv/cover/*.sv)'
+	  --known-fail '$(KNOWN_FAIL)' --exclusions $(COVERAGE_EXCLUSIONS) --cover-sources '$(COVERAGE_SOURCES)'
 
 # the model of the top-level testbench on the reduced build, which every
 # top-level test of the run uses

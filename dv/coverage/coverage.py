@@ -89,14 +89,24 @@ def code_report(lines, branches, root):
 
 def cover_report(points, sources, exclusions):
     declared = []
+    crosses = []
     for source in sources:
         with open(source) as text:
-            declared += re.findall(r"`VQ_COVER\(\s*(\w+)|^\s*(\w+)\s*:\s*cover\s+property", text.read(), re.M)
+            body = text.read()
+        declared += re.findall(r"`VQ_COVER\(\s*(\w+)|^\s*(\w+)\s*:\s*cover\s+property", body, re.M)
+        crosses += re.findall(r"^\s*(\w+)\s*:\s*cross\b", body, re.M)
     declared = [macro or plain for macro, plain in declared]
     counts = collections.Counter()
+    bins = collections.defaultdict(collections.Counter)
     for fields, count in points:
-        if fields.get("t") == "user" and fields.get("f") in sources:
+        if fields.get("f") not in sources:
+            continue
+        if fields.get("t") == "user":
             counts[fields.get("h", "").rsplit(".", 1)[-1]] += count
+        elif fields.get("t") == "covergroup" and fields.get("cross"):
+            # the hierarchy ends in the cross and then the bin
+            name = fields.get("h", "")[:-len(fields.get("bin", "")) - 1].rsplit(".", 1)[-1]
+            bins[name][fields.get("bin")] += count
 
     out = [f"{'cover point':<32} {'hits':>10}"]
     problems = []
@@ -111,15 +121,33 @@ def cover_report(points, sources, exclusions):
             note = "  NOT HIT"
             problems.append(f"{name} has no hit")
         out.append(f"{name:<32} {counts.get(name, '-'):>10}{note}")
+
+    # a cross is hit when every one of its bins is
+    for name in crosses:
+        missed = sorted(bin_name for bin_name, count in bins[name].items() if count == 0)
+        note = f"  {len(bins[name]) - len(missed)} of {len(bins[name])} bins"
+        if not bins[name]:
+            note = "  NO DATA"
+            problems.append(f"{name} has no coverage data")
+        elif missed and name in exclusions:
+            note += f", excluded: {exclusions[name]}"
+        elif missed:
+            note += ", NOT HIT: " + " ".join(missed)
+            problems.append(f"{name} misses {len(missed)} bins")
+        out.append(f"{name:<32} {sum(bins[name].values()):>10}{note}")
+
     stray = sorted(set(counts) - set(declared))
     problems += [f"{name} has data but no declaration" for name in stray]
     for name, reason in exclusions.items():
-        if ":" not in name and name not in declared:
+        if ":" not in name and name not in declared and name not in crosses:
             out.append(f"{name:<32} {'-':>10}  excluded, not measured: {reason}")
     if not declared:
         problems.append("no cover property declared")
     hit = sum(1 for name in declared if counts[name])
     out.append(f"cover properties hit: {hit} of {len(declared)}")
+    if crosses:
+        whole = sum(1 for name in crosses if bins[name] and all(bins[name].values()))
+        out.append(f"cover crosses with every bin hit: {whole} of {len(crosses)}")
     return out, problems
 
 

@@ -19,6 +19,8 @@ module tb;
   localparam int unsigned BEAT_W = 64;
   localparam int unsigned KEEP_W = 8;
   localparam int unsigned PORTS = 2;
+  localparam int unsigned MAX_PAYLOAD = 1472;
+  localparam int unsigned FRAME_MESSAGES = MAX_PAYLOAD / MSG_BYTES;
 
   // clocks and resets
   logic clk;
@@ -233,6 +235,8 @@ module tb;
     logic [31:0] seq;
     longint      merge_cycle;
     longint      start_cycle;
+    logic        port;
+    int unsigned position;
   } vq_merged_t;
 
   vq_merged_t  merged[$];
@@ -278,10 +282,11 @@ module tb;
     entry.seq = msg.seq;
     entry.merge_cycle = longint'(cycle);
     entry.start_cycle = 0;
+    entry.port = port;
     if (port == 1'b0) begin
-      found = u_mac0.take_start(entry.session, entry.seq, entry.start_cycle);
+      found = u_mac0.take_start(entry.session, entry.seq, entry.start_cycle, entry.position);
     end else begin
-      found = u_mac1.take_start(entry.session, entry.seq, entry.start_cycle);
+      found = u_mac1.take_start(entry.session, entry.seq, entry.start_cycle, entry.position);
     end
     // a heartbeat shares its number with the next message and raises no alert
     if (found && msg.msg_type != MSG_HEARTBEAT) begin
@@ -346,6 +351,15 @@ module tb;
     end
   end
 
+  // alerts by the position of their message in its frame
+  covergroup cg_alert_position with function sample (int unsigned port, int unsigned position);
+    c_port : coverpoint port {bins port[] = {[0 : PORTS - 1]};}
+    c_position : coverpoint position {bins position[] = {[0 : FRAME_MESSAGES - 1]};}
+    c_alert_frame_position : cross c_port, c_position;
+  endgroup
+
+  cg_alert_position alert_position = new();
+
   // alert latency
   always @(posedge clk) begin
     longint first_cycle;
@@ -362,6 +376,7 @@ module tb;
             (merged[i].merge_cycle + MATCH_WINDOW >= first_cycle ||
              merged[i].merge_cycle <= u_dma.last_full_stall)) begin
           start = merged[i].start_cycle;
+          alert_position.sample(merged[i].port, merged[i].position);
           merged.delete(i);
           found = 1'b1;
           break;

@@ -22,11 +22,21 @@ module vq_tb_mac #(
   localparam int unsigned KEEP_W = 8;
   localparam int unsigned SEQ_W = 32;
   localparam int unsigned SESSION_W = 8;
+  localparam int unsigned BYTE_W = 8;
+  localparam int unsigned ETH_HEADER_BYTES = 14;
+  localparam int unsigned ETHERTYPE_OFFSET = 12;
+  localparam int unsigned VLAN_TAG_BYTES = 4;
+  localparam int unsigned IP_HEADER_BYTES = 20;
+  localparam int unsigned UDP_HEADER_BYTES = 8;
+  localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
+  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [7:0] PROTOCOL_UDP = 8'd17;
 
   typedef struct {
     logic [SESSION_W-1:0] session;
     logic [SEQ_W-1:0]     seq;
     longint               start_cycle;
+    int unsigned          position;
   } vq_msg_end_t;
 
   string       dir;
@@ -38,6 +48,14 @@ module vq_tb_mac #(
   bit          busy;
   int unsigned messages_sent;
   int          log_fd;
+
+  // frame shapes for the cover points below
+  logic [BYTE_W-1:0] frame_bytes[$];
+  int unsigned       padded_frames;
+  int unsigned       empty_frames;
+
+  c_frame_padding : cover property (@(posedge clk_o) padded_frames != $past(padded_frames));
+  c_frame_empty_payload : cover property (@(posedge clk_o) empty_frames != $past(empty_frames));
 
   // message ends are timed from the first core edge at or after the mac edge
   function automatic longint core_cycle_at(input longint time_ps);
@@ -76,10 +94,12 @@ module vq_tb_mac #(
   // messages never reached the merge
   function automatic bit take_start(input logic [SESSION_W-1:0] session,
                                     input logic [SEQ_W-1:0] seq,
-                                    output longint start_cycle);
+                                    output longint start_cycle,
+                                    output int unsigned position);
     for (int i = 0; i < ends.size(); i++) begin
       if (ends[i].session == session && ends[i].seq == seq) begin
         start_cycle = ends[i].start_cycle;
+        position = ends[i].position;
         for (int j = 0; j <= i; j++) begin
           void'(ends.pop_front());
         end
@@ -87,7 +107,65 @@ module vq_tb_mac #(
       end
     end
     start_cycle = 0;
+    position = 0;
     return 1'b0;
+  endfunction
+
+  function automatic int unsigned frame_word(input int unsigned offset);
+    return {frame_bytes[offset], frame_bytes[offset+1]};
+  endfunction
+
+  // A whole frame is counted only when its headers would pass the header
+  // checks other than the address filter, so a frame dropped for a header
+  // fault never counts.
+  function automatic void note_frame_shape(input logic user);
+    int unsigned eth_length;
+    int unsigned ip_header;
+    int unsigned ip_length;
+    int unsigned udp_at;
+    int unsigned udp_length;
+    int unsigned checksum;
+
+    eth_length = ETH_HEADER_BYTES;
+    if (frame_bytes.size() >= ETH_HEADER_BYTES && frame_word(ETHERTYPE_OFFSET) == ETHERTYPE_VLAN) begin
+      eth_length += VLAN_TAG_BYTES;
+    end
+    if (user || frame_bytes.size() < eth_length + IP_HEADER_BYTES + UDP_HEADER_BYTES) begin
+      return;
+    end
+    if (frame_word(eth_length - 2) != ETHERTYPE_IPV4 || frame_bytes[eth_length][7:4] != 4'd4) begin
+      return;
+    end
+
+    ip_header = 4 * int'(frame_bytes[eth_length][3:0]);
+    ip_length = frame_word(eth_length + 2);
+    udp_at = eth_length + ip_header;
+    if (ip_header < IP_HEADER_BYTES || frame_bytes.size() < udp_at + UDP_HEADER_BYTES) begin
+      return;
+    end
+    if (frame_bytes[eth_length+9] != PROTOCOL_UDP || (frame_word(eth_length + 6) & 16'h3FFF) != 0) begin
+      return;
+    end
+    checksum = 0;
+    for (int unsigned offset = 0; offset < ip_header; offset += 2) begin
+      checksum += frame_word(eth_length + offset);
+    end
+    checksum = (checksum & 16'hFFFF) + (checksum >> 16);
+    checksum = (checksum & 16'hFFFF) + (checksum >> 16);
+    if (checksum != 16'hFFFF) begin
+      return;
+    end
+    udp_length = frame_word(udp_at + 4);
+    if (ip_length != ip_header + udp_length || frame_bytes.size() < eth_length + ip_length) begin
+      return;
+    end
+
+    if (frame_bytes.size() > eth_length + ip_length) begin
+      padded_frames++;
+    end
+    if (udp_length == UDP_HEADER_BYTES) begin
+      empty_frames++;
+    end
   endfunction
 
   // clock
@@ -126,6 +204,8 @@ module vq_tb_mac #(
     rst_no = 1'b0;
     busy = 1'b0;
     messages_sent = 0;
+    padded_frames = 0;
+    empty_frames = 0;
     tvalid_o = 1'b0;
     tdata_o = '0;
     tkeep_o = '0;
@@ -152,6 +232,7 @@ module vq_tb_mac #(
     int          index;
     int          frame_start;
     int          beats;
+    int unsigned frame_messages;
     bit          in_frame;
     bit          skipping;
     bit          skip_gaps;
@@ -178,6 +259,7 @@ module vq_tb_mac #(
     index = 0;
     frame_start = 0;
     beats = 0;
+    frame_messages = 0;
     in_frame = 1'b0;
     skipping = 1'b0;
     skip_gaps = 1'b0;
@@ -218,6 +300,7 @@ module vq_tb_mac #(
             in_frame = 1'b1;
             frame_start = index;
             beats = 0;
+            frame_messages = 0;
             skip_gaps = 1'b0;
           end
 
@@ -252,12 +335,19 @@ module vq_tb_mac #(
 
           if (beats == 0) begin
             $fdisplay(log_fd, "S %h %0s %0d", core_cycle_at(edge_ps), name, frame_start + 1);
+            frame_bytes.delete();
+          end
+          for (int i = 0; i < KEEP_W; i++) begin
+            if (keep[i]) begin
+              frame_bytes.push_back(data[BYTE_W*i+:BYTE_W]);
+            end
           end
           beats++;
           last_sent = 1'b1;
           last_edge_ps = edge_ps;
           if (last) begin
             in_frame = 1'b0;
+            note_frame_shape(user);
           end
         end
 
@@ -266,13 +356,16 @@ module vq_tb_mac #(
           if (fields != 2) begin
             $fatal(1, "mac%0d: %s line %0d not parsed: %s", PORT, name, index + 1, line);
           end
+          // the frame names every message of its payload, in order
           if (last_sent) begin
             msg_end.session = session;
             msg_end.seq = seq;
             msg_end.start_cycle = core_cycle_at(last_edge_ps);
+            msg_end.position = frame_messages;
             ends.push_back(msg_end);
             messages_sent++;
           end
+          frame_messages++;
         end
 
         "G": begin
