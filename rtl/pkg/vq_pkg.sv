@@ -147,7 +147,8 @@ package vq_pkg;
     TBL_HEAVY       = 4'd7,
     TBL_ALERT       = 4'd8,
     TBL_OVERFLOW    = 4'd9,
-    TBL_PATTERN     = 4'd10
+    TBL_PATTERN     = 4'd10,
+    TBL_MOMENTUM    = 4'd11
   } vq_table_e;
 
   typedef struct packed {
@@ -254,12 +255,13 @@ package vq_pkg;
     CLASS_FLEETING = 3'd3,
     CLASS_PAIR     = 3'd4,
     CLASS_SPOOF    = 3'd5,
-    CLASS_LAYER    = 3'd6
+    CLASS_LAYER    = 3'd6,
+    CLASS_MOMENTUM = 3'd7
   } vq_class_e;
 
   // the first five classes keep on and off state; the pattern classes do not
   localparam int unsigned RATE_CLASSES = 5;
-  localparam int unsigned PATTERN_CLASSES = 2;
+  localparam int unsigned PATTERN_CLASSES = 3;
   localparam int unsigned CLASSES = RATE_CLASSES + PATTERN_CLASSES;
 
   typedef enum logic {
@@ -300,23 +302,22 @@ package vq_pkg;
     logic [31:0]        layer_min;
     logic [4:0]         layer_ticks;
     logic [PAT_WINDOW_W-1:0] pattern_ns;
+    logic [PAT_WINDOW_W-1:0] ign_ns;
+    logic [15:0]        ign_ticks;
+    logic [15:0]        ign_drives;
+    logic [31:0]        ign_min;
   } vq_cfg_t;
 
   // pattern tracker result of one slot, handed to the alert engine beside
-  // the slot; the evidence fields are those of the episode that raised a
-  // class, after the event, and zero when raised is zero
+  // the slot; raised holds spoof, layer and momentum, and the evidence is
+  // beats 9 to 11 of the alert record, zero when raised is zero
+  localparam int unsigned EVIDENCE_BEATS = 3;
   typedef struct packed {
-    vq_slot_kind_e               kind;
-    logic                        port;
-    logic [31:0]                 index;
-    logic [PATTERN_CLASSES-1:0]  raised;
-    vq_side_e                    trade_side;
-    logic [QTY_W-1:0]            traded;
-    logic [QTY_W-1:0]            pulled;
-    logic [15:0]                 orders;
-    logic [5:0]                  levels;
-    logic [31:0]                 level_map;
-    logic [31:0]                 since_trade;
+    vq_slot_kind_e                   kind;
+    logic                            port;
+    logic [31:0]                     index;
+    logic [PATTERN_CLASSES-1:0]      raised;
+    logic [EVIDENCE_BEATS-1:0][63:0] evidence;
   } vq_pat_result_t;
 
   // port configuration, changed only while the port is disabled
