@@ -4,7 +4,9 @@ module vq_alert
   import vq_cfg_pkg::*;
   import vq_pkg::*;
   import vq_alert_pkg::*;
-(
+#(
+    parameter int unsigned SLOT_DELAY = 0
+) (
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  vq_cfg_t                     cfg_pending_i,
@@ -39,15 +41,44 @@ module vq_alert
   logic state_init_done;
   logic pair_init_done;
 
-  assign init_done   = state_init_done && pair_init_done;
-  assign init_done_o = init_done;
+  assign init_done = state_init_done && pair_init_done;
 
-  // inputs registered before any logic
+  vq_slot_t slot_in;
+  vq_slot_t stats_slot;
   vq_slot_t slot_q      [1:ALERT_LATENCY];
   vq_cfg_t  pending_q;
   logic     load_q;
   logic     init_done_q;
 
+  // Slots wait here when the tracker's result comes later than the sketch's
+  // slot. The configuration load is not delayed, because it acts only before
+  // the first accepted message, when no slot on the way is evaluated.
+  if (SLOT_DELAY == 0) begin : g_no_delay
+    assign slot_in = slot_i;
+    assign stats_slot = slot_q[1];
+  end else begin : g_delay
+    vq_slot_t delay_q[1:SLOT_DELAY];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        for (int k = 1; k <= SLOT_DELAY; k++) begin
+          delay_q[k] <= '0;
+        end
+      end else begin
+        delay_q[1] <= slot_i;
+        for (int k = 2; k <= SLOT_DELAY; k++) begin
+          delay_q[k] <= delay_q[k-1];
+        end
+      end
+    end
+
+    // statistics need nothing from the tracker and keep their place beside
+    // the heavy-hitter tracker
+    assign slot_in = delay_q[SLOT_DELAY];
+    assign stats_slot = delay_q[1];
+  end
+
+  // inputs registered before any logic
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 1; k <= ALERT_LATENCY; k++) begin
@@ -56,7 +87,7 @@ module vq_alert
       load_q <= 1'b0;
       init_done_q <= 1'b0;
     end else begin
-      slot_q[1] <= slot_i;
+      slot_q[1] <= slot_in;
       for (int k = 2; k <= ALERT_LATENCY; k++) begin
         slot_q[k] <= slot_q[k-1];
       end
@@ -70,13 +101,14 @@ module vq_alert
   end
 
   assign slot_o = slot_q[ALERT_LATENCY];
+  assign init_done_o = init_done_q;
 
   // The tracker's result travels beside its slot, the raised bits to the
   // decision and the evidence to the queue stage, so that the pattern
   // classes cost no stage. The evidence moves only behind a raised class,
   // which keeps its registers still on almost every slot.
   logic         [PATTERN_CLASSES-1:0] raised_q  [1:STAGE_DECIDE];
-  vq_evidence_t                       evidence_q[ 1:STAGE_QUEUE];
+  vq_evidence_t                       evidence_q[1:STAGE_QUEUE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -93,15 +125,7 @@ module vq_alert
 
   always_ff @(posedge clk_i) begin
     if (pattern_i.raised != '0) begin
-      evidence_q[1] <= '{
-          trade_side: pattern_i.trade_side,
-          traded: pattern_i.traded,
-          pulled: pattern_i.pulled,
-          orders: pattern_i.orders,
-          levels: pattern_i.levels,
-          level_map: pattern_i.level_map,
-          since_trade: pattern_i.since_trade
-      };
+      evidence_q[1] <= pattern_i.evidence;
     end
     for (int k = 2; k <= STAGE_QUEUE; k++) begin
       if (raised_q[k-1] != '0) begin
@@ -331,12 +355,13 @@ module vq_alert
   vq_alert_stats u_stats (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .kind_i         (slot_q[1].kind),
-      .cause_i        (slot_q[1].cause),
-      .msg_type_i     (slot_q[1].msg.msg_type),
-      .pane_i         (slot_q[1].pane),
-      .pane_step_i    (slot_q[1].pane_step),
-      .stream_time_i  (slot_q[1].stream_time),
+      .advance_next_i (slot_i.kind == SLOT_EVENT && slot_i.pane_step != '0),
+      .kind_i         (stats_slot.kind),
+      .cause_i        (stats_slot.cause),
+      .msg_type_i     (stats_slot.msg.msg_type),
+      .pane_i         (stats_slot.pane),
+      .pane_step_i    (stats_slot.pane_step),
+      .stream_time_i  (stats_slot.stream_time),
       .init_done_i    (init_done),
       .pane_stats_en_i(pane_stats_en_i),
       .hh_stats_en_i  (hh_stats_en_i),
@@ -387,37 +412,42 @@ module vq_alert
   assign suppressed_rate_o = decision.suppressed_rate;
   assign alert_dropped_o = decision.dropped;
 
-  // table read response
-  logic read_done;
+  // Table read response, registered from stage 8 so that it leaves with the
+  // command slot on slot_o. An index or key beyond the sizes reads as zero.
+  logic         read_done;
+  logic         read_in_range;
+  logic         key_in_range;
+  vq_tbl_resp_t resp_q;
 
-  assign read_done = slot_q[ALERT_LATENCY].kind == SLOT_COMMAND &&
-      slot_q[ALERT_LATENCY].cmd.op == CMD_TABLE_READ &&
-      slot_q[ALERT_LATENCY].cmd.table_id == TBL_ALERT;
+  assign read_done = slot_q[STAGE_QUEUE].kind == SLOT_COMMAND &&
+      slot_q[STAGE_QUEUE].cmd.op == CMD_TABLE_READ &&
+      slot_q[STAGE_QUEUE].cmd.table_id == TBL_ALERT;
+  assign read_in_range = slot_q[STAGE_QUEUE].cmd.index < 32'(PARTICIPANTS);
+  assign key_in_range = slot_q[STAGE_QUEUE].cmd.data[15:0] < 16'(SYMBOLS);
 
-  // an index or key beyond the sizes reads as zero
-  logic read_in_range;
-  logic key_in_range;
-
-  assign read_in_range = slot_q[ALERT_LATENCY].cmd.index < 32'(PARTICIPANTS);
-  assign key_in_range  = slot_q[ALERT_LATENCY].cmd.data[15:0] < 16'(SYMBOLS);
-
-  always_comb begin
-    tbl_resp_o = '0;
-    if (read_done) begin
-      tbl_resp_o.valid = 1'b1;
-      if (read_in_range) begin
-        tbl_resp_o.data[STATE_BITS-1:0] = read_state[STATE_BITS-1:0];
-        tbl_resp_o.data[int'(CLASS_PAIR)] = read_state[CLASS_PAIR] && key_in_range;
-        tbl_resp_o.data[127:64] = read_time;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resp_q <= '0;
+    end else begin
+      resp_q <= '0;
+      if (read_done) begin
+        resp_q.valid <= 1'b1;
+        if (read_in_range) begin
+          resp_q.data[STATE_BITS-1:0] <= read_state[STATE_BITS-1:0];
+          resp_q.data[int'(CLASS_PAIR)] <= read_state[CLASS_PAIR] && key_in_range;
+          resp_q.data[127:64] <= read_time;
+        end
       end
     end
   end
 
+  assign tbl_resp_o = resp_q;
+
   // the tracker's result belongs to the slot beside it
   logic pattern_aligned;
 
-  assign pattern_aligned = pattern_i.kind == slot_i.kind && pattern_i.port == slot_i.port &&
-      pattern_i.index == slot_i.index;
+  assign pattern_aligned = pattern_i.kind == slot_in.kind && pattern_i.port == slot_in.port &&
+      pattern_i.index == slot_in.index;
 
   `VQ_ASSERT(a_alert_reserved_range, clk_i, rst_ni, reserved_q <= ALERT_COUNT_W'(ALERT_DEPTH))
   `VQ_ASSERT(a_alert_reserved_cover, clk_i, rst_ni, reserved_q >= alert_count)
@@ -425,9 +455,11 @@ module vq_alert
   `VQ_ASSERT(a_alert_evidence_beside, clk_i, rst_ni,
              evidence_count == alert_count && evidence_valid == alert_valid)
   `VQ_ASSERT_NEVER(a_alert_tvalid_in_init, clk_i, rst_ni, !init_done && dma_tvalid_o)
-  `VQ_ASSERT(a_alert_pattern_aligned, clk_i, rst_ni, slot_i.kind != SLOT_EMPTY |-> pattern_aligned)
+  `VQ_ASSERT(a_alert_pattern_aligned, clk_i, rst_ni, slot_in.kind != SLOT_EMPTY |-> pattern_aligned)
   `VQ_ASSERT(a_alert_pattern_event, clk_i, rst_ni,
-             pattern_i.raised != '0 |-> slot_i.kind == SLOT_EVENT && slot_i.cause == CAUSE_NONE)
+             pattern_i.raised != '0 |-> slot_in.kind == SLOT_EVENT && slot_in.cause == CAUSE_NONE)
+  `VQ_ASSERT_NEVER(a_alert_pattern_one_kind, clk_i, rst_ni,
+                   pattern_i.raised[PATTERN_CLASSES-1] && pattern_i.raised[PATTERN_CLASSES-2:0] != '0)
   `VQ_ASSERT_KNOWN(a_alert_slot_kind_known, clk_i, rst_ni, slot_i.kind)
   `VQ_ASSERT_KNOWN(a_alert_raised_known, clk_i, rst_ni, pattern_i.raised)
   `VQ_ASSERT_KNOWN(a_alert_load_known, clk_i, rst_ni, load)

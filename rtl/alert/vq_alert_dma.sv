@@ -35,7 +35,7 @@ module vq_alert_dma
       4'd0: begin
         data[63:56] = REC_ALERT;
         data[55:48] = 8'(ALERT_BEATS);
-        data[46:40] = rec.mask;
+        data[47:40] = rec.mask;
         data[31:16] = rec.participant;
         data[15:0]  = rec.symbol;
       end
@@ -51,14 +51,9 @@ module vq_alert_dma
       4'd6: data = {rec.counts[LANE_CANCELS], rec.counts[LANE_EXECUTIONS]};
       4'd7: data = {rec.counts[LANE_FLEETING], rec.counts[LANE_AWAY]};
       4'd8: data = {rec.pair_estimate, 32'h0};
-      4'd9: data = {evidence.traded, evidence.pulled};
-      4'd10: begin
-        data[63:48] = evidence.orders;
-        data[40]    = evidence.trade_side;
-        data[37:32] = evidence.levels;
-        data[31:0]  = evidence.level_map;
-      end
-      4'd11: data[31:0] = evidence.since_trade;
+      4'd9: data = evidence[0];
+      4'd10: data = evidence[1];
+      4'd11: data = evidence[2];
       default: data = '0;
     endcase
     return data;

@@ -58,16 +58,8 @@ package vq_alert_pkg;
     logic             depth_zero;
   } vq_rate_cfg_t;
 
-  // episode evidence of a pattern alert, beats 9 to 11 of its record
-  typedef struct packed {
-    vq_side_e         trade_side;
-    logic [QTY_W-1:0] traded;
-    logic [QTY_W-1:0] pulled;
-    logic [15:0]      orders;
-    logic [5:0]       levels;
-    logic [31:0]      level_map;
-    logic [31:0]      since_trade;
-  } vq_evidence_t;
+  // beats 9 to 11 of an alert record, formed by the tracker
+  typedef logic [EVIDENCE_BEATS-1:0][63:0] vq_evidence_t;
 
   // one alert record as queued, without its evidence; beats are formed on
   // the way out

@@ -26,7 +26,6 @@ module vq_alert_state
     // stage 8
     output vq_alert_decision_t                       decision_o,
     output logic                                     pair_bit_o,
-    // stage 9
     output logic               [   RATE_CLASSES-1:0] read_state_o,
     output logic               [         TIME_W-1:0] read_time_o,
     output logic                                     init_done_o
@@ -451,7 +450,7 @@ module vq_alert_state
   end
 
   vq_alert_decision_t                    decision_q;
-  logic               [RATE_CLASSES-1:0] state_in_q [STAGE_QUEUE:STAGE_STATE_WRITE];
+  logic               [RATE_CLASSES-1:0] state_in_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -466,7 +465,7 @@ module vq_alert_state
     taken_q[STAGE_QUEUE] <= taken;
     bits_q[STAGE_QUEUE] <= state_out[STATE_BITS-1:0];
     pair_q[STAGE_QUEUE] <= state_out[CLASS_PAIR];
-    state_in_q[STAGE_QUEUE] <= state_in;
+    state_in_q <= state_in;
     for (int k = STAGE_QUEUE + 1; k <= STAGE_LAST; k++) begin
       lag_q[k]   <= lag_q[k-1];
       taken_q[k] <= taken_q[k-1];
@@ -475,7 +474,6 @@ module vq_alert_state
     for (int k = STAGE_QUEUE + 1; k <= STAGE_QUEUE + PAIR_FWD - 2; k++) begin
       pair_q[k] <= pair_q[k-1];
     end
-    state_in_q[STAGE_STATE_WRITE] <= state_in_q[STAGE_QUEUE];
   end
 
   assign decision_o = decision_q;
@@ -517,8 +515,9 @@ module vq_alert_state
     end
   end
 
-  assign read_state_o = state_in_q[STAGE_STATE_WRITE];
-  assign read_time_o  = time_out_q[STAGE_STATE_WRITE];
+  // a table read takes the state before its slot, in stage 8
+  assign read_state_o = state_in_q;
+  assign read_time_o  = time_in;
 
   `VQ_ASSERT_NEVER(a_state_write_in_sweep, clk_i, rst_ni, sweep_q && event_q[STAGE_STATE_WRITE])
   `VQ_ASSERT_NEVER(a_state_event_in_sweep, clk_i, rst_ni, sweep_q && event_i)

@@ -10,6 +10,7 @@ module vq_alert_stats
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          advance_next_i,
     input  vq_slot_kind_e                 kind_i,
     input  vq_cause_e                     cause_i,
     input  vq_msg_type_e                  msg_type_i,
@@ -166,11 +167,20 @@ module vq_alert_stats
     heavy_entry.payload.heavy.rec = hh_rec_i;
   end
 
-  // heavy-hitter records wait while a pane record is on its way, so that they
-  // follow the pane record of their own advance
-  assign hh_ready_o = init_done_i &&
-      (!hh_stats_en_i || (!(advance && pane_stats_en_i) && tree_valid_q == '0
-          && used <= COUNT_W'(STATS_DEPTH - 2)));
+  // Heavy-hitter records wait while a pane record is on its way, so that they
+  // follow the pane record of their own advance. The ready is registered, so
+  // it is formed a cycle ahead from the slot arriving now and from the
+  // entries in use before any pop, and the enable is registered beside it.
+  logic               hh_ready_q;
+  logic               hh_stats_en_q;
+  logic               hh_take;
+  logic [COUNT_W-1:0] used_next;
+  logic               room_next;
+
+  assign hh_take   = hh_valid_i && hh_ready_q;
+  assign used_next = used + COUNT_W'(write);
+  assign room_next = !advance_next_i && !(advance && pane_stats_en_i) &&
+      tree_valid_q[PANE_SUM_LEVELS-1:0] == '0 && used_next <= COUNT_W'(STATS_DEPTH - 2);
 
   always_comb begin
     write = 1'b0;
@@ -178,10 +188,22 @@ module vq_alert_stats
     if (pane_write) begin
       write = !full;
       entry = pane_entry;
-    end else if (hh_valid_i && hh_ready_o && hh_stats_en_i) begin
+    end else if (hh_take && hh_stats_en_q) begin
       write = 1'b1;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hh_ready_q    <= 1'b0;
+      hh_stats_en_q <= 1'b0;
+    end else begin
+      hh_ready_q    <= init_done_i && (!hh_stats_en_i || room_next);
+      hh_stats_en_q <= hh_stats_en_i;
+    end
+  end
+
+  assign hh_ready_o = hh_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,6 +228,7 @@ module vq_alert_stats
   `VQ_ASSERT(a_stats_hh_stable, clk_i, rst_ni, hh_valid_i && !hh_ready_o |=> hh_valid_i && $stable
                                                (hh_rec_i))
   `VQ_ASSERT_NEVER(a_stats_write_full, clk_i, rst_ni, write && full)
+  `VQ_ASSERT_NEVER(a_stats_take_in_pane, clk_i, rst_ni, hh_take && hh_stats_en_q && pane_write)
   `VQ_ASSERT(a_stats_step_range, clk_i, rst_ni, is_event |-> pane_step_i <= 5'(PANES))
   `VQ_ASSERT_KNOWN(a_stats_slot_known, clk_i, rst_ni, is_event ? {pane_i, pane_step_i} : '0)
   `VQ_ASSERT_KNOWN(a_stats_hh_known, clk_i, rst_ni, hh_valid_i)
