@@ -45,6 +45,7 @@ module vq_csr
     input  logic                                 suspect_i,
     input  logic                                 relocation_i,
     input  logic                                 eviction_i,
+    input  logic                                 momentum_eviction_i,
     input  logic                                 stash_full_i,
     input  logic         [PORT_COUNTS-1:0][15:0] port0_count_inc_i,
     input  logic         [PORT_COUNTS-1:0][15:0] port1_count_inc_i,
@@ -301,6 +302,7 @@ module vq_csr
     events[EVENT_SUSPECT_SYMBOLS] = 2'(suspect_i);
     events[EVENT_RELOCATIONS] = 2'(relocation_i);
     events[EVENT_PATTERN_EVICTIONS] = 2'(eviction_i);
+    events[EVENT_MOMENTUM_EVICTIONS] = 2'(momentum_eviction_i);
   end
 
   // Counters read as zero in the cycle after the clearing write, while their

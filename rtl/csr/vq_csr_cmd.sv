@@ -63,9 +63,16 @@ module vq_csr_cmd
   end
 
   // command flow: offered to the merge, carried by its slot, then a short tail
+  // A symbol resync is offered only once the scrubbers of the order table
+  // and the pattern tracker allow it. The offer is registered, so it rises a
+  // cycle after resync_ready_i and then holds until taken.
   state_e               state_q;
   vq_cmd_t              cmd_q;
   logic    [TAIL_W-1:0] tail_q;
+  logic                 valid_q;
+  logic                 start_resync;
+
+  assign start_resync = vq_cmd_op_e'(write_data_i[2:0]) == CMD_SYMBOL_RESYNC;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -74,11 +81,13 @@ module vq_csr_cmd
       tail_q  <= '0;
       done_q  <= 1'b0;
       rdata_q <= '0;
+      valid_q <= 1'b0;
     end else begin
       unique case (state_q)
         CMD_IDLE: begin
           if (start) begin
             state_q <= CMD_OFFER;
+            valid_q <= !start_resync || resync_ready_i;
             cmd_q <= '{
                 op: vq_cmd_op_e'(write_data_i[2:0]),
                 table_id: vq_table_e'(write_data_i[7:4]),
@@ -90,8 +99,11 @@ module vq_csr_cmd
           end
         end
         CMD_OFFER: begin
-          if (cmd_valid_o && cmd_ready_i) begin
+          if (valid_q && cmd_ready_i) begin
             state_q <= CMD_TRAVEL;
+            valid_q <= 1'b0;
+          end else if (resync_ready_i) begin
+            valid_q <= 1'b1;
           end
         end
         CMD_TRAVEL: begin
@@ -116,9 +128,7 @@ module vq_csr_cmd
     end
   end
 
-  // a symbol resync waits here until the scrubbers of the order table and
-  // the pattern tracker allow it
-  assign cmd_valid_o = state_q == CMD_OFFER && (cmd_q.op != CMD_SYMBOL_RESYNC || resync_ready_i);
+  assign cmd_valid_o = valid_q;
   assign cmd_o = cmd_q;
   assign busy_o = state_q != CMD_IDLE;
   assign done_o = done_q;
@@ -142,6 +152,9 @@ module vq_csr_cmd
   end
 
   `VQ_ASSERT_NEVER(a_cmd_start_busy, clk_i, rst_ni, start && busy_o)
+  `VQ_ASSERT(a_cmd_valid_offer, clk_i, rst_ni, valid_q |-> state_q == CMD_OFFER)
+  `VQ_ASSERT(a_cmd_resync_ready, clk_i, rst_ni,
+             $rose(valid_q) && cmd_q.op == CMD_SYMBOL_RESYNC |-> $past(resync_ready_i))
   `VQ_ASSERT(a_cmd_valid_hold, clk_i, rst_ni,
              cmd_valid_o && !cmd_ready_i |=> state_q == CMD_OFFER && $stable(cmd_o))
   `VQ_ASSERT_NEVER(a_cmd_response_idle, clk_i, rst_ni, tbl_resp_i.valid && state_q == CMD_IDLE)

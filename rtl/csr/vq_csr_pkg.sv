@@ -4,7 +4,7 @@ package vq_csr_pkg;
   import vq_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h5651_5344;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   // cycles from a commit to the load or epoch request, so that units can
   // derive values from the pending set before they load it
@@ -81,9 +81,14 @@ package vq_csr_pkg;
   localparam logic [7:0] CFG_LAYER_MIN = 8'h78;
   localparam logic [7:0] CFG_LAYER_TICKS = 8'h7C;
   localparam logic [7:0] CFG_PATTERN_NS = 8'h80;
+  localparam logic [7:0] CFG_IGN_NS = 8'h84;
+  localparam logic [7:0] CFG_IGN_TICKS = 8'h88;
+  localparam logic [7:0] CFG_IGN_DRIVES = 8'h8C;
+  localparam logic [7:0] CFG_IGN_MIN = 8'h90;
 
   // words from the first configuration register to the last
-  localparam int unsigned CFG_SPAN = int'(CFG_PATTERN_NS) / 4 + 1;
+  localparam logic [7:0] CFG_LAST = CFG_IGN_MIN;
+  localparam int unsigned CFG_SPAN = int'(CFG_LAST) / 4 + 1;
 
   // CTRL bits
   localparam int unsigned CTRL_PORT0_ENABLE = 0;
@@ -95,21 +100,22 @@ package vq_csr_pkg;
 
   // event counters, in register order
   typedef enum logic [3:0] {
-    EVENT_GAPS              = 4'd0,
-    EVENT_ALERTS            = 4'd1,
-    EVENT_SUPPRESSED_SYMBOL = 4'd2,
-    EVENT_SUPPRESSED_RATE   = 4'd3,
-    EVENT_ALERT_DROPPED     = 4'd4,
-    EVENT_STATS_DROPPED     = 4'd5,
-    EVENT_OVERFLOW_FULL     = 4'd6,
-    EVENT_AGG_OVERFLOW      = 4'd7,
-    EVENT_CROSSED           = 4'd8,
-    EVENT_SUSPECT_SYMBOLS   = 4'd9,
-    EVENT_RELOCATIONS       = 4'd10,
-    EVENT_PATTERN_EVICTIONS = 4'd11
+    EVENT_GAPS               = 4'd0,
+    EVENT_ALERTS             = 4'd1,
+    EVENT_SUPPRESSED_SYMBOL  = 4'd2,
+    EVENT_SUPPRESSED_RATE    = 4'd3,
+    EVENT_ALERT_DROPPED      = 4'd4,
+    EVENT_STATS_DROPPED      = 4'd5,
+    EVENT_OVERFLOW_FULL      = 4'd6,
+    EVENT_AGG_OVERFLOW       = 4'd7,
+    EVENT_CROSSED            = 4'd8,
+    EVENT_SUSPECT_SYMBOLS    = 4'd9,
+    EVENT_RELOCATIONS        = 4'd10,
+    EVENT_PATTERN_EVICTIONS  = 4'd11,
+    EVENT_MOMENTUM_EVICTIONS = 4'd12
   } vq_event_count_e;
 
-  localparam int unsigned EVENT_COUNTS = 12;
+  localparam int unsigned EVENT_COUNTS = 13;
 
   // interrupt status bits
   typedef enum logic [2:0] {
@@ -147,7 +153,7 @@ package vq_csr_pkg;
   endfunction
 
   function automatic logic cfg_mapped(input logic [7:0] offset);
-    return offset <= CFG_PATTERN_NS && offset != 8'h1C;
+    return offset <= CFG_LAST && offset != 8'h1C;
   endfunction
 
   function automatic vq_access_e access_of(input logic [11:0] addr);
@@ -216,6 +222,10 @@ package vq_csr_pkg;
     cfg.layer_levels = 6'd63;
     cfg.layer_min = '1;
     cfg.pattern_ns = PAT_WINDOW_W'(1_000_000);
+    cfg.ign_ns = PAT_WINDOW_W'(1_000_000);
+    cfg.ign_ticks = '1;
+    cfg.ign_drives = '1;
+    cfg.ign_min = '1;
     return cfg;
   endfunction
 
@@ -255,6 +265,10 @@ package vq_csr_pkg;
       CFG_LAYER_MIN: data = cfg.layer_min;
       CFG_LAYER_TICKS: data[4:0] = cfg.layer_ticks;
       CFG_PATTERN_NS: data[PAT_WINDOW_W-1:0] = cfg.pattern_ns;
+      CFG_IGN_NS: data[PAT_WINDOW_W-1:0] = cfg.ign_ns;
+      CFG_IGN_TICKS: data[15:0] = cfg.ign_ticks;
+      CFG_IGN_DRIVES: data[15:0] = cfg.ign_drives;
+      CFG_IGN_MIN: data = cfg.ign_min;
       default: data = '0;
     endcase
     return data;
@@ -318,6 +332,10 @@ package vq_csr_pkg;
       CFG_LAYER_MIN: next.layer_min = data;
       CFG_LAYER_TICKS: next.layer_ticks = data[4:0];
       CFG_PATTERN_NS: next.pattern_ns = data[PAT_WINDOW_W-1:0];
+      CFG_IGN_NS: next.ign_ns = data[PAT_WINDOW_W-1:0];
+      CFG_IGN_TICKS: next.ign_ticks = data[15:0];
+      CFG_IGN_DRIVES: next.ign_drives = data[15:0];
+      CFG_IGN_MIN: next.ign_min = data;
       default: next = cfg;
     endcase
     return next;

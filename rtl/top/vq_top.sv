@@ -175,6 +175,7 @@ module vq_top
   logic stash_full;
   logic relocation;
   logic eviction;
+  logic momentum_eviction;
   logic overflow_full;
   logic agg_overflow;
   logic crossed;
@@ -303,16 +304,17 @@ module vq_top
   // default alignment is their latency in series, so its result lines up
   // with the sketch's output slot, and the unit's own netlist links as it is.
   vq_pattern u_pattern (
-    .clk_i         (clk_i),
-    .rst_ni        (core_rst_n),
-    .cfg_pending_i (cfg_pending),
-    .cfg_load_i    (cfg_load),
-    .slot_i        (book_slot),
-    .result_o      (pattern_result),
-    .tbl_resp_o    (pattern_resp),
-    .init_done_o   (pattern_init_done),
-    .resync_ready_o(pattern_resync_ready),
-    .eviction_o    (eviction)
+    .clk_i              (clk_i),
+    .rst_ni             (core_rst_n),
+    .cfg_pending_i      (cfg_pending),
+    .cfg_load_i         (cfg_load),
+    .slot_i             (book_slot),
+    .result_o           (pattern_result),
+    .tbl_resp_o         (pattern_resp),
+    .init_done_o        (pattern_init_done),
+    .resync_ready_o     (pattern_resync_ready),
+    .eviction_o         (eviction),
+    .momentum_eviction_o(momentum_eviction)
   );
 
   vq_alert u_alert (
@@ -411,6 +413,7 @@ module vq_top
     .suspect_i          (suspect),
     .relocation_i       (relocation),
     .eviction_i         (eviction),
+    .momentum_eviction_i(momentum_eviction),
     .stash_full_i       (stash_full),
     .port0_count_inc_i  (port0_count_inc),
     .port1_count_inc_i  (port1_count_inc),
