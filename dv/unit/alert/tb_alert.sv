@@ -1,17 +1,19 @@
-module tb_alert;
+module tb_alert #(
+    parameter int unsigned SLOT_DELAY = 0
+);
   import vq_cfg_pkg::*;
   import vq_pkg::*;
 
-  // numbers from the alert engine chapter
-  localparam int unsigned DETECT_DELAY = 8;
-  localparam int unsigned SLOT_LATENCY = 9;
-  localparam int unsigned TABLE_LATENCY = 9;
+  // numbers from the alert engine chapter, each longer by the slot delay
+  localparam int unsigned DETECT_DELAY = 8 + SLOT_DELAY;
+  localparam int unsigned SLOT_LATENCY = 9 + SLOT_DELAY;
+  localparam int unsigned TABLE_LATENCY = 9 + SLOT_DELAY;
   localparam int unsigned ALERT_RECORDS = 8;
   localparam int unsigned STATS_RECORDS = 16;
-  localparam int unsigned LATENCY_TARGET = 22;
+  localparam int unsigned LATENCY_TARGET = 22 + SLOT_DELAY;
   localparam int unsigned RECORD_BEATS = 12;
   // four alert records ahead of the last, behind the rest of a pane record
-  localparam int unsigned BURST_LATENCY_LIMIT = 14 + 4 * RECORD_BEATS;
+  localparam int unsigned BURST_LATENCY_LIMIT = 14 + 4 * RECORD_BEATS + SLOT_DELAY;
   localparam int unsigned INIT_CYCLES_MAX = 40_000;
   localparam longint unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam logic [63:0] TIME_BASE = 64'h0000_0007_0000_0000;
@@ -38,6 +40,7 @@ module tb_alert;
   logic                cfg_load_i;
   vq_slot_t            slot_i;
   vq_pat_result_t      pattern_i;
+  vq_pat_result_t      pattern_drive;
   vq_slot_t            slot_o;
   vq_tbl_resp_t        tbl_resp_o;
   logic                init_done_o;
@@ -60,7 +63,25 @@ module tb_alert;
 
   assign time_ns_i = TIME_BASE + cycle;
 
-  vq_alert dut (
+  // the tracker's result arrives SLOT_DELAY cycles after its slot
+  if (SLOT_DELAY == 0) begin : g_pattern_now
+    assign pattern_i = pattern_drive;
+  end else begin : g_pattern_later
+    vq_pat_result_t line_q[SLOT_DELAY];
+
+    always @(posedge clk_i) begin
+      line_q[0] <= pattern_drive;
+      for (int k = 1; k < SLOT_DELAY; k++) begin
+        line_q[k] <= line_q[k-1];
+      end
+    end
+
+    assign pattern_i = line_q[SLOT_DELAY-1];
+  end
+
+  vq_alert #(
+      .SLOT_DELAY(SLOT_DELAY)
+  ) dut (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .cfg_pending_i      (cfg_pending_i),
@@ -181,7 +202,7 @@ module tb_alert;
   function automatic vq_cfg_t test_cfg();
     vq_cfg_t cfg;
     cfg = base_cfg();
-    cfg.class_enable = 7'h7F;
+    cfg.class_enable = 8'hFF;
     cfg.rate_on = 32'd100;
     cfg.rate_off = 32'd80;
     cfg.cancel_den = 16'd3;
@@ -257,9 +278,9 @@ module tb_alert;
   endfunction
 
   function automatic void expect_alert(input vq_slot_t s, input vq_pat_result_t p,
-                                       input logic [6:0] mask, input longint unsigned drive_cycle);
+                                       input logic [7:0] mask, input longint unsigned drive_cycle);
     exp_alert_t e;
-    e.beats[0] = {8'h01, 8'(RECORD_BEATS), 1'b0, mask, 8'h00, s.msg.participant, s.msg.symbol};
+    e.beats[0] = {8'h01, 8'(RECORD_BEATS), mask, 8'h00, s.msg.participant, s.msg.symbol};
     e.beats[1] = {s.msg.session, 4'(s.msg.msg_type), 20'h0, s.msg.seq};
     e.beats[2] = {s.msg.order_id, s.pane};
     e.beats[3] = s.msg.timestamp;
@@ -268,16 +289,9 @@ module tb_alert;
     e.beats[6] = {s.counts[LANE_CANCELS], s.counts[LANE_EXECUTIONS]};
     e.beats[7] = {s.counts[LANE_FLEETING], s.counts[LANE_AWAY]};
     e.beats[8] = {s.pair_estimate, 32'h0};
-    e.beats[9] = '0;
-    e.beats[10] = '0;
-    e.beats[11] = '0;
     // episode evidence only when a pattern class is in the mask
-    if (mask[6:5] != '0) begin
-      e.beats[9] = {p.traded, p.pulled};
-      e.beats[10] = {
-        p.orders, 7'h0, 1'(p.trade_side), 2'b00, 6'($countones(p.level_map)), p.level_map
-      };
-      e.beats[11] = {32'h0, p.since_trade};
+    for (int k = 0; k < EVIDENCE_BEATS; k++) begin
+      e.beats[9+k] = (mask[7:5] != '0) ? p.evidence[k] : '0;
     end
     e.drive_cycle = drive_cycle;
     exp_alerts.push_back(e);
@@ -291,7 +305,7 @@ module tb_alert;
     logic        [  4:0] bits;
     logic        [  4:0] on;
     logic        [  4:0] off;
-    logic        [  6:0] mask;
+    logic        [  7:0] mask;
     logic        [  4:0] clear;
     bit                  queued;
     logic        [127:0] limit;
@@ -436,7 +450,7 @@ module tb_alert;
     p.index = s.index;
     cfg_load_i = load;
     slot_i = s;
-    pattern_i = p;
+    pattern_drive = p;
     history[cycle] = s;
     model_slot(s, p, cycle);
   endtask
@@ -484,14 +498,24 @@ module tb_alert;
     int          pane_step;
     bit          epoch;
     bit          restart;
-    logic [1:0]  raised;
+    logic [2:0]  raised;
     bit          stray_evidence;
+    bit          momentum;
+    // spoof and layer episode
     logic        trade_side;
     logic [31:0] traded;
     logic [31:0] pulled;
     logic [15:0] orders;
     logic [31:0] level_map;
     logic [31:0] since_trade;
+    // momentum episode
+    logic        direction;
+    logic [31:0] drive_ref;
+    logic [31:0] exit_ref;
+    logic [31:0] peak;
+    logic [31:0] exit_qty;
+    logic [15:0] drives;
+    logic [30:0] since_start;
   } event_t;
 
   function automatic event_t ev(input int participant, input int symbol = 1);
@@ -541,6 +565,22 @@ module tb_alert;
     return s;
   endfunction
 
+  // Beats 9 to 11 of the record as the specification lays them out, for a
+  // spoof or layer episode and for a momentum episode.
+  function automatic logic [EVIDENCE_BEATS-1:0][63:0] evidence_of(input event_t e);
+    logic [EVIDENCE_BEATS-1:0][63:0] beats;
+    if (e.raised[2] || (e.raised == '0 && e.momentum)) begin
+      beats[0] = {e.drive_ref, e.exit_ref};
+      beats[1] = {e.peak, e.exit_qty};
+      beats[2] = {e.drives, 7'h0, e.direction, 8'h0, 1'b0, e.since_start};
+    end else begin
+      beats[0] = {e.traded, e.pulled};
+      beats[1] = {e.orders, 7'h0, e.trade_side, 2'b00, 6'($countones(e.level_map)), e.level_map};
+      beats[2] = {32'h0, e.since_trade};
+    end
+    return beats;
+  endfunction
+
   // The evidence is what the tracker hands over with a raised class. A stray
   // evidence is driven without one, which the record must not show.
   function automatic vq_pat_result_t pattern_of(input event_t e);
@@ -548,13 +588,7 @@ module tb_alert;
     p = '0;
     p.raised = e.raised;
     if (e.raised != '0 || e.stray_evidence) begin
-      p.trade_side = vq_side_e'(e.trade_side);
-      p.traded = e.traded;
-      p.pulled = e.pulled;
-      p.orders = e.orders;
-      p.levels = 6'($countones(e.level_map));
-      p.level_map = e.level_map;
-      p.since_trade = e.since_trade;
+      p.evidence = evidence_of(e);
     end
     return p;
   endfunction
@@ -566,6 +600,13 @@ module tb_alert;
     e.orders = 16'($urandom);
     e.level_map = $urandom & $urandom;
     e.since_trade = 32'($urandom_range(1_000_000));
+    e.direction = 1'($urandom_range(1));
+    e.drive_ref = $urandom;
+    e.exit_ref = $urandom;
+    e.peak = $urandom;
+    e.exit_qty = $urandom;
+    e.drives = 16'($urandom);
+    e.since_start = 31'($urandom_range(2_000_000_000));
   endfunction
 
   // the directed tests keep the alert fifo from filling unless they mean to
@@ -630,10 +671,13 @@ module tb_alert;
     end
   end
 
+  // the engine registers the enable, so a change applies from the next cycle
+  bit hh_stats_en_seen;
+
   always @(posedge clk_i) begin
     heavy_taken = rst_ni && hh_valid_i && hh_ready_o;
     if (heavy_taken) begin
-      if (hh_stats_en_i) begin
+      if (hh_stats_en_seen) begin
         exp_heavy_t e;
         e.beats[0] = {8'h03, 8'd4, 16'(hh_rec_i.slot), hh_rec_i.pane};
         e.beats[1] = {32'h0, hh_rec_i.key};
@@ -643,6 +687,7 @@ module tb_alert;
         stats_occupancy++;
       end
     end
+    hh_stats_en_seen = rst_ni && hh_stats_en_i;
   end
 
   // dma sink and monitors
@@ -831,7 +876,7 @@ module tb_alert;
     @(negedge clk_i);
     rst_ni = 1'b0;
     slot_i = '0;
-    pattern_i = '0;
+    pattern_drive = '0;
     cfg_load_i = 1'b0;
     repeat (low_cycles) @(negedge clk_i);
     model_reset();
@@ -1019,7 +1064,7 @@ module tb_alert;
     // spoof, layer and both, each with the episode's evidence
     for (int k = 1; k <= 3; k++) begin
       e = ev(110 + k);
-      e.raised = 2'(k);
+      e.raised = 3'(k);
       set_evidence(e);
       send(e);
     end
@@ -1028,10 +1073,10 @@ module tb_alert;
     // the rate bit set and raises the pattern class alone
     e = ev(114);
     e.messages = 200;
-    e.raised = 2'b01;
+    e.raised = 3'b001;
     set_evidence(e);
     send(e);
-    e.raised = 2'b10;
+    e.raised = 3'b010;
     set_evidence(e);
     send(e);
     table_read(114, 1);
@@ -1056,18 +1101,18 @@ module tb_alert;
     mark();
     e = ev(117);
     e.advance_ns = 64'd2000;
-    e.raised = 2'b01;
+    e.raised = 3'b001;
     set_evidence(e);
     send(e);
     e.advance_ns = 64'd100;
-    e.raised = 2'b10;
+    e.raised = 3'b010;
     send(e);
     e.messages = 200;
-    e.raised = 2'b11;
+    e.raised = 3'b011;
     send(e);
     table_read(117, 1);
     e.advance_ns = 64'd1000;
-    e.raised = 2'b00;
+    e.raised = 3'b000;
     send(e);
     table_read(117, 1);
     expect_outcome("pattern rate limit", 2, 0, 2, 0);
@@ -1080,17 +1125,17 @@ module tb_alert;
     throttle   = 1'b0;
     for (int i = 0; i < 8; i++) begin
       e = ev(120 + i);
-      e.raised = 2'b01;
+      e.raised = 3'b001;
       set_evidence(e);
       send(e);
     end
     e = ev(128);
-    e.raised = 2'b10;
+    e.raised = 3'b010;
     set_evidence(e);
     send(e);
     e = ev(129);
     e.messages = 200;
-    e.raised = 2'b11;
+    e.raised = 3'b011;
     set_evidence(e);
     send(e);
     table_read(129, 1);
@@ -1105,6 +1150,100 @@ module tb_alert;
     e.messages = 200;
     send(e);
     expect_outcome("rate class after a drop", 1, 0, 0, 0);
+  endtask
+
+  // momentum from the tracker, with its own evidence layout
+  task automatic test_momentum();
+    vq_cfg_t cfg;
+    event_t  e;
+    load_now(test_cfg());
+    mark();
+
+    // momentum alone, in both directions
+    for (int k = 0; k < 2; k++) begin
+      e = ev(130 + k);
+      e.raised = 3'b100;
+      set_evidence(e);
+      e.direction = 1'(k);
+      send(e);
+    end
+
+    // momentum and a rate class in one record, then momentum alone
+    e = ev(132);
+    e.messages = 200;
+    e.raised = 3'b100;
+    set_evidence(e);
+    send(e);
+    set_evidence(e);
+    send(e);
+    table_read(132, 1);
+
+    // stray momentum evidence shows in no record
+    e = ev(133);
+    e.fleeting = 200;
+    e.stray_evidence = 1'b1;
+    e.momentum = 1'b1;
+    set_evidence(e);
+    send(e);
+    e = ev(134);
+    e.stray_evidence = 1'b1;
+    e.momentum = 1'b1;
+    set_evidence(e);
+    send(e);
+
+    // the engine takes momentum as raised, because the tracker applies the enable
+    cfg = test_cfg();
+    cfg.class_enable = 8'h7F;
+    load_now(cfg);
+    e = ev(135);
+    e.raised = 3'b100;
+    set_evidence(e);
+    send(e);
+    expect_outcome("momentum", 6, 0, 0, 0);
+
+    // momentum under the rate limit, bucket of one
+    cfg = test_cfg();
+    cfg.token_ns = 32'd1000;
+    cfg.token_depth = 8'd1;
+    load_now(cfg);
+    mark();
+    e = ev(136);
+    e.advance_ns = 64'd2000;
+    e.raised = 3'b100;
+    set_evidence(e);
+    send(e);
+    e.advance_ns = 64'd100;
+    set_evidence(e);
+    send(e);
+    e.raised = 3'b001;
+    send(e);
+    e.advance_ns = 64'd1000;
+    e.raised = 3'b100;
+    send(e);
+    table_read(136, 1);
+    expect_outcome("momentum rate limit", 2, 0, 2, 0);
+
+    // momentum on a full alert fifo is dropped and counted
+    load_now(test_cfg());
+    drain();
+    mark();
+    ready_mode = READY_LOW;
+    throttle   = 1'b0;
+    for (int i = 0; i < 9; i++) begin
+      e = ev(140 + i);
+      e.raised = (i % 2 == 0) ? 3'b100 : 3'b010;
+      set_evidence(e);
+      send(e);
+    end
+    e = ev(149);
+    e.messages = 200;
+    e.raised = 3'b100;
+    set_evidence(e);
+    send(e);
+    idle(20);
+    ready_mode = READY_HIGH;
+    throttle   = 1'b1;
+    expect_outcome("momentum fifo full", 8, 0, 0, 2);
   endtask
 
   task automatic test_suppression();
@@ -1460,7 +1599,7 @@ module tb_alert;
       // a new pending set now and then, loaded at a later epoch slot
       if (n % 700 == 50) begin
         cfg = test_cfg();
-        cfg.class_enable = 7'($urandom_range(127));
+        cfg.class_enable = 8'($urandom_range(255));
         cfg.rate_on = 32'($urandom_range(60, 120));
         cfg.rate_off = cfg.rate_on - 32'($urandom_range(0, 30));
         cfg.cancel_den = 16'($urandom_range(1, 4));
@@ -1521,9 +1660,14 @@ module tb_alert;
         end
         // the tracker raises only enabled classes, and none on a blocked symbol
         if (!e.blocked && $urandom_range(19) == 0) begin
-          logic [6:0] enable;
+          logic [7:0] enable;
           enable = e.epoch ? pending.class_enable : model_cfg.class_enable;
-          e.raised = 2'($urandom_range(1, 3)) & enable[6:5];
+          // pulls raise spoof and layer, exits raise momentum, never both kinds
+          if ($urandom_range(2) == 0) begin
+            e.raised = 3'b100 & enable[7:5];
+          end else begin
+            e.raised = 3'($urandom_range(1, 3)) & enable[7:5];
+          end
           set_evidence(e);
         end
         send(e);
@@ -1590,7 +1734,7 @@ module tb_alert;
     pending = base_cfg();
     cfg_load_i = 1'b0;
     slot_i = '0;
-    pattern_i = '0;
+    pattern_drive = '0;
     pane_stats_en_i = 1'b0;
     hh_stats_en_i = 1'b0;
     hh_valid_i = 1'b0;
@@ -1614,6 +1758,7 @@ module tb_alert;
     reset_dut(5);
     test_classes();
     test_pattern();
+    test_momentum();
     test_suppression();
     test_pair_keys();
     test_back_to_back();

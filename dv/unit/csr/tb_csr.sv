@@ -7,8 +7,8 @@ module tb_csr;
   localparam int unsigned CMD_TAIL_CYCLES = 8;
   localparam int unsigned APB_WAIT_MAX = 1;
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned EVENT_COUNTERS = 12;
-  localparam logic [31:0] VERSION = 32'h0001_0100;
+  localparam int unsigned EVENT_COUNTERS = 13;
+  localparam logic [31:0] VERSION = 32'h0001_0200;
 
   typedef enum int {
     T_RO,
@@ -77,6 +77,7 @@ module tb_csr;
   logic                                 suspect_i;
   logic                                 relocation_i;
   logic                                 eviction_i;
+  logic                                 momentum_eviction_i;
   logic                                 stash_full_i;
   logic         [PORT_COUNTS-1:0][15:0] port0_count_inc_i;
   logic         [PORT_COUNTS-1:0][15:0] port1_count_inc_i;
@@ -124,6 +125,7 @@ module tb_csr;
       .suspect_i          (suspect_i),
       .relocation_i       (relocation_i),
       .eviction_i         (eviction_i),
+      .momentum_eviction_i(momentum_eviction_i),
       .stash_full_i       (stash_full_i),
       .port0_count_inc_i  (port0_count_inc_i),
       .port1_count_inc_i  (port1_count_inc_i),
@@ -181,7 +183,7 @@ module tb_csr;
     add_cfg(8'h08, "FLEETING_NS", 32'd0, '1);
     add_cfg(8'h0C, "AWAY_TICKS", 32'd0, '1);
     add_cfg(8'h10, "CROSS_GRACE_NS", 32'd0, '1);
-    add_cfg(8'h14, "CLASS_ENABLE", 32'd0, 32'h7F);
+    add_cfg(8'h14, "CLASS_ENABLE", 32'd0, 32'hFF);
     add_cfg(8'h18, "KEY_MODE", 32'd0, 32'h1);
     add_cfg(8'h20, "SEED0", 32'h2545_F491, '1);
     add_cfg(8'h24, "SEED1", 32'h9E37_79B9, '1);
@@ -208,6 +210,10 @@ module tb_csr;
     add_cfg(8'h78, "LAYER_MIN", '1, '1);
     add_cfg(8'h7C, "LAYER_TICKS", 32'd0, 32'h1F);
     add_cfg(8'h80, "PATTERN_NS", 32'd1_000_000, 32'h3FFF_FFFF);
+    add_cfg(8'h84, "IGN_NS", 32'd1_000_000, 32'h3FFF_FFFF);
+    add_cfg(8'h88, "IGN_TICKS", 32'hFFFF, 32'hFFFF);
+    add_cfg(8'h8C, "IGN_DRIVES", 32'hFFFF, 32'hFFFF);
+    add_cfg(8'h90, "IGN_MIN", '1, '1);
 
     add(12'h000, "ID", T_RO, 32'h5651_5344, '0);
     add(12'h004, "VERSION", T_RO, VERSION, '0);
@@ -475,8 +481,8 @@ module tb_csr;
     // unmapped writes are errors
     write_reg(12'h11C, 32'h1, 1'b1);
     write_reg(12'h21C, 32'h1, 1'b1);
-    write_reg(12'h184, 32'h1, 1'b1);
-    write_reg(12'h284, 32'h1, 1'b1);
+    write_reg(12'h194, 32'h1, 1'b1);
+    write_reg(12'h294, 32'h1, 1'b1);
     write_reg(12'h600, 32'h1, 1'b1);
     write_reg(12'h00A, 32'h1, 1'b1);
     $display("access types: done");
@@ -555,6 +561,10 @@ module tb_csr;
       8'h78:   return cfg.layer_min;
       8'h7C:   return 32'(cfg.layer_ticks);
       8'h80:   return 32'(cfg.pattern_ns);
+      8'h84:   return 32'(cfg.ign_ns);
+      8'h88:   return 32'(cfg.ign_ticks);
+      8'h8C:   return 32'(cfg.ign_drives);
+      8'h90:   return cfg.ign_min;
       default: return 32'hDEAD_BEEF;
     endcase
   endfunction
@@ -825,9 +835,9 @@ module tb_csr;
       end
       end_slot_i = s;
       ev = EVENT_COUNTERS'($urandom) & EVENT_COUNTERS'($urandom);
-      {eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i,
-       stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i,
-       gap_i} = ev;
+      {momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
+       overflow_full_i, stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i,
+       alert_i, gap_i} = ev;
       for (int i = 0; i < EVENT_COUNTERS; i++) event_model[i] += ev[i];
       for (int i = 0; i < 16; i++) begin
         port0_count_inc_i[i] = ($urandom_range(3) == 0) ? 16'($urandom) : 16'h0;
@@ -837,9 +847,9 @@ module tb_csr;
       end
     end else if (traffic_was_on) begin
       end_slot_i = '0;
-      {eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i,
-       stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i,
-       gap_i} = '0;
+      {momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
+       overflow_full_i, stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i,
+       alert_i, gap_i} = '0;
       port0_count_inc_i = '0;
       port1_count_inc_i = '0;
     end
@@ -912,7 +922,7 @@ module tb_csr;
         cfg_pending_o.pattern_ns !== 30'h3FFF_FFFF) begin
       fail("pattern fields of the pending set differ from the writes");
     end
-    if (cfg_pending_o.class_enable !== 7'(shadow_model[8'h14])) begin
+    if (cfg_pending_o.class_enable !== 8'(shadow_model[8'h14])) begin
       fail("CLASS_ENABLE of the pending set");
     end
     expect_reg(12'h280, shadow_model[8'h80], "ACTIVE_PATTERN_NS before the epoch");
@@ -1237,10 +1247,120 @@ module tb_csr;
     steps = '{
         write_step(12'h01C, 32'h1),
         read_step(12'h4AC, 32'h0),
-        read_step(12'h4B0, 32'h0, 1'b1)
+        read_step(12'h4B0, 32'h0),
+        read_step(12'h4B4, 32'h0, 1'b1)
     };
     run_burst(steps, "COUNTER_CLEAR then PATTERN_EVICTIONS", responses);
     $display("pattern evictions: done");
+  endtask
+
+  // MOMENTUM_EVICTIONS counts its own pulses beside PATTERN_EVICTIONS
+  task automatic test_momentum_evictions();
+    apb_step_t     steps    [$];
+    apb_response_t responses[$];
+    write_reg(12'h01C, 32'h1);
+    cycles(3);
+    @(negedge clk_i);
+    momentum_eviction_i = 1'b1;
+    cycles(2);
+    momentum_eviction_i = 1'b0;
+    eviction_i = 1'b1;
+    @(negedge clk_i);
+    momentum_eviction_i = 1'b1;
+    @(negedge clk_i);
+    momentum_eviction_i = 1'b0;
+    eviction_i = 1'b0;
+    cycles(3);
+    expect_reg(12'h4B0, 32'd3, "MOMENTUM_EVICTIONS after three pulses");
+    expect_reg(12'h4AC, 32'd2, "PATTERN_EVICTIONS beside the momentum evictions");
+    steps = '{
+        write_step(12'h01C, 32'h1),
+        read_step(12'h4B0, 32'h0),
+        write_step(12'h4B0, 32'h1, 1'b1),
+        read_step(12'h4B4, 32'h0, 1'b1)
+    };
+    run_burst(steps, "COUNTER_CLEAR then MOMENTUM_EVICTIONS", responses);
+    $display("momentum evictions: done");
+  endtask
+
+  // the ignition fields reach the units at the epoch, with their field widths
+  task automatic test_momentum_epoch();
+    vq_slot_t s;
+    accepted_any_i = 1'b1;
+    write_reg(12'h114, 32'hFFFF_FF80);
+    write_reg(12'h184, 32'hFFFF_FFFF);
+    write_reg(12'h188, 32'hABCD_0003);
+    write_reg(12'h18C, 32'h1234_0005);
+    write_reg(12'h190, 32'd4000);
+    expect_reg(12'h114, 32'h0000_0080, "CLASS_ENABLE field");
+    expect_reg(12'h184, 32'h3FFF_FFFF, "IGN_NS field");
+    expect_reg(12'h188, 32'h0000_0003, "IGN_TICKS field");
+    expect_reg(12'h18C, 32'h0000_0005, "IGN_DRIVES field");
+    expect_reg(12'h190, 32'd4000, "IGN_MIN");
+    write_reg(12'h010, 32'h1);
+    while (!commit_pending_o) cycles(1);
+    if (cfg_pending_o.class_enable !== 8'h80 || cfg_pending_o.ign_ns !== 30'h3FFF_FFFF ||
+        cfg_pending_o.ign_ticks !== 16'd3 || cfg_pending_o.ign_drives !== 16'd5 ||
+        cfg_pending_o.ign_min !== 32'd4000) begin
+      fail("ignition fields of the pending set differ from the writes");
+    end
+    expect_reg(12'h284, shadow_model[8'h84], "ACTIVE_IGN_NS before the epoch");
+    expect_reg(12'h288, shadow_model[8'h88], "ACTIVE_IGN_TICKS before the epoch");
+    expect_reg(12'h28C, shadow_model[8'h8C], "ACTIVE_IGN_DRIVES before the epoch");
+    expect_reg(12'h290, shadow_model[8'h90], "ACTIVE_IGN_MIN before the epoch");
+    s = '0;
+    s.kind = SLOT_EVENT;
+    s.epoch = 1'b1;
+    send_end_slot(s);
+    cycles(1);
+    expect_reg(12'h214, 32'h0000_0080, "ACTIVE_CLASS_ENABLE after the epoch");
+    expect_reg(12'h284, 32'h3FFF_FFFF, "ACTIVE_IGN_NS after the epoch");
+    expect_reg(12'h288, 32'd3, "ACTIVE_IGN_TICKS after the epoch");
+    expect_reg(12'h28C, 32'd5, "ACTIVE_IGN_DRIVES after the epoch");
+    expect_reg(12'h290, 32'd4000, "ACTIVE_IGN_MIN after the epoch");
+    shadow_model[8'h14] = 32'h80;
+    shadow_model[8'h84] = 32'h3FFF_FFFF;
+    shadow_model[8'h88] = 32'd3;
+    shadow_model[8'h8C] = 32'd5;
+    shadow_model[8'h90] = 32'd4000;
+    check_active("ACTIVE after the ignition epoch");
+    $display("momentum epoch: done");
+  endtask
+
+  // a read of table 11 is carried and answered like one of table 10
+  task automatic test_momentum_table();
+    vq_tbl_resp_t         responses[$];
+    vq_tbl_resp_t         r;
+    logic         [255:0] expected;
+    logic         [ 31:0] data;
+    cmd_ready_i = 1'b1;
+    write_reg(12'h304, 32'd63);
+    write_reg(12'h310, 32'h0000_0102);
+    write_reg(12'h300, 32'h0000_00B3);
+    expect_reg(12'h300, 32'h0000_00B3, "TBL_CTRL with table 11");
+    cycles(1);
+    if (cmd_o.op != CMD_TABLE_READ || cmd_o.table_id != TBL_MOMENTUM || cmd_o.index != 32'd63 ||
+        cmd_o.data[31:0] != 32'h0000_0102) begin
+      fail("table 11 command fields differ from the registers");
+    end
+    r.valid = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      r.data[32*i+:32] = $urandom;
+    end
+    expected = r.data;
+    responses.push_back(r);
+    finish_command(responses);
+    cycles(CMD_TAIL_CYCLES + 2);
+    expect_reg(12'h320, 32'h2, "TBL_STATUS after a table 11 read");
+    for (int i = 0; i < 8; i++) begin
+      read_reg(12'h340 + 12'(4 * i), data);
+      if (data !== expected[32*i+:32]) begin
+        fail($sformatf("TBL_RDATA%0d of table 11 reads %08h, want %08h", i, data,
+                       expected[32*i+:32]));
+      end
+    end
+    cmd_ready_i = 1'b0;
+    $display("momentum table read: done");
   endtask
 
   // pready low in reset, a full access in the first cycle after it, and reset in mid-command
@@ -1387,9 +1507,9 @@ module tb_csr;
     tbl_resp_i = '0;
     end_slot_i = '0;
     init_done_i = 1'b0;
-    {eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i, overflow_full_i,
-     stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i, alert_i,
-     gap_i} = '0;
+    {momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
+     overflow_full_i, stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i,
+     alert_i, gap_i} = '0;
     stash_full_i = 1'b0;
     port0_count_inc_i = '0;
     port1_count_inc_i = '0;
@@ -1411,8 +1531,11 @@ module tb_csr;
     test_epoch_commit();
     test_commands();
     test_pattern_epoch();
+    test_momentum_epoch();
+    test_momentum_table();
     test_counters();
     test_evictions();
+    test_momentum_evictions();
     test_interrupts();
     test_back_to_back();
     test_reset();
