@@ -8,3 +8,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/pattern/vq_pattern.sv" -match "*hash_upp
 lint_off -rule TICKCOUNT -file "*rtl/pattern/vq_pattern.sv"
 // accesses pass whole between stages and each stage reads only its own fields
 lint_off -rule UNUSEDSIGNAL -file "*rtl/pattern/vq_pattern_totals.sv" -match "Bits of signal are not used: 'access1*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/pattern/vq_pattern_momentum.sv" -match "Bits of signal are not used: 'access1*"

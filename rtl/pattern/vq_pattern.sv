@@ -14,7 +14,8 @@ module vq_pattern
     output vq_tbl_resp_t   tbl_resp_o,
     output logic           init_done_o,
     output logic           resync_ready_o,
-    output logic           eviction_o
+    output logic           eviction_o,
+    output logic           momentum_eviction_o
 );
 
   localparam int unsigned LATENCY = 15;
@@ -29,6 +30,8 @@ module vq_pattern
     pat_limits_t             limits;
     logic [4:0]              layer_ticks;
     logic [PAT_WINDOW_W-1:0] window;
+    momentum_limits_t        momentum;
+    logic [PAT_WINDOW_W-1:0] ignition;
   } pat_cfg_t;
 
   function automatic pat_cfg_t pattern_cfg(input vq_cfg_t cfg);
@@ -41,6 +44,11 @@ module vq_pattern
     result.limits.layer_min = cfg.layer_min;
     result.layer_ticks = cfg.layer_ticks;
     result.window = cfg.pattern_ns;
+    result.momentum.enable = cfg.class_enable[CLASS_MOMENTUM];
+    result.momentum.ticks = cfg.ign_ticks;
+    result.momentum.drives = cfg.ign_drives;
+    result.momentum.exited = cfg.ign_min;
+    result.ignition = cfg.ign_ns;
     return result;
   endfunction
 
@@ -76,33 +84,40 @@ module vq_pattern
     end
   end
 
-  // initialization sweep of the control words; the totals and fired bits of
-  // an episode are written by the trade that opens it before anything reads
+  // initialization sweep of both control RAMs; the totals and fired bits of
+  // an episode are written by the event that opens it before anything reads
   // them, so they are not swept
   logic                 init_q;
+  logic                 init_done_q;
   logic [PAT_SET_W-1:0] init_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_q     <= 1'b1;
-      init_set_q <= '0;
+      init_q      <= 1'b1;
+      init_done_q <= 1'b0;
+      init_set_q  <= '0;
     end else if (init_q) begin
       init_set_q <= init_set_q + PAT_SET_W'(1);
       if (init_set_q == PAT_SET_W'(PAT_SETS - 1)) begin
-        init_q <= 1'b0;
+        init_q      <= 1'b0;
+        init_done_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = !init_q;
+  assign init_done_o = init_done_q;
 
-  // slot classes
+  // slot classes; an execute is a trade and an exit, a replace a pull and
+  // perhaps a drive, whose price test waits for stage 1
   logic accepted;
   logic trusted;
   logic trade;
   logic pull;
+  logic drive_candidate;
+  logic table_read;
   logic read_any;
   logic read;
+  logic momentum_read;
   logic resync;
   logic access;
   logic scrub;
@@ -114,15 +129,21 @@ module vq_pattern
   assign pull = accepted && trusted && ((slot_i.msg.msg_type == MSG_CANCEL) ||
                                         (slot_i.msg.msg_type == MSG_PARTIAL) ||
                                         (slot_i.msg.msg_type == MSG_REPLACE));
-  assign read_any = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_TABLE_READ) &&
-                    (slot_i.cmd.table_id == TBL_PATTERN);
-  assign read = read_any && (slot_i.cmd.index < 32'(PAT_SETS));
+  assign drive_candidate = accepted && trusted && ((slot_i.msg.msg_type == MSG_ADD) ||
+                                                   (slot_i.msg.msg_type == MSG_REPLACE));
+  assign table_read = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_TABLE_READ);
+  assign read_any = table_read && ((slot_i.cmd.table_id == TBL_PATTERN) ||
+                                   (slot_i.cmd.table_id == TBL_MOMENTUM));
+  assign read = table_read && (slot_i.cmd.table_id == TBL_PATTERN) &&
+                (slot_i.cmd.index < 32'(PAT_SETS));
+  assign momentum_read = table_read && (slot_i.cmd.table_id == TBL_MOMENTUM) &&
+                         (slot_i.cmd.index < 32'(PAT_SETS));
   assign resync = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_SYMBOL_RESYNC) &&
                   (slot_i.cmd.index < 32'(SYMBOLS));
-  assign access = !init_q && (trade || pull || read);
+  assign access = !init_q && (trade || pull || drive_candidate || read || momentum_read);
   assign scrub = !init_q && !access;
 
-  // scrubber, one set in every slot that leaves the table alone
+  // scrubber, one set of both tables in every slot that leaves them alone
   logic [PAT_SET_W-1:0] scrub_set_q;
   logic                 ready_q;
   logic                 pass_started_q;
@@ -157,20 +178,47 @@ module vq_pattern
 
   assign resync_ready_o = ready_q;
 
-  // stage 0: the fields the tracker reads, registered once classified
+  // idle slots of the pass in progress, for the bound on a pass
+  logic               idle;
+  logic [PAT_SET_W:0] pass_idle_q;
+  logic [PAT_SET_W:0] pass_idle;
+
+  assign idle = !init_q && !read_any &&
+                !(accepted && (slot_i.msg.msg_type inside {MSG_ADD, MSG_CANCEL, MSG_PARTIAL,
+                                                           MSG_REPLACE, MSG_EXECUTE}));
+  assign pass_idle = (pass_first ? '0 : pass_idle_q) + (PAT_SET_W + 1)'(idle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_idle_q <= '0;
+    end else begin
+      pass_idle_q <= pass_last ? '0 : pass_idle;
+    end
+  end
+
+  // stage 0: the fields the tracker reads, registered once classified. The
+  // best of the message's side serves a pull and a drive, the other side's
+  // best is the exit reference.
   vq_side_e               pull_side;
   logic     [PRICE_W-1:0] best;
   logic                   best_valid;
+  logic     [PRICE_W-1:0] other_best;
+  logic                   other_valid;
 
   assign pull_side = slot_i.msg.side;
   assign best = (pull_side == SIDE_BID) ? slot_i.bbo_before.bid : slot_i.bbo_before.ask;
   assign best_valid = (pull_side == SIDE_BID) ? slot_i.bbo_before.bid_valid :
                                                 slot_i.bbo_before.ask_valid;
+  assign other_best = (pull_side == SIDE_BID) ? slot_i.bbo_before.ask : slot_i.bbo_before.bid;
+  assign other_valid = (pull_side == SIDE_BID) ? slot_i.bbo_before.ask_valid :
+                                                 slot_i.bbo_before.bid_valid;
 
   typedef struct packed {
     logic                     trade;
     logic                     pull;
+    logic                     drive_candidate;
     logic                     read;
+    logic                     momentum_read;
     logic                     scrub;
     logic                     resync;
     logic [PAT_SET_W-1:0]     scrub_set;
@@ -178,6 +226,7 @@ module vq_pattern
     logic [PARTICIPANT_W-1:0] participant;
     logic [SYMBOL_W-1:0]      symbol;
     vq_side_e                 side;
+    vq_side_e                 momentum_side;
     logic [PAT_WAY_W-1:0]     read_way;
     logic [4:0]               level;
     vq_msg_type_e             msg_type;
@@ -186,6 +235,8 @@ module vq_pattern
     logic                     best_valid;
     logic                     best_is_bid;
     logic [PRICE_W-1:0]       best;
+    logic                     other_valid;
+    logic [PRICE_W-1:0]       other_best;
     logic [PRICE_W-1:0]       old_price;
     logic [PRICE_W-1:0]       new_price;
     logic [TIME_W-1:0]        stream_time;
@@ -198,7 +249,9 @@ module vq_pattern
     stage1 = '0;
     stage1.trade = trade && !init_q;
     stage1.pull = pull && !init_q;
+    stage1.drive_candidate = drive_candidate && !init_q;
     stage1.read = read && !init_q;
+    stage1.momentum_read = momentum_read && !init_q;
     stage1.scrub = scrub;
     stage1.resync = resync;
     stage1.scrub_set = scrub_set_q;
@@ -212,6 +265,13 @@ module vq_pattern
     end else begin
       stage1.side = vq_side_e'(!slot_i.msg.side);
     end
+    if (read_any) begin
+      stage1.momentum_side = vq_side_e'(slot_i.cmd.data[8]);
+    end else if (trade) begin
+      stage1.momentum_side = vq_side_e'(!slot_i.msg.side);
+    end else begin
+      stage1.momentum_side = slot_i.msg.side;
+    end
     stage1.read_way = slot_i.cmd.data[PAT_WAY_W-1:0];
     stage1.level = slot_i.ot.price[4:0];
     stage1.msg_type = slot_i.msg.msg_type;
@@ -220,6 +280,8 @@ module vq_pattern
     stage1.best_valid = best_valid;
     stage1.best_is_bid = (pull_side == SIDE_BID);
     stage1.best = best;
+    stage1.other_valid = other_valid;
+    stage1.other_best = other_best;
     stage1.old_price = slot_i.ot.price;
     stage1.new_price = slot_i.msg.price;
     stage1.stream_time = slot_i.stream_time;
@@ -251,7 +313,9 @@ module vq_pattern
   typedef struct packed {
     logic                     trade;
     logic                     pull;
+    logic                     drive;
     logic                     read;
+    logic                     momentum_read;
     logic                     scrub;
     logic                     resync;
     logic [PAT_SET_W-1:0]     scrub_set;
@@ -259,6 +323,7 @@ module vq_pattern
     logic [PARTICIPANT_W-1:0] participant;
     logic [SYMBOL_W-1:0]      symbol;
     vq_side_e                 side;
+    vq_side_e                 momentum_side;
     logic [PAT_WAY_W-1:0]     read_way;
     logic [4:0]               level;
     vq_msg_type_e             msg_type;
@@ -274,6 +339,8 @@ module vq_pattern
     logic [PRICE_W:0]         new_plus;
     logic [QTY_W:0]           remainder;
     logic [PAT_WINDOW_W-1:0]  window;
+    logic [PAT_WINDOW_W-1:0]  ignition;
+    momentum_event_t          momentum;
     logic [31:0]              hash_symbol_low;
     logic [15:0]              hash_symbol_high;
     logic [15:0]              hash_participant;
@@ -286,13 +353,20 @@ module vq_pattern
   stage2_t              stage2_q;
   logic    [TIME_W-1:0] last_time_q;
   logic    [ PRICE_W:0] ticks;
+  logic    [ PRICE_W:0] ignition_ticks;
+  logic                 improves;
 
   assign ticks = (PRICE_W + 1)'(cfg1.layer_ticks);
+  assign ignition_ticks = (PRICE_W + 1)'(cfg1.momentum.ticks);
+  assign improves = stage1_q.best_is_bid ? (stage1_q.new_price > stage1_q.best) :
+                                           (stage1_q.new_price < stage1_q.best);
 
   always_comb begin
     stage2.trade = arrived_q[1] && stage1_q.trade;
     stage2.pull = arrived_q[1] && stage1_q.pull;
+    stage2.drive = arrived_q[1] && stage1_q.drive_candidate && stage1_q.best_valid && improves;
     stage2.read = arrived_q[1] && stage1_q.read;
+    stage2.momentum_read = arrived_q[1] && stage1_q.momentum_read;
     stage2.scrub = arrived_q[1] && stage1_q.scrub;
     stage2.resync = arrived_q[1] && stage1_q.resync;
     stage2.scrub_set = stage1_q.scrub_set;
@@ -300,6 +374,7 @@ module vq_pattern
     stage2.participant = stage1_q.participant;
     stage2.symbol = stage1_q.symbol;
     stage2.side = stage1_q.side;
+    stage2.momentum_side = stage1_q.momentum_side;
     stage2.read_way = stage1_q.read_way;
     stage2.level = stage1_q.level;
     stage2.msg_type = stage1_q.msg_type;
@@ -316,6 +391,18 @@ module vq_pattern
     stage2.new_plus = {1'b0, stage1_q.new_price} + ticks;
     stage2.remainder = {1'b0, stage1_q.resting} - {1'b0, stage1_q.qty};
     stage2.window = cfg1.window;
+    stage2.ignition = cfg1.ignition;
+    // an exit on the ask ends an up episode and must reach Rx + IGN_TICKS, one
+    // on the bid ends a down episode and must reach down to Rx - IGN_TICKS
+    if (stage1_q.trade) begin
+      stage2.momentum.price = stage1_q.best_is_bid ?
+          {1'b0, stage1_q.old_price} + ignition_ticks : {1'b0, stage1_q.old_price} - ignition_ticks;
+    end else begin
+      stage2.momentum.price = {1'b0, stage1_q.new_price};
+    end
+    stage2.momentum.drive_reference = stage1_q.best;
+    stage2.momentum.exit_reference = stage1_q.other_best;
+    stage2.momentum.exit_valid = stage1_q.other_valid;
     stage2.hash_symbol_low = 32'(stage1_q.symbol) * 32'(HASH_LOW);
     stage2.hash_symbol_high = 16'(stage1_q.symbol * HASH_HIGH);
     stage2.hash_participant = 16'(stage1_q.participant * HASH_LOW);
@@ -336,14 +423,18 @@ module vq_pattern
     stage2_q <= stage2;
   end
 
-  // stage 2: set, withdrawn quantity and clock step
+  // stage 2: sets, withdrawn quantity and clock step
   logic                       req3;
   logic       [PAT_SET_W-1:0] set3;
   pat_event_t                 event3;
+  logic                       momentum_req3;
+  logic       [PAT_SET_W-1:0] momentum_set3;
+  pat_event_t                 momentum_event3;
   logic       [   SPAN_W-1:0] step3;
   logic                       within_old;
   logic                       within_new;
   logic       [         15:0] hash_upper;
+  logic       [PAT_SET_W-1:0] pair_set;
   logic                       step_big;
 
   assign within_old = stage2_q.best_valid && (stage2_q.best_is_bid ?
@@ -352,6 +443,7 @@ module vq_pattern
       (stage2_q.new_plus >= stage2_q.best) : (stage2_q.new_price <= stage2_q.best_plus));
   assign hash_upper = stage2_q.hash_symbol_low[31:16] + stage2_q.hash_symbol_high +
                       stage2_q.hash_participant;
+  assign pair_set = hash_upper[15-:PAT_SET_W];
   assign step_big = (stage2_q.time_low[32] ? !stage2_q.time_high_next : !stage2_q.time_high_same) ||
                     (stage2_q.time_low[31:30] != 2'b00);
 
@@ -372,9 +464,11 @@ module vq_pattern
         default: ;
       endcase
     end
+
+    // spoofing table
     req3 = arrived_q[2] && (stage2_q.trade || stage2_q.pull || stage2_q.read || stage2_q.scrub);
     if (stage2_q.trade || stage2_q.pull) begin
-      set3 = hash_upper[15-:PAT_SET_W];
+      set3 = pair_set;
     end else if (stage2_q.read) begin
       set3 = stage2_q.read_set;
     end else begin
@@ -393,6 +487,30 @@ module vq_pattern
     event3.level = stage2_q.level;
     event3.qty = stage2_q.pull ? withdrawn : stage2_q.qty;
     event3.window = stage2_q.window;
+
+    // momentum table, a drive opening and an exit counting
+    momentum_req3 = arrived_q[2] && (stage2_q.drive || stage2_q.trade || stage2_q.momentum_read ||
+                                     stage2_q.scrub);
+    if (stage2_q.drive || stage2_q.trade) begin
+      momentum_set3 = pair_set;
+    end else if (stage2_q.momentum_read) begin
+      momentum_set3 = stage2_q.read_set;
+    end else begin
+      momentum_set3 = stage2_q.scrub_set;
+    end
+    momentum_event3 = '0;
+    momentum_event3.trade = arrived_q[2] && stage2_q.drive;
+    momentum_event3.pull = arrived_q[2] && stage2_q.trade;
+    momentum_event3.read = arrived_q[2] && stage2_q.momentum_read;
+    momentum_event3.scrub = arrived_q[2] && stage2_q.scrub;
+    momentum_event3.resync = arrived_q[2] && stage2_q.resync;
+    momentum_event3.participant = stage2_q.participant;
+    momentum_event3.symbol = stage2_q.symbol;
+    momentum_event3.side = stage2_q.momentum_side;
+    momentum_event3.read_way = stage2_q.read_way;
+    momentum_event3.qty = stage2_q.qty;
+    momentum_event3.window = stage2_q.ignition;
+
     if (!arrived_q[2]) begin
       step3 = '0;
     end else begin
@@ -403,30 +521,64 @@ module vq_pattern
   logic                       req3_q;
   logic       [PAT_SET_W-1:0] set3_q;
   pat_event_t                 event3_q;
+  logic                       momentum_req3_q;
+  logic       [PAT_SET_W-1:0] momentum_set3_q;
+  pat_event_t                 momentum_event3_q;
   logic       [   SPAN_W-1:0] step3_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      req3_q   <= 1'b0;
-      event3_q <= '0;
+      req3_q            <= 1'b0;
+      event3_q          <= '0;
+      momentum_req3_q   <= 1'b0;
+      momentum_event3_q <= '0;
     end else begin
-      req3_q   <= req3;
-      event3_q <= event3;
+      req3_q            <= req3;
+      event3_q          <= event3;
+      momentum_req3_q   <= momentum_req3;
+      momentum_event3_q <= momentum_event3;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    set3_q  <= set3;
-    step3_q <= step3;
+    set3_q          <= set3;
+    momentum_set3_q <= momentum_set3;
+    step3_q         <= step3;
   end
 
-  // control word of the pair table
-  pat_access_t access8;
-  logic        eviction;
+  // symbol generations, advanced at stage 5 so that every lookup there sees
+  // the resynchronizations of the slots ahead of it
+  logic [        5:4]               resync_q;
+  logic [        5:4][SYMBOL_W-1:0] resync_symbol_q;
+  logic [SYMBOLS-1:0][   GEN_W-1:0] gen_q;
 
-  vq_pattern_pairs u_pairs (
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_q        <= '0;
+      resync_symbol_q <= '0;
+      gen_q           <= '0;
+    end else begin
+      resync_q        <= {resync_q[4], event3_q.resync};
+      resync_symbol_q <= {resync_symbol_q[4], event3_q.symbol};
+      if (resync_q[5]) begin
+        gen_q[resync_symbol_q[5]] <= gen_q[resync_symbol_q[5]] + GEN_W'(1);
+      end
+    end
+  end
+
+  // control words of the two pair tables
+  pat_access_t access8;
+  pat_access_t momentum_access8;
+  logic        eviction;
+  logic        momentum_eviction;
+
+  vq_pattern_pairs #(
+      .LATE_RESTART(1'b1),
+      .KEEP_LAST   (1'b1)
+  ) u_pairs (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .gen_i     (gen_q),
       .init_i    (init_q),
       .init_set_i(init_set_q),
       .req_i     (req3_q),
@@ -437,46 +589,78 @@ module vq_pattern
       .eviction_o(eviction)
   );
 
-  assign eviction_o = eviction;
-
-  // class settings travel with the slot to the totals
-  pat_limits_t [TOTALS_AT:2] limits_q;
-
-  always_ff @(posedge clk_i) begin
-    limits_q <= {limits_q[TOTALS_AT-1:2], cfg1.limits};
-  end
-
-  // totals, class tests and fired bits
-  logic        [PATTERN_CLASSES-1:0] raised;
-  vq_side_e                          trade_side;
-  pat_totals_t                       totals;
-  logic        [       LEVELS_W-1:0] levels;
-  logic        [               31:0] since_trade;
-  logic        [     TBL_DATA_W-1:0] read_data;
-
-  vq_pattern_totals u_totals (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .access_i     (access8),
-      .limits_i     (limits_q[TOTALS_AT]),
-      .raised_o     (raised),
-      .trade_side_o (trade_side),
-      .totals_o     (totals),
-      .levels_o     (levels),
-      .since_trade_o(since_trade),
-      .read_data_o  (read_data)
+  vq_pattern_pairs #(
+      .LATE_RESTART(1'b0),
+      .KEEP_LAST   (1'b0)
+  ) u_momentum_pairs (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .gen_i     (gen_q),
+      .init_i    (init_q),
+      .init_set_i(init_set_q),
+      .req_i     (momentum_req3_q),
+      .set_i     (momentum_set3_q),
+      .event_i   (momentum_event3_q),
+      .step_i    (step3_q),
+      .access_o  (momentum_access8),
+      .eviction_o(momentum_eviction)
   );
 
-  // slot identity and table reads, at the tracker's own latency
+  assign eviction_o          = eviction;
+  assign momentum_eviction_o = momentum_eviction;
+
+  // class settings and the drive's prices travel with the slot to the totals
+  pat_limits_t      [TOTALS_AT:2] limits_q;
+  momentum_limits_t [TOTALS_AT:2] momentum_limits_q;
+  momentum_event_t  [TOTALS_AT:3] momentum_q;
+
+  always_ff @(posedge clk_i) begin
+    limits_q          <= {limits_q[TOTALS_AT-1:2], cfg1.limits};
+    momentum_limits_q <= {momentum_limits_q[TOTALS_AT-1:2], cfg1.momentum};
+    momentum_q        <= {momentum_q[TOTALS_AT-1:3], stage2_q.momentum};
+  end
+
+  // totals, class tests and fired bits of each table
+  logic [ SPOOF_CLASSES-1:0]       spoof_raised;
+  logic [EVIDENCE_BEATS-1:0][63:0] spoof_evidence;
+  logic [    TBL_DATA_W-1:0]       spoof_read_data;
+  logic                            momentum_raised;
+  logic [EVIDENCE_BEATS-1:0][63:0] momentum_evidence;
+  logic [    TBL_DATA_W-1:0]       momentum_read_data;
+
+  vq_pattern_totals u_totals (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .access_i   (access8),
+      .limits_i   (limits_q[TOTALS_AT]),
+      .raised_o   (spoof_raised),
+      .evidence_o (spoof_evidence),
+      .read_data_o(spoof_read_data)
+  );
+
+  vq_pattern_momentum u_momentum_totals (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .access_i   (momentum_access8),
+      .event_i    (momentum_q[TOTALS_AT]),
+      .limits_i   (momentum_limits_q[TOTALS_AT]),
+      .raised_o   (momentum_raised),
+      .evidence_o (momentum_evidence),
+      .read_data_o(momentum_read_data)
+  );
+
+  // slot identity and table reads, registered once more with the outcome
   typedef struct packed {
     vq_slot_kind_e kind;
     logic          port;
     logic [31:0]   index;
   } tag_t;
 
+  localparam int unsigned OUTCOME = LATENCY - 1;
+
   tag_t             slot_tag;
-  tag_t [LATENCY:1] tag_q;
-  logic [LATENCY:1] read_q;
+  tag_t [OUTCOME:1] tag_q;
+  logic [OUTCOME:1] read_q;
 
   assign slot_tag = {slot_i.kind, slot_i.port, slot_i.index};
 
@@ -485,17 +669,34 @@ module vq_pattern
       tag_q  <= '0;
       read_q <= '0;
     end else begin
-      tag_q  <= {tag_q[LATENCY-1:1], slot_tag};
-      read_q <= {read_q[LATENCY-1:1], read_any};
+      tag_q  <= {tag_q[OUTCOME-1:1], slot_tag};
+      read_q <= {read_q[OUTCOME-1:1], read_any};
     end
   end
 
-  vq_pat_result_t                         result;
-  vq_tbl_resp_t                           resp;
+  // Only one kind can raise at one event, so the evidence of both tables is
+  // merged by OR ahead of the output register.
+  vq_pat_result_t result_q;
+  vq_tbl_resp_t   resp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_q <= '0;
+      resp_q   <= '0;
+    end else begin
+      result_q.kind     <= tag_q[OUTCOME].kind;
+      result_q.port     <= tag_q[OUTCOME].port;
+      result_q.index    <= tag_q[OUTCOME].index;
+      result_q.raised   <= {momentum_raised, spoof_raised};
+      result_q.evidence <= spoof_evidence | momentum_evidence;
+      resp_q.valid      <= read_q[OUTCOME];
+      resp_q.data       <= spoof_read_data | momentum_read_data;
+    end
+  end
 
   // the slot line is full once LATENCY cycles have passed since reset
-  logic           [$clog2(LATENCY+1)-1:0] fill_q;
-  logic                                   settled_q;
+  logic [$clog2(LATENCY+1)-1:0] fill_q;
+  logic                         settled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -507,28 +708,10 @@ module vq_pattern
     end
   end
 
-  always_comb begin
-    result             = '0;
-    result.kind        = tag_q[LATENCY].kind;
-    result.port        = tag_q[LATENCY].port;
-    result.index       = tag_q[LATENCY].index;
-    result.raised      = raised;
-    result.trade_side  = trade_side;
-    result.traded      = totals.traded;
-    result.pulled      = totals.pulled;
-    result.orders      = totals.orders;
-    result.levels      = levels;
-    result.level_map   = totals.level_map;
-    result.since_trade = since_trade;
-    resp               = '0;
-    resp.valid         = read_q[LATENCY];
-    resp.data          = read_q[LATENCY] ? read_data : '0;
-  end
-
   // delay to the alignment asked for
   if (ALIGN == LATENCY) begin : g_aligned
-    assign result_o   = result;
-    assign tbl_resp_o = resp;
+    assign result_o   = result_q;
+    assign tbl_resp_o = resp_q;
   end else begin : g_delay
     localparam int unsigned DELAY = ALIGN - LATENCY;
     vq_pat_result_t [DELAY-1:0] result_line_q;
@@ -539,8 +722,8 @@ module vq_pattern
         result_line_q <= '0;
         resp_line_q   <= '0;
       end else begin
-        result_line_q <= {result_line_q[DELAY-2:0], result};
-        resp_line_q   <= {resp_line_q[DELAY-2:0], resp};
+        result_line_q <= {result_line_q[DELAY-2:0], result_q};
+        resp_line_q   <= {resp_line_q[DELAY-2:0], resp_q};
       end
     end
 
@@ -549,15 +732,22 @@ module vq_pattern
   end
 
   `VQ_ASSERT_KNOWN(a_pattern_slot_known, clk_i, rst_ni, {slot_i.kind, slot_i.epoch})
-  `VQ_ASSERT_KNOWN(a_pattern_outputs_known, clk_i, rst_ni, {
-                   result_o, tbl_resp_o.valid, init_done_o, resync_ready_o, eviction_o})
-  `VQ_ASSERT_NEVER(a_pattern_event_in_init, clk_i, rst_ni, init_q && (trade || pull))
+  `VQ_ASSERT_KNOWN(a_pattern_outputs_known, clk_i, rst_ni, {result_o, tbl_resp_o.valid,
+                                                            init_done_o, resync_ready_o,
+                                                            eviction_o, momentum_eviction_o})
+  `VQ_ASSERT_NEVER(a_pattern_event_in_init, clk_i, rst_ni,
+                   init_q && (trade || pull || drive_candidate))
   `VQ_ASSERT_NEVER(a_pattern_time_back, clk_i, rst_ni,
                    arrived_q[1] && (stage1_q.stream_time < last_time_q))
   `VQ_ASSERT(a_pattern_result_aligned, clk_i, rst_ni,
-             settled_q |-> ({result.kind, result.port, result.index} == $past(slot_tag, LATENCY)))
+             settled_q |-> ({result_q.kind, result_q.port, result_q.index} == $past(slot_tag,
+                                                                                    LATENCY)))
   `VQ_ASSERT(a_pattern_raised_with_event, clk_i, rst_ni,
-             (result.raised != '0) |-> (result.kind == SLOT_EVENT))
-  `VQ_ASSERT(a_pattern_read_answered, clk_i, rst_ni, (resp.data != '0) |-> resp.valid)
+             (result_q.raised != '0) |-> (result_q.kind == SLOT_EVENT))
+  `VQ_ASSERT_NEVER(a_pattern_one_kind, clk_i, rst_ni,
+                   result_q.raised[SPOOF_CLASSES] && (result_q.raised[SPOOF_CLASSES-1:0] != '0))
+  `VQ_ASSERT(a_pattern_read_answered, clk_i, rst_ni, (resp_q.data != '0) |-> resp_q.valid)
+  `VQ_ASSERT_NEVER(a_pattern_idle_unscrubbed, clk_i, rst_ni, idle && !scrub)
+  `VQ_ASSERT_NEVER(a_pattern_scrub_bound, clk_i, rst_ni, pass_idle > (PAT_SET_W + 1)'(PAT_SETS))
 
 endmodule

@@ -2,9 +2,17 @@
 
 module vq_pattern_pairs
   import vq_pkg::*, vq_cfg_pkg::*, vq_pattern_pkg::*;
-(
+#(
+    // an opening event more than one window after the start restarts the
+    // episode when set, and changes nothing when clear
+    parameter bit LATE_RESTART = 1'b1,
+    // the control word stores L - S
+    parameter bit KEEP_LAST = 1'b1
+) (
     input logic clk_i,
     input logic rst_ni,
+
+    input logic [SYMBOLS-1:0][GEN_W-1:0] gen_i,
 
     input logic                 init_i,
     input logic [PAT_SET_W-1:0] init_set_i,
@@ -39,8 +47,8 @@ module vq_pattern_pairs
 
   assign same_prev = req_i && req_q[FIRST] && (set_i == stage_q[FIRST].set);
 
-  // the event flags decide generation updates and evictions, so the whole
-  // line is reset
+  // the event flags decide evictions and resynchronization closes, so the
+  // whole line is reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_q       <= '0;
@@ -104,40 +112,63 @@ module vq_pattern_pairs
     };
   end
 
-  // symbol generations, advanced at stage 5 so that every lookup there sees
-  // the resynchronizations of the slots ahead of it
-  logic [SYMBOLS-1:0][GEN_W-1:0] gen_q;
-  logic [  GEN_W-1:0]            event_gen;
-  logic [  GEN_W-1:0]            event_gen6_q;
-  logic [  GEN_W-1:0]            event_gen7_q;
+  // symbol generations at stage 5, kept by the tracker for both tables
+  logic [GEN_W-1:0] event_gen;
+  logic [GEN_W-1:0] event_gen6_q;
+  logic [GEN_W-1:0] event_gen7_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= '0;
-    end else if (stage_q[READ].ev.resync) begin
-      gen_q[stage_q[READ].ev.symbol] <= gen_q[stage_q[READ].ev.symbol] + GEN_W'(1);
-    end
-  end
-
-  assign event_gen = gen_q[stage_q[READ].ev.symbol];
+  assign event_gen = gen_i[stage_q[READ].ev.symbol];
 
   always_ff @(posedge clk_i) begin
     event_gen6_q <= event_gen;
     event_gen7_q <= event_gen6_q;
   end
 
-  // pair table
-  logic      [PAT_SET_BITS-1:0] ram_rdata;
-  pat_set_t                     ram_set;
-  logic                         write_q;
-  pat_word_t                    word8_q;
-  logic                         req8_q;
-  logic      [   PAT_SET_W-1:0] set8_q;
+  // pair table; without L - S the stored word leaves its field out
+  localparam int unsigned STORED_EPISODE_W = $bits(pat_episode_t) - (KEEP_LAST ? 0 : OFFSET_W);
+  localparam int unsigned STORED_WAY_W = PARTICIPANT_W + SYMBOL_W + 2 * STORED_EPISODE_W;
+  localparam int unsigned STORED_W = PAT_WAYS * STORED_WAY_W;
 
-  assign ram_set = pat_set_t'(ram_rdata);
+  logic      [ STORED_W-1:0] ram_rdata;
+  logic      [ STORED_W-1:0] ram_wdata;
+  pat_set_t                  ram_set;
+  logic                      write_q;
+  pat_word_t                 word8_q;
+  logic                      req8_q;
+  logic      [PAT_SET_W-1:0] set8_q;
+
+  if (KEEP_LAST) begin : g_last
+    assign ram_set   = pat_set_t'(ram_rdata);
+    assign ram_wdata = STORED_W'(word8_q.data);
+  end else begin : g_no_last
+    always_comb begin
+      logic [STORED_WAY_W-1:0] stored;
+      ram_set   = '0;
+      ram_wdata = '0;
+      for (int w = 0; w < PAT_WAYS; w++) begin
+        stored = ram_rdata[w*STORED_WAY_W+:STORED_WAY_W];
+        {ram_set[w].participant, ram_set[w].symbol, ram_set[w].episode[1].opened,
+         ram_set[w].episode[1].gen, ram_set[w].episode[1].start, ram_set[w].episode[1].deadline,
+         ram_set[w].episode[0].opened, ram_set[w].episode[0].gen, ram_set[w].episode[0].start,
+         ram_set[w].episode[0].deadline} = stored;
+        ram_wdata[w*STORED_WAY_W+:STORED_WAY_W] = {
+          word8_q.data[w].participant,
+          word8_q.data[w].symbol,
+          word8_q.data[w].episode[1].opened,
+          word8_q.data[w].episode[1].gen,
+          word8_q.data[w].episode[1].start,
+          word8_q.data[w].episode[1].deadline,
+          word8_q.data[w].episode[0].opened,
+          word8_q.data[w].episode[0].gen,
+          word8_q.data[w].episode[0].start,
+          word8_q.data[w].episode[0].deadline
+        };
+      end
+    end
+  end
 
   vq_ram_1r1w #(
-      .WIDTH       (PAT_SET_BITS),
+      .WIDTH       (STORED_W),
       .DEPTH       (PAT_SETS),
       .READ_LATENCY(2)
   ) u_ram (
@@ -145,7 +176,7 @@ module vq_pattern_pairs
       .rst_ni (rst_ni),
       .we_i   (write_q || init_i),
       .waddr_i(init_i ? init_set_i : set8_q),
-      .wdata_i(init_i ? '0 : PAT_SET_BITS'(word8_q.data)),
+      .wdata_i(init_i ? '0 : ram_wdata),
       .re_i   (req_i),
       .raddr_i(set_i),
       .rdata_o(ram_rdata)
@@ -173,7 +204,7 @@ module vq_pattern_pairs
 
   always_comb begin
     for (int w = 0; w < PAT_WAYS; w++) begin
-      way_gen[w] = gen_q[ram_set[w].symbol];
+      way_gen[w] = gen_i[ram_set[w].symbol];
       match5[w]  = (ram_set[w].participant == stage_q[READ].ev.participant) &&
                    (ram_set[w].symbol == stage_q[READ].ev.symbol);
       for (int e = 0; e < 2; e++) begin
@@ -377,6 +408,8 @@ module vq_pattern_pairs
   logic [PAT_WAYS-1:0] pull_way;
   logic [PAT_WAYS-1:0] read_way;
   logic [PAT_WAYS-1:0] take;
+  logic [PAT_WAYS-1:0] late;
+  logic                ignore;
   logic                has_own;
   logic                any_free;
   logic                allocate;
@@ -389,6 +422,7 @@ module vq_pattern_pairs
       own[w] = in_word.view.way[w].match && !free[w];
       extend[w] = in_word.view.way[w].episode[side].open &&
                   (in_word.view.way[w].episode[side].age <= SPAN_W'(ev.window));
+      late[w] = own[w] && in_word.view.way[w].episode[side].open && !extend[w];
       keep_other[w] = own[w] && in_word.view.way[w].episode[other].open;
       pull_way[w] = in_word.view.way[w].match && in_word.view.way[w].episode[side].open;
       read_way[w] = (ev.read_way == PAT_WAY_W'(w));
@@ -405,6 +439,7 @@ module vq_pattern_pairs
     end
     has_own = |own;
     any_free = |free;
+    ignore = ev.trade && !LATE_RESTART && (late != '0);
     allocate = ev.trade && !has_own;
     evict = allocate && !any_free;
     if (ev.trade) begin
@@ -456,7 +491,7 @@ module vq_pattern_pairs
     end
 
     // trade: restart or extend the episode of the way taken
-    if (ev.trade) begin
+    if (ev.trade && !ignore) begin
       for (int w = 0; w < PAT_WAYS; w++) begin
         if (take[w]) begin
           if (!own[w]) begin
@@ -469,7 +504,8 @@ module vq_pattern_pairs
           word8.data[w].episode[side].opened   = 1'b1;
           word8.data[w].episode[side].deadline = deadline7_q;
           if (own[w] && extend[w]) begin
-            word8.data[w].episode[side].last = OFFSET_W'(in_word.view.way[w].episode[side].age);
+            word8.data[w].episode[side].last =
+                KEEP_LAST ? OFFSET_W'(in_word.view.way[w].episode[side].age) : '0;
           end else begin
             word8.data[w].episode[side].gen = event_gen7_q;
             word8.data[w].episode[side].start = clock7_q;
@@ -523,7 +559,9 @@ module vq_pattern_pairs
     end
     access8 = '0;
     if (req_q[UPDATE]) begin
-      if (ev.trade) begin
+      if (ev.trade && ignore) begin
+        access8.action = ACT_NONE;
+      end else if (ev.trade) begin
         access8.action = (has_own && extend[way]) ? ACT_EXTEND : ACT_RESTART;
       end else if (ev.pull && (pull_way != '0) && (ev.qty != '0)) begin
         access8.action = ACT_PULL;

@@ -37,7 +37,6 @@ package vq_pattern_pkg;
 
   typedef pat_way_t [PAT_WAYS-1:0] pat_set_t;
 
-  localparam int unsigned PAT_SET_BITS = $bits(pat_set_t);
 
   // an episode seen from one slot: open, D - C and C - S at that slot's clock
   typedef struct packed {
@@ -118,14 +117,17 @@ package vq_pattern_pkg;
     logic [4:0]               level;
   } pat_access_t;
 
+  // spoof and layer, the classes of the spoofing table
+  localparam int unsigned SPOOF_CLASSES = 2;
+
   // class settings of one slot
   typedef struct packed {
-    logic [PATTERN_CLASSES-1:0] enable;
-    logic [31:0]                spoof_min;
-    logic [15:0]                spoof_num;
-    logic [15:0]                spoof_den;
-    logic [LEVELS_W-1:0]        layer_levels;
-    logic [31:0]                layer_min;
+    logic [SPOOF_CLASSES-1:0] enable;
+    logic [31:0]              spoof_min;
+    logic [15:0]              spoof_num;
+    logic [15:0]              spoof_den;
+    logic [LEVELS_W-1:0]      layer_levels;
+    logic [31:0]              layer_min;
   } pat_limits_t;
 
   // spoof test Q x DEN - X x NUM, signed, in a sum and a carry word
@@ -136,61 +138,34 @@ package vq_pattern_pkg;
 
   localparam int unsigned HALF_W = MARGIN_W / 2;
 
-  // Half of the margin's final add, with its carries from a prefix network.
-  // Written out because synthesis otherwise builds this add as a ripple
-  // chain that fills the whole period.
-  function automatic logic [HALF_W:0] half_add(input logic [HALF_W-1:0] left,
-                                               input logic [HALF_W-1:0] right,
-                                               input logic carry_in);
-    logic [HALF_W-1:0] carry_generate;
-    logic [HALF_W-1:0] carry_propagate;
-    logic [HALF_W-1:0] half_sum;
-    carry_generate  = left & right;
-    carry_propagate = left ^ right;
-    half_sum        = carry_propagate;
-    carry_generate[0] = carry_generate[0] | (carry_propagate[0] & carry_in);
-    for (int span = 1; span < HALF_W; span *= 2) begin
-      for (int i = HALF_W - 1; i >= span; i--) begin
-        carry_generate[i]  = carry_generate[i] | (carry_propagate[i] & carry_generate[i-span]);
-        carry_propagate[i] = carry_propagate[i] & carry_propagate[i-span];
-      end
-    end
-    return {carry_generate[HALF_W-1], half_sum ^ {carry_generate[HALF_W-2:0], carry_in}};
-  endfunction
+  // momentum episode totals
+  typedef struct packed {
+    logic [PRICE_W-1:0] drive_reference;
+    logic [PRICE_W-1:0] exit_reference;
+    logic               exit_valid;
+    logic [PRICE_W-1:0] peak;
+    logic [COUNT_W-1:0] drives;
+    logic [QTY_W-1:0]   exited;
+  } momentum_totals_t;
 
-  // The 16 rows of Q x DEN and the 16 inverted rows of X x NUM, with 16 to
-  // complete the negation, are reduced by 3:2 counters, eight deep, so that
-  // the carry chain of the difference gets cycles of its own.
-  function automatic pat_margin_t spoof_margin(
-      input logic [QTY_W-1:0] pulled, input logic [15:0] den, input logic [QTY_W-1:0] traded,
-      input logic [15:0] num);
-    logic [MARGIN_ROWS-1:0][MARGIN_W-1:0] row;
-    logic [MARGIN_ROWS-1:0][MARGIN_W-1:0] next;
-    int unsigned rows;
-    int unsigned kept;
-    for (int i = 0; i < 16; i++) begin
-      row[i] = den[i] ? (MARGIN_W'(pulled) << i) : '0;
-      row[16+i] = num[i] ? ~(MARGIN_W'(traded) << i) : '1;
-    end
-    row[MARGIN_ROWS-1] = MARGIN_W'(16);
-    rows = MARGIN_ROWS;
-    while (rows > 2) begin
-      kept = 0;
-      next = '0;
-      for (int unsigned i = 0; i + 2 < rows; i += 3) begin
-        next[kept]   = row[i] ^ row[i+1] ^ row[i+2];
-        next[kept+1] = ((row[i] & row[i+1]) | (row[i] & row[i+2]) | (row[i+1] & row[i+2])) << 1;
-        kept += 2;
-      end
-      for (int unsigned i = rows - rows % 3; i < rows; i++) begin
-        next[kept] = row[i];
-        kept += 1;
-      end
-      row  = next;
-      rows = kept;
-    end
-    return {row[1], row[0]};
-  endfunction
+  localparam int unsigned MOMENTUM_TOTALS_BITS = $bits(momentum_totals_t);
+
+  // Prices of a momentum event for its totals. For a drive, price is the
+  // drive price. For an exit it is the exit limit, P - IGN_TICKS up and
+  // P + IGN_TICKS down, with a top bit that marks a limit out of range.
+  typedef struct packed {
+    logic [PRICE_W:0]   price;
+    logic [PRICE_W-1:0] drive_reference;
+    logic [PRICE_W-1:0] exit_reference;
+    logic               exit_valid;
+  } momentum_event_t;
+
+  typedef struct packed {
+    logic        enable;
+    logic [15:0] ticks;
+    logic [15:0] drives;
+    logic [31:0] exited;
+  } momentum_limits_t;
 
   function automatic int unsigned pair_index(input int unsigned i, input int unsigned j);
     int unsigned index = 0;

@@ -9,16 +9,14 @@ module vq_pattern_totals
     input pat_access_t access_i,
     input pat_limits_t limits_i,
 
-    output logic        [PATTERN_CLASSES-1:0] raised_o,
-    output vq_side_e                          trade_side_o,
-    output pat_totals_t                       totals_o,
-    output logic        [       LEVELS_W-1:0] levels_o,
-    output logic        [               31:0] since_trade_o,
-    output logic        [     TBL_DATA_W-1:0] read_data_o
+    output logic [ SPOOF_CLASSES-1:0]       raised_o,
+    output logic [EVIDENCE_BEATS-1:0][63:0] evidence_o,
+    output logic [    TBL_DATA_W-1:0]       read_data_o
 );
 
   // stages are counted from the slot's entry into the tracker, as in the
-  // control word; this module takes the access at stage 8
+  // control word; this module takes the access at stage 8 and hands the
+  // outcome back at stage 14
   localparam int unsigned FIRST = 8;
   localparam int unsigned UPDATE = 10;
   localparam int unsigned FIRE = 14;
@@ -169,48 +167,109 @@ module vq_pattern_totals
   assign totals_q       = line_q[UPDATE+1];
 
   // stage 11: the spoof margin in carry-save form, the level count and the
-  // quantity floors
-  pat_totals_t [FIRE:UPDATE+2] result_q;
-  pat_margin_t                 margin12_q;
-  logic        [ LEVELS_W-1:0] levels12_q;
-  logic                        spoof_floor12_q;
-  logic                        layer_floor12_q;
+  // quantity floors. The margin is Q x DEN plus the inverted rows of X x NUM,
+  // with 16 to complete the negation.
+  logic        [MARGIN_ROWS-1:0][MARGIN_W-1:0] margin_rows;
+  logic        [   MARGIN_W-1:0]               margin_sum;
+  logic        [   MARGIN_W-1:0]               margin_carry;
+  pat_totals_t [  FIRE:UPDATE+2]               result_q;
+  pat_margin_t                                 margin12_q;
+  logic        [   LEVELS_W-1:0]               levels12_q;
+  logic                                        spoof_floor12_q;
+  logic                                        layer_floor12_q;
+
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      margin_rows[i] = limits_q[UPDATE+1].spoof_den[i] ? (MARGIN_W'(line_q[UPDATE+1].pulled) << i) :
+                                                         '0;
+      margin_rows[16+i] = limits_q[UPDATE+1].spoof_num[i] ?
+          ~(MARGIN_W'(line_q[UPDATE+1].traded) << i) : '1;
+    end
+    margin_rows[MARGIN_ROWS-1] = MARGIN_W'(16);
+  end
+
+  vq_carry_save #(
+      .WIDTH(MARGIN_W),
+      .ROWS (MARGIN_ROWS)
+  ) u_margin (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rows_i (margin_rows),
+      .sum_o  (margin_sum),
+      .carry_o(margin_carry)
+  );
 
   always_ff @(posedge clk_i) begin
     result_q <= {result_q[FIRE-1:UPDATE+2], line_q[UPDATE+1]};
-    margin12_q <= spoof_margin(
-        line_q[UPDATE+1].pulled,
-        limits_q[UPDATE+1].spoof_den,
-        line_q[UPDATE+1].traded,
-        limits_q[UPDATE+1].spoof_num
-    );
+    margin12_q <= {margin_carry, margin_sum};
     levels12_q <= LEVELS_W'($countones(line_q[UPDATE+1].level_map));
     spoof_floor12_q <= line_q[UPDATE+1].pulled >= limits_q[UPDATE+1].spoof_min;
     layer_floor12_q <= line_q[UPDATE+1].pulled >= limits_q[UPDATE+1].layer_min;
   end
 
   // stage 12: the margin's lower half, and its upper half for either carry
-  logic [  HALF_W:0] lower13_q;
-  logic [HALF_W-1:0] upper13_q;
-  logic [HALF_W-1:0] upper_carry13_q;
-  logic              spoof_floor13_q;
-  logic              layer13_q;
+  logic [   HALF_W-1:0]               lower_sum;
+  logic                               lower_carry;
+  logic [   HALF_W-1:0]               upper_sum;
+  logic [   HALF_W-1:0]               upper_carry_sum;
+  logic [     HALF_W:0]               lower13_q;
+  logic [   HALF_W-1:0]               upper13_q;
+  logic [   HALF_W-1:0]               upper_carry13_q;
+  logic                               spoof_floor13_q;
+  logic                               layer13_q;
+  logic [FIRE:UPDATE+3][LEVELS_W-1:0] levels_q;
+
+  vq_prefix_adder #(
+      .WIDTH(HALF_W)
+  ) u_lower (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .left_i (margin12_q[0][HALF_W-1:0]),
+      .right_i(margin12_q[1][HALF_W-1:0]),
+      .carry_i(1'b0),
+      .sum_o  (lower_sum),
+      .carry_o(lower_carry)
+  );
+
+  // the carry out of the top half is the sign's overflow and is dropped
+  // verilator lint_off PINCONNECTEMPTY
+  vq_prefix_adder #(
+      .WIDTH(HALF_W)
+  ) u_upper (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .left_i (margin12_q[0][MARGIN_W-1:HALF_W]),
+      .right_i(margin12_q[1][MARGIN_W-1:HALF_W]),
+      .carry_i(1'b0),
+      .sum_o  (upper_sum),
+      .carry_o()
+  );
+
+  vq_prefix_adder #(
+      .WIDTH(HALF_W)
+  ) u_upper_carry (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .left_i (margin12_q[0][MARGIN_W-1:HALF_W]),
+      .right_i(margin12_q[1][MARGIN_W-1:HALF_W]),
+      .carry_i(1'b1),
+      .sum_o  (upper_carry_sum),
+      .carry_o()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   always_ff @(posedge clk_i) begin
-    lower13_q <= half_add(margin12_q[0][HALF_W-1:0], margin12_q[1][HALF_W-1:0], 1'b0);
-    upper13_q <= HALF_W'(half_add(
-        margin12_q[0][MARGIN_W-1:HALF_W], margin12_q[1][MARGIN_W-1:HALF_W], 1'b0
-    ));
-    upper_carry13_q <= HALF_W'(half_add(
-        margin12_q[0][MARGIN_W-1:HALF_W], margin12_q[1][MARGIN_W-1:HALF_W], 1'b1
-    ));
+    lower13_q <= {lower_carry, lower_sum};
+    upper13_q <= upper_sum;
+    upper_carry13_q <= upper_carry_sum;
     spoof_floor13_q <= spoof_floor12_q;
     layer13_q <= layer_floor12_q && (levels12_q >= limits_q[UPDATE+2].layer_levels);
+    levels_q <= {levels_q[FIRE-1:UPDATE+3], levels12_q};
   end
 
   // stage 13: the spoof test passes on a positive margin
-  logic [         HALF_W-1:0] upper13;
-  logic [PATTERN_CLASSES-1:0] pass14_q;
+  logic [   HALF_W-1:0] upper13;
+  logic [SPOOF_CLASSES-1:0] pass14_q;
 
   assign upper13 = lower13_q[HALF_W] ? upper_carry13_q : upper13_q;
 
@@ -221,15 +280,15 @@ module vq_pattern_totals
   end
 
   // fired bits, read at stage 12 and resolved at stage 14
-  logic        [PATTERN_CLASSES-1:0]                      fired_rdata;
-  logic        [        LAST:FIRE+1][PATTERN_CLASSES-1:0] fired_line_q;
-  logic        [        LAST:FIRE+1]                      fired_write_q;
-  episode_id_t [        LAST:FIRE+1]                      fired_id_q;
-  logic                                                   fired_pre_hit14_q;
-  logic        [PATTERN_CLASSES-1:0]                      fired_pre14_q;
+  logic        [SPOOF_CLASSES-1:0]                    fired_rdata;
+  logic        [      LAST:FIRE+1][SPOOF_CLASSES-1:0] fired_line_q;
+  logic        [      LAST:FIRE+1]                    fired_write_q;
+  episode_id_t [      LAST:FIRE+1]                    fired_id_q;
+  logic                                               fired_pre_hit14_q;
+  logic        [SPOOF_CLASSES-1:0]                    fired_pre14_q;
 
   vq_ram_1r1w #(
-      .WIDTH       (PATTERN_CLASSES),
+      .WIDTH       (SPOOF_CLASSES),
       .DEPTH       (PAT_EPISODES),
       .READ_LATENCY(2)
   ) u_fired (
@@ -261,12 +320,12 @@ module vq_pattern_totals
   end
 
   // stage 14: a class passing for the first time in its episode is raised
-  pat_access_t                       access14;
-  logic        [PATTERN_CLASSES-1:0] fired_before;
-  logic        [PATTERN_CLASSES-1:0] tested;
-  logic        [PATTERN_CLASSES-1:0] raised14;
-  logic        [PATTERN_CLASSES-1:0] fired_after;
-  logic                              fired_link;
+  pat_access_t                     access14;
+  logic        [SPOOF_CLASSES-1:0] fired_before;
+  logic        [SPOOF_CLASSES-1:0] tested;
+  logic        [SPOOF_CLASSES-1:0] raised14;
+  logic        [SPOOF_CLASSES-1:0] fired_after;
+  logic                            fired_link;
 
   assign access14   = access_q[FIRE];
   assign fired_link = fired_write_q[FIRE+1] && (fired_id_q[FIRE+1] == id14);
@@ -301,46 +360,42 @@ module vq_pattern_totals
     fired_id_q   <= {fired_id_q[LAST-1], id14};
   end
 
-  // result and read response
-  logic [TBL_DATA_W-1:0] read14;
+  // evidence beats and read response
+  always_comb begin
+    evidence_o = '0;
+    if (raised14 != '0) begin
+      evidence_o[0] = {result_q[FIRE].traded, result_q[FIRE].pulled};
+      evidence_o[1][63:48] = result_q[FIRE].orders;
+      evidence_o[1][40] = access14.side;
+      evidence_o[1][37:32] = levels_q[FIRE];
+      evidence_o[1][31:0] = result_q[FIRE].level_map;
+      evidence_o[2][31:0] = since_q[FIRE];
+    end
+  end
 
   always_comb begin
-    read14 = '0;
+    read_data_o = '0;
     if ((access14.action == ACT_READ) && access14.open) begin
-      read14[0] = 1'b1;
-      read14[2:1] = fired_before;
-      read14[7:4] = access14.gen;
-      read14[31:16] = 16'(access14.participant);
-      read14[47:32] = 16'(access14.symbol);
-      read14[95:64] = result_q[FIRE].traded;
-      read14[127:96] = result_q[FIRE].pulled;
-      read14[143:128] = result_q[FIRE].orders;
-      read14[191:160] = result_q[FIRE].level_map;
-      read14[223:192] = 32'(access14.age);
-      read14[255:224] = 32'(access14.remaining);
+      read_data_o[0] = 1'b1;
+      read_data_o[2:1] = fired_before;
+      read_data_o[7:4] = access14.gen;
+      read_data_o[31:16] = 16'(access14.participant);
+      read_data_o[47:32] = 16'(access14.symbol);
+      read_data_o[95:64] = result_q[FIRE].traded;
+      read_data_o[127:96] = result_q[FIRE].pulled;
+      read_data_o[143:128] = result_q[FIRE].orders;
+      read_data_o[191:160] = result_q[FIRE].level_map;
+      read_data_o[223:192] = 32'(access14.age);
+      read_data_o[255:224] = 32'(access14.remaining);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      raised_o <= '0;
-    end else begin
-      raised_o <= raised14;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    trade_side_o  <= (raised14 != '0) ? access14.side : SIDE_BID;
-    totals_o      <= (raised14 != '0) ? result_q[FIRE] : '0;
-    levels_o      <= (raised14 != '0) ? LEVELS_W'($countones(result_q[FIRE].level_map)) : '0;
-    since_trade_o <= (raised14 != '0) ? since_q[FIRE] : '0;
-    read_data_o   <= read14;
-  end
+  assign raised_o = raised14;
 
   `VQ_ASSERT_KNOWN(a_totals_action_known, clk_i, rst_ni, {access_i.action, raised_o})
   `VQ_ASSERT(a_totals_raised_on_pull, clk_i, rst_ni,
              (raised14 != '0) |-> (access14.action == ACT_PULL) && access14.open)
   `VQ_ASSERT_NEVER(a_totals_read_closed, clk_i, rst_ni,
-                   (access14.action == ACT_READ) && !access14.open && (read14 != '0))
+                   (access14.action == ACT_READ) && !access14.open && (read_data_o != '0))
 
 endmodule

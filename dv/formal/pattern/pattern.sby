@@ -13,8 +13,8 @@ prove: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=3 --top vq_pattern_formal
-cover: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=5 --top vq_pattern_formal
+prove: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_prefix_adder.sv vq_carry_save.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern_momentum.sv vq_pattern.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=3 --top vq_pattern_formal
+cover: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_prefix_adder.sv vq_carry_save.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern_momentum.sv vq_pattern.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=5 --top vq_pattern_formal
 prep -top vq_pattern_formal
 memory_map
 opt
@@ -24,9 +24,12 @@ lib/vq_assert.svh rtl/lib/vq_assert.svh
 vq_cfg_pkg.sv dv/formal/pattern/vq_cfg_pkg.sv
 vq_pkg.sv rtl/pkg/vq_pkg.sv
 vq_ram_1r1w.sv rtl/lib/vq_ram_1r1w.sv
+vq_prefix_adder.sv rtl/lib/vq_prefix_adder.sv
+vq_carry_save.sv rtl/lib/vq_carry_save.sv
 vq_pattern_pkg.sv rtl/pattern/vq_pattern_pkg.sv
 vq_pattern_pairs.sv rtl/pattern/vq_pattern_pairs.sv
 vq_pattern_totals.sv rtl/pattern/vq_pattern_totals.sv
+vq_pattern_momentum.sv rtl/pattern/vq_pattern_momentum.sv
 vq_pattern.sv rtl/pattern/vq_pattern.sv
 vq_pattern_ref.sv dv/formal/pattern/vq_pattern_ref.sv
 vq_pattern_check.sv dv/formal/pattern/vq_pattern_check.sv
