@@ -87,6 +87,10 @@ CONFIG = {
     "LAYER_MIN": (0x178, MASK32),
     "LAYER_TICKS": (0x17C, 0),
     "PATTERN_NS": (0x180, 1_000_000),
+    "IGN_NS": (0x184, 1_000_000),
+    "IGN_TICKS": (0x188, 0xFFFF),
+    "IGN_DRIVES": (0x18C, 0xFFFF),
+    "IGN_MIN": (0x190, MASK32),
 }
 
 CLASS_RATE = 1 << 0
@@ -96,6 +100,7 @@ CLASS_FLEETING = 1 << 3
 CLASS_PAIR = 1 << 4
 CLASS_SPOOF = 1 << 5
 CLASS_LAYER = 1 << 6
+CLASS_MOMENTUM = 1 << 7
 CLASS_ALL = 0x1F
 CLASS_PATTERN = CLASS_SPOOF | CLASS_LAYER
 
@@ -103,6 +108,8 @@ COUNTERS = ([0x400 + 4 * code for code in range(17)]
             + [0x480 + 4 * index for index in range(12)]
             + [0x500 + 4 * index for index in range(16)]
             + [0x540 + 4 * index for index in range(16)])
+PATTERN_EVICTIONS = 0x4AC
+MOMENTUM_EVICTIONS = 0x4B0
 
 OP_SESSION_RESYNC = 1
 OP_SYMBOL_RESYNC = 2
@@ -120,13 +127,18 @@ TABLE_HEAVY = 7
 TABLE_ALERT = 8
 TABLE_OVERFLOW = 9
 TABLE_PATTERN = 10
+TABLE_MOMENTUM = 11
 PATTERN_MULTIPLIER = 0xCC9E2D51
 PATTERN_WAYS = 4
+
+# momentum directions, equal to the drive side
+UP = BID
+DOWN = ASK
 
 # response words that carry data, per table
 TABLE_WORDS = {TABLE_OVERFLOW: 4, TABLE_LIMITS: 3, TABLE_SESSION: 2, TABLE_SYMBOL: 4, TABLE_ORDER: 5,
                TABLE_LEVEL: 1, TABLE_PARTICIPANT: 6, TABLE_SKETCH: 2, TABLE_HEAVY: 4,
-               TABLE_ALERT: 4, TABLE_PATTERN: 8}
+               TABLE_ALERT: 4, TABLE_PATTERN: 8, TABLE_MOMENTUM: 8}
 
 ADDRESSES = (
     wire.PortAddress(mac="01:00:5e:0a:00:01", ip="239.10.0.1", udp=26400),
@@ -2196,6 +2208,18 @@ def read_pattern_sets(g, pairs):
         for way in range(PATTERN_WAYS):
             for side in (BID, ASK):
                 g.script.table_read(TABLE_PATTERN, number, (way | (side << 8),))
+
+
+def read_momentum_sets(g, pairs):
+    done = set()
+    for participant, symbol in pairs:
+        number = pattern_set(participant, symbol, g.size["pattern_bits"])
+        if number in done:
+            continue
+        done.add(number)
+        for way in range(PATTERN_WAYS):
+            for direction in (UP, DOWN):
+                g.script.table_read(TABLE_MOMENTUM, number, (way | (direction << 8),))
 
 
 def background(g, sessions, count):
