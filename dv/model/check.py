@@ -22,12 +22,15 @@ STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 3
 PATTERN_MASK = 0x60
+MOMENTUM_MASK = 0x80
 MAX_LISTED = 25
 DETECTION_BEAT = 4
 RELOCATIONS = 0x4A8
 TABLE_FULL_ADDR = 0x400 + 4 * CAUSES["TABLE_FULL"]
 OVERFLOW_FULL_ADDR = 0x498
 IDENTITY_ADDRS = [0x400 + 4 * code for code in range(17)] + [0x500, 0x540]
+TARGETS = {"table_full", "relocating_percent", "back_to_back", "pattern_alerts", "pattern_alerts_min",
+           "momentum_alerts", "momentum_alerts_min"}
 
 
 class LogError(Exception):
@@ -679,6 +682,7 @@ class Checker:
             self.fail(f"{missing} alert records have no latency line")
         worst = 0
         worst_pattern = None
+        worst_momentum = None
         exempt = 0
         measured = 0
         for number, ((cycle, beats), cycles) in enumerate(zip(alerts, matched)):
@@ -693,6 +697,8 @@ class Checker:
             worst = max(worst, cycles)
             if (beats[0] >> 40) & PATTERN_MASK:
                 worst_pattern = max(worst_pattern or 0, cycles)
+            if (beats[0] >> 40) & MOMENTUM_MASK:
+                worst_momentum = max(worst_momentum or 0, cycles)
             if cycles > LATENCY_LIMIT:
                 self.fail(f"alert for session {beats[1] >> 56} sequence {beats[1] & MASK32}: latency "
                           f"{cycles} cycles, limit {LATENCY_LIMIT}", "latency")
@@ -705,6 +711,8 @@ class Checker:
             self.report.append(line)
         if worst_pattern is not None:
             self.report.append(f"pattern alert latency: worst {worst_pattern} cycles")
+        if worst_momentum is not None:
+            self.report.append(f"momentum alert latency: worst {worst_momentum} cycles")
 
     def check_pattern(self):
         """Targets of the pattern scenarios, against the model's own outcome, so that a
@@ -721,8 +729,20 @@ class Checker:
         if "pattern_alerts_min" in targets and pattern < int(targets["pattern_alerts_min"]):
             self.fail(f"target: {pattern} pattern alerts in the model, the test needs at least "
                       f"{targets['pattern_alerts_min']}")
+        momentum = sum(1 for record in self.model_alerts if (record[0] >> 40) & MOMENTUM_MASK)
+        if momentum or any(name.startswith("momentum") for name in targets):
+            self.report.append(f"momentum alerts: {momentum}")
+        if "momentum_alerts" in targets and momentum != int(targets["momentum_alerts"]):
+            self.fail(f"target: {momentum} momentum alerts in the model, the test is built for "
+                      f"{targets['momentum_alerts']}")
+        if "momentum_alerts_min" in targets and momentum < int(targets["momentum_alerts_min"]):
+            self.fail(f"target: {momentum} momentum alerts in the model, the test needs at least "
+                      f"{targets['momentum_alerts_min']}")
+
         for name, value in targets.items():
             if not name.startswith("counter_"):
+                if name not in TARGETS:
+                    self.fail(f"target: {name} is not a target the checker knows")
                 continue
             counter = name[len("counter_"):]
             if counter not in self.model.counters:
@@ -1036,9 +1056,9 @@ def live_fields(addr):
         return [(0x3, (0x300,))]
     if addr == 0x014:
         return [(MASK32, (0x014,))]
-    if 0x200 <= addr <= 0x280:
+    if 0x200 <= addr <= 0x290:
         return [(MASK32, (0x010,))]
-    if 0x400 <= addr <= 0x4AC or 0x500 <= addr <= 0x57C:
+    if 0x400 <= addr <= 0x4B0 or 0x500 <= addr <= 0x57C:
         return [(MASK32, (0x01C,))]
     return [(MASK32, None)]
 

@@ -50,7 +50,7 @@ CAUSE_NAMES = {code: name for name, code in CAUSES.items()}
 EVENT_COUNTERS = [
     "GAPS", "ALERTS", "SUPPRESSED_SYMBOL", "SUPPRESSED_RATE", "ALERT_DROPPED",
     "STATS_DROPPED", "OVERFLOW_FULL", "AGG_OVERFLOW", "CROSSED", "SUSPECT_SYMBOLS",
-    "RELOCATIONS", "PATTERN_EVICTIONS",
+    "RELOCATIONS", "PATTERN_EVICTIONS", "MOMENTUM_EVICTIONS",
 ]
 PORT_COUNTERS = [
     "MESSAGES", "FRAMES", "NOT_IP_UDP", "FILTERED", "FRAGMENT", "OVERSIZE",
@@ -63,7 +63,7 @@ IRQ_SUSPECT, IRQ_GAP, IRQ_RECORD_DROPPED, IRQ_STASH_FULL = 0, 1, 2, 3
 IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE = 4, 5, 6
 
 # alert classes, as in the class mask
-RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR, SPOOF, LAYER = range(7)
+RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR, SPOOF, LAYER, MOMENTUM = range(8)
 RATE_CLASSES = 0x1F
 
 # session states
@@ -74,6 +74,7 @@ CMD_SESSION_RESYNC, CMD_SYMBOL_RESYNC, CMD_TABLE_READ, CMD_TABLE_WRITE = 1, 2, 3
 TBL_LIMITS, TBL_SESSION, TBL_SYMBOL, TBL_ORDER, TBL_LEVEL = 0, 1, 2, 3, 4
 TBL_PARTICIPANT, TBL_SKETCH, TBL_HEAVY, TBL_ALERT = 5, 6, 7, 8
 TBL_PATTERN = 10
+TBL_MOMENTUM = 11
 
 REC_ALERT, REC_PANE, REC_HEAVY = 0x01, 0x02, 0x03
 ALERT_BEATS, PANE_BEATS, HEAVY_BEATS = 12, 5, 4
@@ -97,7 +98,7 @@ SHADOWS = [
     (0x108, "FLEETING_NS", MASK32, 0),
     (0x10C, "AWAY_TICKS", MASK32, 0),
     (0x110, "CROSS_GRACE_NS", MASK32, 0),
-    (0x114, "CLASS_ENABLE", 0x7F, 0),
+    (0x114, "CLASS_ENABLE", 0xFF, 0),
     (0x118, "KEY_MODE", 0x1, 0),
     (0x120, "SEED0", MASK32, 0x2545F491),
     (0x124, "SEED1", MASK32, 0x9E3779B9),
@@ -124,8 +125,12 @@ SHADOWS = [
     (0x178, "LAYER_MIN", MASK32, MASK32),
     (0x17C, "LAYER_TICKS", 0x1F, 0),
     (0x180, "PATTERN_NS", 0x3FFFFFFF, 1_000_000),
+    (0x184, "IGN_NS", 0x3FFFFFFF, 1_000_000),
+    (0x188, "IGN_TICKS", 0xFFFF, 0xFFFF),
+    (0x18C, "IGN_DRIVES", 0xFFFF, 0xFFFF),
+    (0x190, "IGN_MIN", MASK32, MASK32),
 ]
-ACTIVE_LAST = 0x280
+ACTIVE_LAST = 0x290
 SHADOW_ADDR = {name: addr for addr, name, _, _ in SHADOWS}
 SHADOW_MASK = {addr: mask for addr, _, mask, _ in SHADOWS}
 SHADOW_RESET = {addr: value for addr, _, _, value in SHADOWS}
@@ -152,7 +157,7 @@ PLAIN_RW = {
 }
 
 ID_VALUE = 0x56515344
-VERSION_VALUE = 0x00010100
+VERSION_VALUE = 0x00010200
 
 
 def crc16(data):
@@ -819,18 +824,16 @@ class PatternWay:
     def __init__(self, participant, symbol):
         self.participant = participant
         self.symbol = symbol
-        # indexed by trade side
+        # indexed by trade side, or by direction in the momentum table
         self.episodes = [None, None]
 
 
-class PatternTracker:
-    """Episodes per participant, symbol and trade side, in a pair table of 4 ways
-    per set, on the tracker clock."""
+class PairTable:
+    """Pairs in 4 ways per set, each way with two episodes, on the tracker clock."""
 
     def __init__(self, set_bits, symbols):
         self.set_bits = set_bits
         self.symbols = symbols
-        self.clock = 0
         self.sets = {}
 
     def is_open(self, episode, symbol):
@@ -853,6 +856,33 @@ class PatternTracker:
                 return way
         return None
 
+    def take_way(self, participant, symbol):
+        """A way for a pair without one; returns it and whether it was evicted."""
+        ways = self.sets.setdefault(pattern_set(participant, symbol, self.set_bits), [None] * PATTERN_WAYS)
+        free = [number for number, held in enumerate(ways) if not self.way_open(held)]
+        if free:
+            number, evicted = free[0], False
+        else:
+            number = min(range(PATTERN_WAYS), key=lambda taken: (self.deadline(ways[taken]), taken))
+            evicted = True
+        way = PatternWay(participant, symbol)
+        ways[number] = way
+        return way, evicted
+
+    def close_symbol(self, symbol):
+        for ways in self.sets.values():
+            for way in ways:
+                if way is not None and way.symbol == symbol:
+                    way.episodes = [None, None]
+
+
+class PatternTracker(PairTable):
+    """Spoofing and layering episodes per participant, symbol and trade side."""
+
+    def __init__(self, set_bits, symbols):
+        super().__init__(set_bits, symbols)
+        self.clock = 0
+
     def trade(self, participant, symbol, side, quantity, window):
         """Opens or extends the episode; returns True when a way was evicted."""
         generation = self.symbols[symbol].generation
@@ -867,16 +897,8 @@ class PatternTracker:
                 way.episodes[side] = Episode(self.clock, window, generation, quantity)
             return False
 
-        ways = self.sets.setdefault(pattern_set(participant, symbol, self.set_bits), [None] * PATTERN_WAYS)
-        free = [number for number, held in enumerate(ways) if not self.way_open(held)]
-        if free:
-            number, evicted = free[0], False
-        else:
-            number = min(range(PATTERN_WAYS), key=lambda taken: (self.deadline(ways[taken]), taken))
-            evicted = True
-        way = PatternWay(participant, symbol)
+        way, evicted = self.take_way(participant, symbol)
         way.episodes[side] = Episode(self.clock, window, generation, quantity)
-        ways[number] = way
         return evicted
 
     def pull(self, participant, symbol, trade_side, withdrawn, price):
@@ -892,12 +914,6 @@ class PatternTracker:
         episode.levels |= 1 << (price & 31)
         return episode
 
-    def close_symbol(self, symbol):
-        for ways in self.sets.values():
-            for way in ways:
-                if way is not None and way.symbol == symbol:
-                    way.episodes = [None, None]
-
     def read(self, index, data):
         if index >= 1 << self.set_bits:
             return 0
@@ -912,6 +928,95 @@ class PatternTracker:
                 | ((episode.generation & 0xF) << 4) | ((way.participant & 0xFFFF) << 16)
                 | ((way.symbol & 0xFFFF) << 32) | (episode.traded << 64) | (episode.pulled << 96)
                 | (episode.orders << 128) | (episode.levels << 160)
+                | (((self.clock - episode.start) & MASK32) << 192)
+                | (((episode.deadline - self.clock) & MASK32) << 224))
+
+
+DRIVES_LIMIT = 0xFFFF
+UP, DOWN = 0, 1
+
+
+class Ignition:
+    __slots__ = ("start", "deadline", "generation", "reference", "exit_reference", "exit_valid",
+                 "peak", "drives", "exits", "fired")
+
+    def __init__(self, clock, window, generation, reference, exit_reference, peak):
+        self.start = clock
+        self.deadline = clock + window
+        self.generation = generation
+        self.reference = reference
+        self.exit_valid = exit_reference is not None
+        self.exit_reference = exit_reference if self.exit_valid else 0
+        self.peak = peak
+        self.drives = 1
+        self.exits = 0
+        self.fired = False
+
+
+class MomentumTable(PairTable):
+    """Ignition episodes per participant, symbol and direction, with their own
+    tags and allocation. The clock is the pattern tracker's."""
+
+    def __init__(self, set_bits, symbols, tracker):
+        super().__init__(set_bits, symbols)
+        self.tracker = tracker
+
+    @property
+    def clock(self):
+        return self.tracker.clock
+
+    def drive(self, participant, symbol, direction, price, best, exit_best, window):
+        """Opens or extends the episode; returns True when a way was evicted."""
+        generation = self.symbols[symbol].generation
+        way = self.own_way(participant, symbol)
+        if way is not None:
+            episode = way.episodes[direction]
+            if not self.is_open(episode, symbol):
+                way.episodes[direction] = Ignition(self.clock, window, generation, best, exit_best, price)
+            elif self.clock - episode.start <= window:
+                episode.drives = min(episode.drives + 1, DRIVES_LIMIT)
+                if price > episode.peak if direction == UP else price < episode.peak:
+                    episode.peak = price
+                episode.deadline = self.clock + window
+            return False
+
+        way, evicted = self.take_way(participant, symbol)
+        way.episodes[direction] = Ignition(self.clock, window, generation, best, exit_best, price)
+        return evicted
+
+    def exit(self, participant, symbol, direction, price, quantity, ticks):
+        """Counts an exit at the stored price; returns the episode, or None when
+        the exit is not counted."""
+        way = self.own_way(participant, symbol)
+        if way is None:
+            return None
+        episode = way.episodes[direction]
+        if not self.is_open(episode, symbol) or not episode.exit_valid:
+            return None
+        if direction == UP:
+            beyond = price >= episode.exit_reference + ticks
+        else:
+            beyond = price + ticks <= episode.exit_reference
+        if not beyond:
+            return None
+        episode.exits = min(episode.exits + quantity, MASK32)
+        return episode
+
+    def read(self, index, data):
+        if index >= 1 << self.set_bits:
+            return 0
+        ways = self.sets.get(index)
+        way = ways[data & (PATTERN_WAYS - 1)] if ways else None
+        if way is None:
+            return 0
+        episode = way.episodes[(data >> 8) & 1]
+        if not self.is_open(episode, way.symbol):
+            return 0
+        return (1 | (int(episode.fired) << 1) | (int(episode.exit_valid) << 2)
+                | ((episode.generation & 0xF) << 4) | ((way.participant & 0xFFFF) << 16)
+                | ((way.symbol & 0xFFFF) << 32) | (episode.drives << 48)
+                | (episode.reference << 64) | (episode.exit_reference << 96)
+                | (episode.peak << 128) | (episode.exits << 160)
                 | (((self.clock - episode.start) & MASK32) << 192)
                 | (((episode.deadline - self.clock) & MASK32) << 224))
 
@@ -1002,6 +1107,7 @@ class Model:
         self.pair_bits = set()
         self.alert_time = {}
         self.tracker = PatternTracker(sizes.pattern_bits, self.symbols)
+        self.momentum = MomentumTable(sizes.pattern_bits, self.symbols, self.tracker)
 
     # configuration helpers
     def cfg(self, name):
@@ -1231,6 +1337,7 @@ class Model:
         prior = (stored.price, stored.qty) if stored is not None else None
         side = symbol.side(msg.side)
         best_before = side.best
+        exit_before = symbol.side(1 - msg.side).best
         lanes = [1, 0, 0, 0, 0, 0]
         if msg.type == ADD:
             self.orders[key] = Order(msg.symbol, msg.participant, msg.side, msg.price, msg.qty,
@@ -1268,9 +1375,14 @@ class Model:
             if distance > self.cfg("AWAY_TICKS"):
                 lanes[5] = 1
 
+        # one event raises spoof and layer on a pull or momentum on an exit, never both
         pattern = (0, None)
         if msg.type != ADD and not excluded:
             pattern = self.track_pattern(msg, prior, best_before)
+        if not excluded:
+            ignition = self.track_momentum(msg, prior, best_before, exit_before)
+            if ignition[0]:
+                pattern = ignition
 
         self.accept(result)
         pane = self.pane
@@ -1335,6 +1447,39 @@ class Model:
             (tracker.clock - episode.last) & MASK64,
         )
         return raised, evidence
+
+    # momentum ignition
+    def track_momentum(self, msg, prior, best, exit_best):
+        """Applies a drive or exit; returns momentum when the exit raises it, and
+        the evidence beats of the episode."""
+        table = self.momentum
+        if msg.type in (ADD, REPLACE):
+            if best is None:
+                return 0, None
+            better = msg.price > best if msg.side == UP else msg.price < best
+            if better and table.drive(msg.participant, msg.symbol, msg.side, msg.price, best, exit_best,
+                                      self.cfg("IGN_NS")):
+                self.count("MOMENTUM_EVICTIONS")
+            return 0, None
+        if msg.type != EXECUTE:
+            return 0, None
+
+        direction = 1 - msg.side
+        ticks = self.cfg("IGN_TICKS")
+        episode = table.exit(msg.participant, msg.symbol, direction, prior[0], msg.qty, ticks)
+        if episode is None or not (self.cfg("CLASS_ENABLE") >> MOMENTUM) & 1 or episode.fired:
+            return 0, None
+        move = episode.peak - episode.reference if direction == UP else episode.reference - episode.peak
+        if (episode.drives < self.cfg("IGN_DRIVES") or move < ticks
+                or episode.exits < self.cfg("IGN_MIN")):
+            return 0, None
+        episode.fired = True
+        evidence = (
+            (episode.reference << 32) | episode.exit_reference,
+            (episode.peak << 32) | episode.exits,
+            (episode.drives << 48) | (direction << 40) | ((table.clock - episode.start) & MASK32),
+        )
+        return 1 << MOMENTUM, evidence
 
     def table_refuses(self, key, msg):
         outcome = self.table.outcome(key)
@@ -1638,6 +1783,7 @@ class Model:
                 self.live_orders -= 1
         symbol.generation = (symbol.generation + 1) & 0xF
         self.tracker.close_symbol(index)
+        self.momentum.close_symbol(index)
         self.stale_symbol = index
         symbol.bid = BookSide(True)
         symbol.ask = BookSide(False)
@@ -1710,6 +1856,8 @@ class Model:
             return self.overflow_read(index, data)
         if table == TBL_PATTERN:
             return self.tracker.read(index, data)
+        if table == TBL_MOMENTUM:
+            return self.momentum.read(index, data)
         return 0
 
     # apb
@@ -1790,7 +1938,7 @@ class Model:
             return self.accepted_count, 0
         if 0x404 <= addr <= 0x440 and addr % 4 == 0:
             return self.cause_counts[(addr - 0x400) // 4], 0
-        if 0x480 <= addr <= 0x4AC and addr % 4 == 0:
+        if 0x480 <= addr <= 0x4B0 and addr % 4 == 0:
             return self.counters[EVENT_COUNTERS[(addr - 0x480) // 4]], 0
         if 0x500 <= addr <= 0x57C and addr % 4 == 0:
             port, index = divmod((addr - 0x500) // 4, 16)
@@ -1819,7 +1967,7 @@ def register_name(addr):
         return f"TBL_RDATA{(addr - 0x340) // 4}"
     if 0x404 <= addr <= 0x440:
         return CAUSE_NAMES.get((addr - 0x400) // 4, f"0x{addr:03x}")
-    if 0x480 <= addr <= 0x4AC:
+    if 0x480 <= addr <= 0x4B0:
         return EVENT_COUNTERS[(addr - 0x480) // 4]
     if 0x500 <= addr <= 0x57C:
         port, index = divmod((addr - 0x500) // 4, 16)
