@@ -1928,3 +1928,385 @@ def test_checker_holds_the_pattern_targets(tmp_path):
     problems = run_checker(tmp_path).problems
     assert any("0 pattern alerts in the model" in problem for problem in problems)
     assert any("PATTERN_EVICTIONS is 0" in problem for problem in problems)
+
+
+# momentum ignition
+
+UP, DOWN = 0, 1
+IGNITION_CONFIG = dict(CLASS_ENABLE=0x80, IGN_NS=1_000_000_000, IGN_TICKS=3, IGN_DRIVES=3, IGN_MIN=100)
+
+
+def ignition_book(build="full", **config):
+    values = dict(IGNITION_CONFIG)
+    values.update(config)
+    return Book(build, **values)
+
+
+def ignition(book, direction, participant=SPOOFER, symbol=STOCK, way=0, bits=11):
+    return book.feed.table(11, pattern_set(participant, symbol, bits), way | (direction << 8))
+
+
+def ignition_fields(value):
+    return dict(open=field(value, 0, 1), fired=field(value, 1, 1), exit_valid=field(value, 2, 1),
+                generation=field(value, 4, 4), participant=field(value, 16, 16), symbol=field(value, 32, 16),
+                drives=field(value, 48, 16), reference=field(value, 64, 32), exit_reference=field(value, 96, 32),
+                peak=field(value, 128, 32), exits=field(value, 160, 32), age=field(value, 192, 32),
+                left=field(value, 224, 32))
+
+
+def masks(book):
+    return [(record[0] >> 40) & 0xFF for record in book.alerts()]
+
+
+def test_spread_narrowing_exit_at_the_old_ask_raises_nothing():
+    book = ignition_book()
+    book.add(BID, 100, 50, T, participant=OTHER)
+    offer = book.add(ASK, 106, 200, T)
+    bid = book.add(BID, 101, 10, T + 10)
+    book.replace(bid, 102, 10, T + 20)
+    book.replace(bid, 103, 10, T + 30)
+    assert ignition_fields(ignition(book, UP)) == dict(
+        open=1, fired=0, exit_valid=1, generation=0, participant=SPOOFER, symbol=STOCK, drives=3,
+        reference=100, exit_reference=106, peak=103, exits=0, age=20, left=1_000_000_000)
+    # 106 is short of 106 + 3
+    book.trade(offer, 200, T + 40)
+    assert not book.alerts()
+    value = ignition_fields(ignition(book, UP))
+    assert value["exits"] == 0 and value["age"] == 30 and value["fired"] == 0
+    assert ignition(book, DOWN) == 0
+
+
+def test_ignition_where_the_ask_moves():
+    book = ignition_book()
+    book.add(BID, 100, 50, T, participant=OTHER)
+    ask = book.add(ASK, 106, 50, T, participant=OTHER)
+    offer = book.add(ASK, 112, 200, T)
+    bid = book.add(BID, 101, 10, T + 10)
+    book.replace(bid, 102, 10, T + 20)
+    book.replace(bid, 103, 10, T + 30)
+    book.cancel(ask, T + 40)
+    book.trade(offer, 200, T + 50)
+    assert len(book.alerts()) == 1
+    record = book.alerts()[0]
+    assert record[0] == (0x01 << 56) | (12 << 48) | (0x80 << 40) | (SPOOFER << 16) | STOCK
+    assert record[9] == (100 << 32) | 106
+    assert record[10] == (103 << 32) | 200
+    assert record[11] == (3 << 48) | 40
+    assert field(ignition(book, UP), 0, 3) == 0b111
+
+    # a later exit counts but does not fire again
+    again = book.add(ASK, 113, 100, T + 60)
+    book.trade(again, 100, T + 70)
+    assert len(book.alerts()) == 1
+    assert ignition_fields(ignition(book, UP))["exits"] == 300
+
+
+def test_ignition_down_and_the_exit_distance():
+    book = ignition_book()
+    support = book.add(BID, 100, 50, T, participant=OTHER)
+    book.add(ASK, 110, 50, T, participant=OTHER)
+    near = book.add(BID, 98, 100, T)
+    far = book.add(BID, 97, 150, T)
+    offer = book.add(ASK, 109, 10, T + 10)
+    book.replace(offer, 108, 10, T + 20)
+    book.replace(offer, 107, 10, T + 30)
+    book.cancel(support, T + 40)
+    # 98 + 3 is above 100, 97 + 3 is not
+    book.trade(near, 100, T + 50)
+    assert not book.alerts()
+    assert ignition_fields(ignition(book, DOWN))["exits"] == 0
+    book.trade(far, 150, T + 60)
+    assert masks(book) == [0x80]
+    record = book.alerts()[0]
+    assert record[9] == (110 << 32) | 100
+    assert record[10] == (107 << 32) | 150
+    assert record[11] == (3 << 48) | (1 << 40) | 50
+    assert ignition(book, UP) == 0
+
+
+def test_colliding_pairs_keep_the_spoof():
+    pairs = [(100, 7), (2, 643), (5, 546), (8, 449), (9, 136)]
+    # k * 0xCC9E2D51 mod 2^32 for each key, all with 0x25F in bits 31:21
+    products = [0x4BF73D37, 0x4BEDD273, 0x4BF1A6C2, 0x4BF57B11, 0x4BE11308]
+    for (participant, symbol), product in zip(pairs, products):
+        key = (participant << 16) | symbol
+        assert (key * 0xCC9E2D51) & 0xFFFFFFFF == product
+        assert pattern_set(participant, symbol, 11) == 0x25F == 607
+
+    book = Book(CLASS_ENABLE=0xE0, IGN_NS=1_000_000)
+    for _, symbol in pairs:
+        book.add(BID, 1000, 10, T, participant=50, symbol=symbol)
+    sell = book.add(ASK, 1010, 100, T, participant=100, symbol=7)
+    book.trade(sell, 100, T + 5)
+    bid = book.add(BID, 1001, 5000, T + 10, participant=100, symbol=7)
+    for offset, (participant, symbol) in enumerate(pairs[1:]):
+        book.add(BID, 1001, 10, T + 20 + 10 * offset, participant=participant, symbol=symbol)
+
+    # the fourth drive takes way 0, whose deadline is the earliest
+    holders = [field(book.feed.table(11, 607, way), 16, 16) for way in range(4)]
+    assert holders == [9, 2, 5, 8]
+    assert book.feed.read(0x4B0) == 1 and book.feed.read(0x4AC) == 0
+    assert field(book.feed.table(10, 607, 1 << 8), 16, 16) == 100
+
+    book.cancel(bid, T + 60)
+    assert masks(book) == [0x20]
+    record = book.alerts()[0]
+    assert record[0] & 0xFFFFFFFF == (100 << 16) | 7
+    assert record[9] == (100 << 32) | 5000
+    assert record[10] == (1 << 48) | (1 << 40) | (1 << 32) | (1 << (1001 % 32))
+    assert record[11] == 55
+
+
+def test_drive_after_one_window_changes_nothing():
+    book = ignition_book()
+    book.add(BID, 100, 50, T, participant=OTHER)
+    ask = book.add(ASK, 109, 50, T, participant=OTHER)
+    offer = book.add(ASK, 112, 200, T)
+    book.add(BID, 101, 10, T)
+    book.add(BID, 103, 10, T + 400_000_000)
+    book.add(BID, 106, 10, T + 800_000_000)
+    book.add(BID, 107, 10, T + 1_100_000_000)
+    value = ignition_fields(ignition(book, UP))
+    assert (value["drives"], value["peak"], value["reference"]) == (3, 106, 100)
+    assert value["age"] == 1_100_000_000 and value["left"] == 700_000_000
+
+    book.cancel(ask, T + 1_150_000_000)
+    book.trade(offer, 200, T + 1_200_000_000)
+    assert masks(book) == [0x80]
+    record = book.alerts()[0]
+    assert record[9] == (100 << 32) | 109
+    assert record[10] == (106 << 32) | 200
+    assert record[11] == (3 << 48) | 1_200_000_000
+
+    # past the deadline at T + 1.8 s the next drive opens a fresh episode, the ask now empty
+    book.add(BID, 108, 10, T + 1_900_000_000)
+    assert ignition_fields(ignition(book, UP)) == dict(
+        open=1, fired=0, exit_valid=0, generation=0, participant=SPOOFER, symbol=STOCK, drives=1,
+        reference=107, exit_reference=0, peak=108, exits=0, age=0, left=1_000_000_000)
+
+
+def test_closed_episode_beside_an_open_one():
+    window = 1_000_000
+    book = ignition_book("reduced", IGN_NS=window)
+    number, pairs = colliding_pairs(6, 6)
+    mine, other = pairs[0], pairs[5]
+    assert mine[1] != other[1]
+    book.add(BID, 100, 50, T, participant=255, symbol=mine[1])
+    book.add(ASK, 110, 50, T, participant=255, symbol=mine[1])
+    book.add(ASK, 109, 10, T, participant=mine[0], symbol=mine[1])
+    bid = book.add(BID, 101, 20, T + 600_000, participant=mine[0], symbol=mine[1])
+    book.feed.send(HEARTBEAT, timestamp=T + 1_200_000)
+
+    def read(way, direction):
+        return book.feed.table(11, number, way | (direction << 8))
+
+    assert read(0, DOWN) == 0
+    value = ignition_fields(read(0, UP))
+    assert value["participant"] == mine[0] and value["age"] == 600_000 and value["left"] == 400_000
+    # an exit of the closed direction changes nothing
+    book.trade(bid, 10, T + 1_250_000)
+    assert read(0, DOWN) == 0
+
+    # way 0 is held by the open episode, so the other pair takes way 1
+    book.add(BID, 100, 50, T + 1_300_000, participant=255, symbol=other[1])
+    book.add(BID, 101, 50, T + 1_300_000, participant=other[0], symbol=other[1])
+    assert field(read(1, UP), 16, 16) == other[0]
+
+    # the closed direction opens afresh in the pair's own way
+    book.add(ASK, 108, 10, T + 1_400_000, participant=mine[0], symbol=mine[1])
+    assert ignition_fields(read(0, DOWN)) == dict(
+        open=1, fired=0, exit_valid=1, generation=0, participant=mine[0], symbol=mine[1], drives=1,
+        reference=109, exit_reference=101, peak=108, exits=0, age=0, left=window)
+    assert ignition_fields(read(0, UP))["drives"] == 1
+
+    # 2^32 ns later, 1,000 ns short of the old deadline in the low 32 bits
+    at = T + 1_400_000
+    for _ in range(4):
+        at += 1 << 30
+        book.feed.send(HEARTBEAT, timestamp=at)
+    book.feed.send(HEARTBEAT, timestamp=at + window - 1000)
+    assert all(read(way, direction) == 0 for way in range(4) for direction in (UP, DOWN))
+    book.trade(bid, 10, at + window)
+    assert not book.alerts() and read(0, DOWN) == 0
+
+
+def test_ignition_totals_saturate():
+    book = ignition_book(IGN_DRIVES=0xFFFF, IGN_MIN=0xFFFFFFFF)
+    book.add(BID, 100, 50, T, participant=OTHER)
+    book.add(ASK, 110, 50, T, participant=OTHER)
+    first = book.add(ASK, 120, 0xFFFFFFFF, T)
+    second = book.add(ASK, 121, 0xFFFFFFFF, T)
+    book.add(BID, 101, 10, T + 10)
+    book.model.momentum.own_way(SPOOFER, STOCK).episodes[UP].drives = 0xFFFE
+    book.add(BID, 102, 10, T + 20)
+    book.add(BID, 103, 10, T + 30)
+    value = ignition_fields(ignition(book, UP))
+    assert value["drives"] == 0xFFFF and value["peak"] == 103
+
+    book.trade(first, 0xFFFFFFFE, T + 40)
+    assert not book.alerts()
+    book.trade(second, 5, T + 50)
+    assert masks(book) == [0x80]
+    record = book.alerts()[0]
+    assert record[10] == (103 << 32) | 0xFFFFFFFF
+    assert record[11] == (0xFFFF << 48) | 40
+
+
+def test_ignition_eviction_order_and_ties():
+    window = 1_000_000
+    book = ignition_book("reduced", IGN_NS=window)
+    number, pairs = colliding_pairs(6, 6)
+    assert all(participant != 255 for participant, _ in pairs)
+    best = {}
+
+    def drive(pair, direction, at):
+        participant, symbol = pair
+        if symbol not in best:
+            book.add(BID, 1000, 10, T, participant=255, symbol=symbol)
+            book.add(ASK, 1010, 10, T, participant=255, symbol=symbol)
+            best[symbol] = [1000, 1010]
+        best[symbol][direction] += 1 if direction == UP else -1
+        book.add(direction, best[symbol][direction], 10, at, participant=participant, symbol=symbol)
+
+    def holders():
+        return [field(book.feed.table(11, number, way), 16, 16) for way in range(4)]
+
+    a, b, c, d, e, f = pairs
+    drive(a, UP, T)
+    for pair in (b, c, d):
+        drive(pair, UP, T + 10)
+    # a's down episode makes its way's deadline the later of its two
+    drive(a, DOWN, T + 20)
+    assert holders() == [a[0], b[0], c[0], d[0]]
+    assert book.feed.read(0x4B0) == 0
+
+    # b, c and d tie at T + 10 + W, and the lowest of them goes
+    drive(e, UP, T + 30)
+    assert holders() == [a[0], e[0], c[0], d[0]]
+    drive(f, UP, T + 40)
+    assert holders() == [a[0], e[0], f[0], d[0]]
+    drive(b, UP, T + 50)
+    assert holders() == [a[0], e[0], f[0], b[0]]
+    assert book.feed.read(0x4B0) == 3 and book.feed.read(0x4AC) == 0
+    assert field(book.feed.table(11, number, 0 | (DOWN << 8)), 16, 16) == a[0]
+
+
+def test_drive_needs_a_best_and_replaces_drive():
+    book = ignition_book()
+    low = book.add(BID, 100, 10, T)
+    book.add(ASK, 200, 10, T + 5)
+    assert ignition(book, UP) == 0 and ignition(book, DOWN) == 0
+    book.add(BID, 100, 10, T + 8)
+    assert ignition(book, UP) == 0
+
+    # the first drive is measured from p's own bid
+    moving = book.add(BID, 101, 10, T + 10)
+    book.replace(moving, 104, 10, T + 20)
+    book.replace(moving, 102, 10, T + 30)
+    book.replace(low, 105, 10, T + 40)
+    value = ignition_fields(ignition(book, UP))
+    assert (value["drives"], value["reference"], value["peak"]) == (3, 100, 105)
+    assert value["exit_valid"] == 1 and value["exit_reference"] == 200
+
+
+def test_exit_without_an_exit_reference_changes_nothing():
+    book = ignition_book(IGN_TICKS=0, IGN_DRIVES=1, IGN_MIN=0)
+    book.add(BID, 100, 10, T, participant=OTHER)
+    book.add(BID, 101, 10, T + 10)
+    value = ignition_fields(ignition(book, UP))
+    assert value["exit_valid"] == 0 and value["exit_reference"] == 0
+    offer = book.add(ASK, 200, 500, T + 20)
+    book.trade(offer, 500, T + 30)
+    assert not book.alerts()
+    assert ignition_fields(ignition(book, UP))["exits"] == 0
+
+
+def test_ignition_window_change_at_the_epoch():
+    window, longer = 10_000_000, 50_000_000
+    book = ignition_book(IGN_NS=window)
+    book.add(BID, 100, 10, T, participant=OTHER)
+    book.add(BID, 101, 10, T)
+    book.add(BID, 102, 10, T + 5_000_000)
+    assert ignition_fields(ignition(book, UP))["left"] == window
+    book.feed.write(SHADOW_ADDR["IGN_NS"], longer)
+    book.feed.write(0x010, 1)
+    assert book.feed.read(0x284) == window
+    book.feed.send(HEARTBEAT, timestamp=T + 7_000_000)
+    assert book.feed.read(0x284) == longer
+
+    # 12 ms after the start is beyond the old window and within the new one
+    book.add(BID, 103, 10, T + 12_000_000)
+    value = ignition_fields(ignition(book, UP))
+    assert (value["drives"], value["peak"]) == (3, 103)
+    assert value["age"] == 12_000_000 and value["left"] == longer
+
+
+def test_quarantine_suspect_and_resync_of_an_ignition():
+    book = ignition_book(CROSS_GRACE_NS=0)
+    book.add(BID, 100, 10, T, participant=OTHER)
+    book.add(ASK, 110, 10, T, participant=OTHER)
+    book.add(BID, 101, 10, T + 10)
+    # the gap quarantines the symbol, so this drive changes nothing
+    book.feed.seq[0] += 3
+    book.add(BID, 102, 10, T + 20)
+    value = ignition_fields(ignition(book, UP))
+    assert (value["drives"], value["peak"]) == (1, 101)
+
+    book.model.command(1, 1, 0, (1 << 32) | book.feed.seq[0])
+    book.model.command(2, 2, STOCK, 0)
+    assert ignition(book, UP) == 0
+    book.add(BID, 100, 10, T + 30, participant=OTHER)
+    book.add(ASK, 110, 10, T + 30, participant=OTHER)
+    book.add(BID, 101, 10, T + 40)
+    value = ignition_fields(ignition(book, UP))
+    assert value["generation"] == 1 and value["drives"] == 1
+
+    # a crossing drive counts, and the next one finds the symbol suspect after its own update
+    book.add(BID, 120, 10, T + 50)
+    assert not book.model.symbols[STOCK].suspect
+    book.add(BID, 121, 10, T + 60)
+    assert book.model.symbols[STOCK].suspect
+    value = ignition_fields(ignition(book, UP))
+    assert (value["drives"], value["peak"]) == (2, 120)
+
+
+def test_ignition_under_the_rate_limit_is_not_raised_again():
+    book = ignition_book(TOKEN_DEPTH=0, IGN_DRIVES=1)
+    book.add(BID, 100, 10, T, participant=OTHER)
+    book.add(ASK, 110, 10, T, participant=OTHER)
+    offers = [book.add(ASK, 113, 100, T) for _ in range(2)]
+    book.add(BID, 104, 10, T + 10)
+    book.trade(offers[0], 100, T + 20)
+    assert book.feed.read(0x48C) == 1 and not book.alerts()
+    assert ignition_fields(ignition(book, UP))["fired"] == 1
+    book.trade(offers[1], 100, T + 30)
+    assert book.feed.read(0x48C) == 1
+
+
+def test_one_event_in_both_tables():
+    book = Book(CLASS_ENABLE=0xE0, IGN_NS=1_000_000, IGN_TICKS=3, IGN_DRIVES=3, IGN_MIN=100)
+    book.add(BID, 100, 10, T, participant=OTHER)
+    book.add(ASK, 110, 10, T, participant=OTHER)
+    offers = [book.add(ASK, price, 100, T) for price in (115, 116)]
+    bid = book.add(BID, 101, 5000, T + 10)
+    # a spoof trade and a counted exit
+    book.trade(offers[0], 100, T + 20)
+    assert field(book.episode(ASK), 64, 32) == 100
+    assert ignition_fields(ignition(book, UP))["exits"] == 100
+
+    # a pull of 4,990 that raises spoof, and a drive
+    book.replace(bid, 102, 10, T + 30)
+    assert masks(book) == [0x20]
+    assert book.alerts()[0][9] == (100 << 32) | 4990
+    assert ignition_fields(ignition(book, UP))["drives"] == 2
+    book.replace(bid, 103, 10, T + 40)
+    assert len(book.alerts()) == 1
+
+    # a trade that extends the spoof episode, and the exit that fires momentum
+    book.trade(offers[1], 100, T + 50)
+    assert masks(book) == [0x20, 0x80]
+    record = book.alerts()[1]
+    assert record[9] == (100 << 32) | 110
+    assert record[10] == (103 << 32) | 200
+    assert record[11] == (3 << 48) | 40
+    assert field(book.episode(ASK), 64, 32) == 200
