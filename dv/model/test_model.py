@@ -2310,3 +2310,13 @@ def test_one_event_in_both_tables():
     assert record[10] == (103 << 32) | 200
     assert record[11] == (3 << 48) | 40
     assert field(book.episode(ASK), 64, 32) == 200
+
+
+def test_checker_holds_the_momentum_targets(tmp_path):
+    loopback_case(tmp_path)
+    (tmp_path / "gen.log").write_text("test loopback build full\ntarget momentum_alerts 1\n"
+                                      "target counter_MOMENTUM_EVICTIONS 1\ntarget momentum_alert 1\n")
+    problems = run_checker(tmp_path).problems
+    assert any("0 momentum alerts in the model" in problem for problem in problems)
+    assert any("MOMENTUM_EVICTIONS is 0" in problem for problem in problems)
+    assert any("momentum_alert is not a target" in problem for problem in problems)
