@@ -4,7 +4,7 @@
 /* Voltaic-QSD register map, byte offsets from the block's APB base */
 
 #define VQ_ID_VALUE      0x56515344u
-#define VQ_VERSION_VALUE 0x00010100u
+#define VQ_VERSION_VALUE 0x00010200u
 
 /* block control */
 #define VQ_REG_ID            0x000u
@@ -91,6 +91,10 @@
 #define VQ_REG_LAYER_MIN      0x178u
 #define VQ_REG_LAYER_TICKS    0x17Cu
 #define VQ_REG_PATTERN_NS     0x180u
+#define VQ_REG_IGN_NS         0x184u
+#define VQ_REG_IGN_TICKS      0x188u
+#define VQ_REG_IGN_DRIVES     0x18Cu
+#define VQ_REG_IGN_MIN        0x190u
 
 /* active copy of a configuration register, read only */
 #define VQ_REG_ACTIVE(shadow) ((shadow) + 0x100u)
@@ -104,7 +108,8 @@
 #define VQ_CLASS_PAIR     (1u << 4)
 #define VQ_CLASS_SPOOF    (1u << 5)
 #define VQ_CLASS_LAYER    (1u << 6)
-#define VQ_CLASS_ALL      0x7Fu
+#define VQ_CLASS_MOMENTUM (1u << 7)
+#define VQ_CLASS_ALL      0xFFu
 
 #define VQ_KEY_MODE_SYMBOL  0u
 #define VQ_KEY_MODE_SESSION 1u
@@ -129,6 +134,16 @@
 #define VQ_LAYER_MIN_RESET    0xFFFFFFFFu
 #define VQ_LAYER_TICKS_RESET  0u
 #define VQ_PATTERN_NS_RESET   1000000u
+
+/* momentum ignition registers: fields and reset values */
+#define VQ_IGN_NS_MASK     0x3FFFFFFFu
+#define VQ_IGN_TICKS_MASK  0x0000FFFFu
+#define VQ_IGN_DRIVES_MASK 0x0000FFFFu
+
+#define VQ_IGN_NS_RESET     1000000u
+#define VQ_IGN_TICKS_RESET  0x0000FFFFu
+#define VQ_IGN_DRIVES_RESET 0x0000FFFFu
+#define VQ_IGN_MIN_RESET    0xFFFFFFFFu
 
 /* table commands */
 #define VQ_REG_TBL_CTRL     0x300u
@@ -172,6 +187,7 @@
 #define VQ_TABLE_ALERT       8u
 #define VQ_TABLE_OVERFLOW    9u
 #define VQ_TABLE_PATTERN     10u
+#define VQ_TABLE_MOMENTUM    11u
 
 /* alert state read: TBL_WDATA0 15:0 selects the pair-class key; class bits
    in TBL_RDATA0, rate-limit time in TBL_RDATA2 (low) and TBL_RDATA3 (high) */
@@ -195,6 +211,25 @@
 #define VQ_PATTERN_LEVEL_MAP_WORD  5u
 #define VQ_PATTERN_SINCE_START_WORD 6u
 #define VQ_PATTERN_TO_DEADLINE_WORD 7u
+
+/* momentum read: TBL_INDEX the set, TBL_WDATA0 1:0 the way and 8 the
+   direction (set for down); the episode in TBL_RDATA0 to TBL_RDATA7, zero
+   when it is closed, the exit reference zero when its valid bit is clear */
+#define VQ_MOMENTUM_WAY_MASK         0x00000003u
+#define VQ_MOMENTUM_DOWN             (1u << 8)
+#define VQ_MOMENTUM_OPEN             (1u << 0)
+#define VQ_MOMENTUM_FIRED            (1u << 1)
+#define VQ_MOMENTUM_EXIT_VALID       (1u << 2)
+#define VQ_MOMENTUM_GENERATION(w0)   (((w0) >> 4) & 0xFu)
+#define VQ_MOMENTUM_PARTICIPANT(w0)  (((w0) >> 16) & 0xFFFFu)
+#define VQ_MOMENTUM_SYMBOL(w1)       ((w1) & 0xFFFFu)
+#define VQ_MOMENTUM_DRIVES(w1)       (((w1) >> 16) & 0xFFFFu)
+#define VQ_MOMENTUM_DRIVE_REF_WORD   2u
+#define VQ_MOMENTUM_EXIT_REF_WORD    3u
+#define VQ_MOMENTUM_PEAK_WORD        4u
+#define VQ_MOMENTUM_EXIT_QTY_WORD    5u
+#define VQ_MOMENTUM_SINCE_START_WORD 6u
+#define VQ_MOMENTUM_TO_DEADLINE_WORD 7u
 
 /* counters, 32 bits, wrapping */
 #define VQ_CNT_MSG(code)   (0x400u + 4u * (code))
@@ -233,8 +268,9 @@
 #define VQ_EVENT_CROSSED           8u
 #define VQ_EVENT_SUSPECT_SYMBOLS   9u
 #define VQ_EVENT_RELOCATIONS       10u
-#define VQ_EVENT_PATTERN_EVICTIONS 11u
-#define VQ_EVENT_COUNTERS          12u
+#define VQ_EVENT_PATTERN_EVICTIONS  11u
+#define VQ_EVENT_MOMENTUM_EVICTIONS 12u
+#define VQ_EVENT_COUNTERS           13u
 
 #define VQ_PORT_CNT_MESSAGES     0u
 #define VQ_PORT_CNT_FRAMES       1u
@@ -266,20 +302,31 @@
 #define VQ_REC_PANE_BEATS  5u
 #define VQ_REC_HEAVY_BEATS 4u
 
-#define VQ_ALERT_MASK(beat0)        ((unsigned)((beat0) >> 40) & 0x7Fu)
+#define VQ_ALERT_MASK(beat0)        ((unsigned)((beat0) >> 40) & 0xFFu)
 #define VQ_ALERT_PARTICIPANT(beat0) ((unsigned)((beat0) >> 16) & 0xFFFFu)
 #define VQ_ALERT_SYMBOL(beat0)      ((unsigned)(beat0) & 0xFFFFu)
 #define VQ_ALERT_SESSION(beat1)     ((unsigned)((beat1) >> 56) & 0xFFu)
 #define VQ_ALERT_MSG_TYPE(beat1)    ((unsigned)((beat1) >> 52) & 0xFu)
 #define VQ_HEAVY_SLOT(beat0)        ((unsigned)((beat0) >> 32) & 0xFFFFu)
 
-/* alert beats 9 to 11, the episode of a spoof or layer alert, zero otherwise;
-   beat 11 is the time since the episode's last trade in ns */
+/* alert beats 9 to 11, the episode that raised a pattern class, zero when
+   the mask holds none; for spoof and layer, beat 11 is the time since the
+   episode's last trade in ns */
 #define VQ_ALERT_TRADED(beat9)      ((unsigned)((beat9) >> 32))
 #define VQ_ALERT_PULLED(beat9)      ((unsigned)(beat9))
 #define VQ_ALERT_ORDERS(beat10)     ((unsigned)((beat10) >> 48) & 0xFFFFu)
 #define VQ_ALERT_TRADE_SIDE(beat10) ((unsigned)((beat10) >> 40) & 0x1u)
 #define VQ_ALERT_LEVELS(beat10)     ((unsigned)((beat10) >> 32) & 0x3Fu)
 #define VQ_ALERT_LEVEL_MAP(beat10)  ((unsigned)(beat10))
+
+/* momentum alert beats 9 to 11; beat 11 bits 31:0 are the time since the
+   episode's start in ns */
+#define VQ_ALERT_DRIVE_REF(beat9)    ((unsigned)((beat9) >> 32))
+#define VQ_ALERT_EXIT_REF(beat9)     ((unsigned)(beat9))
+#define VQ_ALERT_PEAK(beat10)        ((unsigned)((beat10) >> 32))
+#define VQ_ALERT_EXIT_QTY(beat10)    ((unsigned)(beat10))
+#define VQ_ALERT_DRIVES(beat11)      ((unsigned)((beat11) >> 48) & 0xFFFFu)
+#define VQ_ALERT_DIRECTION(beat11)   ((unsigned)((beat11) >> 40) & 0x1u)
+#define VQ_ALERT_SINCE_START(beat11) ((unsigned)(beat11) & 0x7FFFFFFFu)
 
 #endif
