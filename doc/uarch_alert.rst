@@ -3,8 +3,8 @@ Alert engine
 
 The alert engine (``vq_alert``) is the last unit of the core pipeline. It
 takes every slot from the sketch engine, tests each evaluated event against
-the enabled rate classes, adds the spoof and layer classes that the pattern
-tracker raised at the event, applies hysteresis and the per-participant rate
+the enabled rate classes, adds the spoof, layer and momentum classes that the
+pattern tracker raised at the event, applies hysteresis and the per-participant rate
 limit, and builds alert records. It also builds the pane statistics records,
 takes heavy-hitter records from the tracker, and drives the DMA stream. Like
 every core unit it passes each slot on after a fixed latency and never stalls
@@ -28,7 +28,7 @@ Port                    Dir Type                  Description
 ``cfg_load_i``          in  logic                 load the pending set now
 ``slot_i``              in  ``vq_slot_t``         slot from the sketch engine
 ``pattern_i``           in  ``vq_pat_result_t``   pattern tracker's result for the slot on ``slot_i``
-``slot_o``              out ``vq_slot_t``         ``slot_i`` delayed by 9 cycles
+``slot_o``              out ``vq_slot_t``         ``slot_i`` delayed by 9 + ``SLOT_DELAY`` cycles
 ``tbl_resp_o``          out ``vq_tbl_resp_t``     alert state read response
 ``init_done_o``         out logic                 RAM sweep after reset finished
 ``time_ns_i``           in  logic [63:0]          time input, for the detection time
@@ -49,12 +49,16 @@ Port                    Dir Type                  Description
 ``stats_dropped_o``     out logic                 pulse, ``STATS_DROPPED``
 ======================= === ===================== =============================================
 
+The unit has one parameter, ``SLOT_DELAY`` (default 0), the number of
+registers that ``slot_i`` passes before stage 0 (see Pattern classes).
+
 Pipeline
 --------
 
-Stages are counted from the cycle in which a slot is on ``slot_i`` (stage 0).
-The slot, ``pattern_i``, ``cfg_pending_i`` and ``cfg_load_i`` are registered
-before any logic sees them.
+Stages are counted from the cycle in which a slot reaches stage 0, which is
+the cycle it is on ``slot_i`` when ``SLOT_DELAY`` is 0. The slot,
+``pattern_i``, ``cfg_pending_i`` and ``cfg_load_i`` are registered before any
+logic sees them.
 
 =====  ==========================================================================
 Stage  Work
@@ -79,7 +83,7 @@ Stage  Work
 7      decision, with the previous slot's result forwarded and the tracker's
        raised classes added to the mask
 8      record queued in the alert FIFO with the episode's evidence, pair-bit row
-       written, event pulses, new schedule time
+       written, event pulses, new schedule time, table read response formed
 9      state RAM written, ``slot_o``, table read response
 =====  ==========================================================================
 
@@ -191,7 +195,8 @@ Decision
 The steps of the specification are applied in stage 7. For each enabled rate
 class whose bit is set, a passing off test clears the bit. The enabled rate
 classes whose bit was clear and whose on test passes, and the pattern classes
-that the tracker raised (mask bits 5 and 6), form the mask. A non-zero mask is
+that the tracker raised (mask bits 5 to 7, spoof, layer and momentum), form
+the mask. A non-zero mask is
 then counted under the first of these that applies: suspect or quarantined
 symbol, rate limit, full alert FIFO, or queued. The bits of the mask's rate
 classes are set, and ``T`` is advanced, only when the record is queued, so a
@@ -200,7 +205,7 @@ as an event without an alert would, and the next qualifying event raises it.
 A ``TOKEN_DEPTH`` of zero allows no alert.
 
 The pattern classes have no state bits. The tracker applies their enables and
-their fired bits itself, so the engine takes the raised bits as they come and
+their fired bits itself, for momentum as for spoof and layer, so the engine takes the raised bits as they come and
 gates them with nothing. A pattern alert that is suppressed or dropped is
 counted like any other, and the tracker does not raise it again in its
 episode.
@@ -210,37 +215,56 @@ Pattern classes
 
 The tracker (``vq_pattern``) takes its slots from the book, beside the
 participant directory and the sketch, and its result is delayed inside the
-tracker by a fixed ``ALIGN`` cycles. ``vq_top`` sets ``ALIGN`` to
+tracker by a fixed ``ALIGN`` cycles. ``vq_top`` leaves ``ALIGN`` at
 ``PDIR_LATENCY + SKETCH_LATENCY``, so the result of a slot is on
-``pattern_i`` in exactly the cycle that the same slot is on ``slot_i``. The
+``pattern_i`` in exactly the cycle that the same slot reaches stage 0. The
 engine waits for the tracker by this alignment alone, with no handshake, and
-registers ``pattern_i`` with the slot in stage 0. The raised bits travel
-beside the slot to stage 7 and the evidence to stage 8, so the pattern
-classes add no stage and the alert latency is unchanged.
+registers ``pattern_i`` with the slot. The raised bits (spoof, layer and
+momentum) travel beside the slot to stage 7 and the three evidence beats to
+stage 8, so the pattern classes add no stage and the alert latency is
+unchanged.
+
+A tracker whose own latency exceeds ``PDIR_LATENCY + SKETCH_LATENCY`` sets
+``ALIGN`` to that latency, and ``vq_alert`` is then instantiated with
+``SLOT_DELAY`` equal to the excess. ``slot_i`` passes that many registers
+before stage 0, while ``pattern_i`` is taken as it comes, so the two meet
+again. Every latency of the unit (``slot_o``, the detection time, the table
+response and the first beat of a record) grows by ``SLOT_DELAY``. The pane
+statistics take their slot from the first of these registers, because they
+need nothing from the tracker and must keep their place beside the
+heavy-hitter tracker. ``cfg_load_i`` is not delayed. It is raised only before
+the first accepted message after a reset, when no slot on its way through the
+delay is evaluated, and a load then applies from the slot in stage 1. The
+pattern tracker's latency is 15 cycles, equal to
+``PDIR_LATENCY + SKETCH_LATENCY``, so ``SLOT_DELAY`` is 0 in ``vq_top``.
 
 The alignment is checked by assertions. ``vq_alert`` asserts that the kind,
-port and index of ``pattern_i`` equal those of ``slot_i`` whenever
-``slot_i`` is not empty, and that raised bits come only with an event slot of
-cause none. ``vq_top`` asserts in every cycle that the tracker's kind, port
-and index equal those of the sketch's output slot. A change of either unit's
-latency that is not carried into ``ALIGN`` fails these assertions in the
-first test that runs.
+port and index of ``pattern_i`` equal those of the slot entering stage 0
+whenever that slot is not empty, that raised bits come only with an event
+slot of cause none, and that momentum is never raised together with spoof or
+layer, because pulls raise the latter and exits the former. ``vq_top``
+asserts in every cycle that the tracker's kind, port and index equal those
+of the sketch's output slot, which holds while ``SLOT_DELAY`` is 0. A change
+of either unit's latency that is not carried into ``ALIGN`` and
+``SLOT_DELAY`` fails these assertions in the first test that runs.
 
 Records
 -------
 
 Alert records are queued in stage 8 with the detection time, which is
-``time_ns_i`` in that cycle. The record holds the class mask in beat 0 bits
-46:40 and, when the mask holds a pattern class, the episode's evidence from
-``pattern_i`` in beats 9 to 11. The evidence is taken only under a pattern bit
-of the mask, so a rate-only record has zero in those beats whatever
-``pattern_i`` carried. The alert FIFO holds 8 records, counting the one on the
-stream, and an entry is reserved at the decision so that a record never finds
-the FIFO full after it was counted as queued. The evidence is held in a FIFO
-of its own (8 entries of 151 bits) that is written and popped with the record
-FIFO, because one array of both, 5,200 bits, is larger than the 4,096 bits
-that synthesis builds from registers. An assertion keeps the two counts
-equal.
+``time_ns_i`` in that cycle. The record holds the 8-bit class mask in beat 0
+bits 47:40 and, when the mask holds a pattern class, the episode's evidence in
+beats 9 to 11. The tracker forms these three beats itself, for a spoof or
+layer episode or for a momentum episode, and the engine copies
+``pattern_i.evidence[0]`` to ``[2]`` into beats 9 to 11 without looking at
+them. The evidence is taken only under a pattern bit of the mask, so a
+rate-only record has zero in those beats whatever ``pattern_i`` carried. The
+alert FIFO holds 8 records, counting the one on the stream, and an entry is
+reserved at the decision so that a record never finds the FIFO full after it
+was counted as queued. The evidence is held in a FIFO of its own (8 entries
+of 192 bits) that is written and popped with the record FIFO, because one
+array of both, 5,536 bits, is larger than the 4,096 bits that synthesis
+builds from registers. An assertion keeps the two counts equal.
 
 Pane records are built for every slot of kind event with a non-zero
 ``pane_step`` while ``pane_stats_en_i`` is high. The unit keeps 16 pane
@@ -255,12 +279,16 @@ upper halves, and the last cycle only delays the total. The accepted and rejecte
 the slot. Every write to the statistics FIFO is registered once on its way,
 and the entries in use count a write in flight.
 
-Heavy-hitter records are taken from the tracker's valid and ready port. While
-``hh_stats_en_i`` is high, ``hh_ready_o`` is high when the statistics FIFO has
-at least two free entries and no pane record is being written, so that a pane
-record always finds room behind a run of heavy-hitter records. While it is
-low, records are taken and discarded. ``hh_ready_o`` is low in reset and
-during the RAM sweep. The statistics FIFO holds 16 records.
+Heavy-hitter records are taken from the tracker's valid and ready port.
+``hh_ready_o`` is a register, formed one cycle ahead. While
+``hh_stats_en_i`` is high, it rises when the statistics FIFO will have at
+least two free entries in the next cycle, counted before any pop, and no
+pane record is being summed or will start with the slot now arriving, so that
+a pane record always finds room behind a run of heavy-hitter records. While
+the enable is low, records are taken and discarded. The enable is registered
+beside the ready, so a change of ``hh_stats_en_i`` applies to records taken
+from the next cycle on. ``hh_ready_o`` is low in reset and during the RAM
+sweep. The statistics FIFO holds 16 records.
 
 The stream takes the alert FIFO first at every record boundary. Beats follow
 each other without a gap, so the stream sustains one alert record every 12
@@ -273,12 +301,38 @@ Alert burst
 An alert waits for the alert records ahead of it (12 beats each) and for the
 rest of at most one statistics record that started before it was queued (at
 most 4 further beats). With ``n`` alert records ahead, its first beat is at
-most ``10 + 4 + 12n`` cycles after its slot is on ``slot_i``. The upstream
+most ``10 + 4 + 12n`` cycles after its slot reaches stage 0. The upstream
 units take 58 cycles of the 120-cycle target, and the tracker adds none
 because it runs beside them. The target therefore holds with up to four
 records ahead of an alert (62 cycles here, 120 in all), and the
 specification's bound of three records ahead gives 50 cycles here and 108 in
 all. The FIFO's 8 entries hold those records and the alert itself.
+
+Outputs from registers
+----------------------
+
+Every output that goes to another unit or to the block's ports is driven
+straight by a flip-flop, with no logic behind it, so that the load and wiring
+of the receiving unit never shorten a path inside this one.
+
+====================================================  ================================================
+Output                                                Register
+====================================================  ================================================
+``slot_o``                                            last register of the slot line (stage 9)
+``tbl_resp_o``                                        response register, loaded in stage 8
+``init_done_o``                                       copy of the two sweeps' end, one cycle after it
+``hh_ready_o``                                        ready register, formed a cycle ahead
+``dma_tdata_o``, ``dma_tlast_o``, ``dma_tvalid_o``    beat registers of the stream
+``alert_o`` to ``alert_dropped_o`` (four pulses)      decision register of stage 8
+``stats_dropped_o``                                   drop register of the statistics writer
+====================================================  ================================================
+
+``dma_tkeep_o`` is tied to all ones and the response data bits outside the
+alert state fields are tied to zero, so they carry no logic either. There is
+no exception to the rule. Moving the table response, the sweep flag and the
+ready into registers cost no cycle on the alert path. The response still
+leaves with its slot, the sweep ends one cycle later, and the ready only
+decides in which cycle a heavy-hitter record is taken.
 
 Table reads
 -----------
@@ -288,8 +342,9 @@ index, the four class bits in bits 3:0, the pair bit in bit 4 and ``T`` in bits
 127:64. The pair bit is that of the key given in bits 15:0 of the command data,
 a symbol or a session by the key mode. A participant not below the
 participant count reads as zero, and so does the pair bit of a key not below
-the symbol count. The response is valid for one cycle, together with the
-command slot on ``slot_o``. A read during the RAM sweep returns zero.
+the symbol count. The response is formed in stage 8 from the state that the
+slot's own stage 8 sees and registered, so it is valid for one cycle, together
+with the command slot on ``slot_o``. A read during the RAM sweep returns zero.
 
 Reset
 -----
@@ -297,7 +352,7 @@ Reset
 A core reset clears the control state and the FIFOs and holds
 ``dma_tvalid_o`` low. Both RAMs are then swept with zero words, one row a
 cycle. The sweep takes 32,768 cycles in the full build and 256 in the reduced
-build, and ``init_done_o`` rises when it ends. Events that arrive during the
+build, and ``init_done_o``, a register, rises in the cycle after it ends. Events that arrive during the
 sweep are passed on but not evaluated. The active configuration resets to all
 zeros, which enables no class, until the first load.
 
@@ -307,8 +362,11 @@ Verification
 The unit testbench (``make test-alert``) drives slots directly and checks every
 output against a reference model written from the specification, with exact
 arithmetic for the products and the virtual schedule and a map of pair bits
-per key. It runs on both builds, and on the full build again from a random
-start state. A second testbench drives the class tests alone, because the
+per key. It runs on both builds, on the reduced build again with
+``SLOT_DELAY`` 2 and the tracker's result driven two cycles after its slot,
+and on the full build again from a random start state. The testbench forms
+the evidence beats from the episode's fields by the specification's layout,
+for spoof and layer and for momentum. A second testbench drives the class tests alone, because the
 unit testbench's counts rarely reach products above 2^32.
 
 =====================================================  ==================================================
@@ -321,18 +379,24 @@ one record, a rate-only record with stray evidence     rate-only record
 pattern classes under the rate limit, bucket of one    2 alerts, 2 suppressed, state bits unchanged
 pattern alerts on a full alert FIFO, DMA stalled       8 queued, 2 dropped, the dropped rate class raised
                                                        by the next event
+momentum alone in both directions, beside a rate        6 alerts, momentum evidence beats as driven, zero in
+class, rate-only with stray momentum evidence, and     the rate-only record
+with its enable clear
+momentum under the rate limit, bucket of one           2 alerts, 2 suppressed
+momentum and layer on a full alert FIFO, DMA stalled   8 queued, 2 dropped
 rate limit with a bucket of one, then raised           2 alerts, 2 suppressed
 saturated distances in stream time                     4 alerts
 pair class on two symbols, restart, session keying     per-key bits, table reads match the model
 back-to-back events of one participant                 model match, table reads match
 pane and heavy-hitter record formats                   every beat matches the model
-latency with empty FIFOs                               10 cycles
+latency with empty FIFOs                               10 cycles, 12 with ``SLOT_DELAY`` 2
 five alerts in consecutive slots behind a pane record  56 cycles for the last
 full alert FIFO, DMA stalled                           8 queued, 4 dropped, the dropped ones raised later
 full statistics FIFO                                   16 queued, 4 dropped
 alert behind queued statistics                         taken at the first record boundary
-random traffic, 2 x 20,000 slots, with epochs and      model match, 2,285 alerts and 2,901 rate-suppressed
-pattern classes on one event in 20                     from the start of the test
+random traffic, 2 x 20,000 slots, with epochs and      model match, 2,300 alerts and 2,319 rate-suppressed
+pattern classes on one event in 20, momentum in a      from the start of the test (full build, seed 1)
+third of them
 reset with records in flight                           ``dma_tvalid_o`` low, state cleared
 class tests alone (``vq_alert_eval``), 200,000 random  every on and off result matches exact 64-bit
 inputs, a third with the two products of a ratio       products

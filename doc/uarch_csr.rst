@@ -33,14 +33,14 @@ Port                                         Dir Type               Description
 ``pause_o``                                  out logic              merge pause (``CTRL`` bit 4)
 ``pane_stats_en_o``                          out logic              ``CTRL`` bit 2
 ``hh_stats_en_o``                            out logic              ``CTRL`` bit 3
-``cmd_valid_o``                              out logic              command offered to the merge
+``cmd_valid_o``                              out logic              command offered to the merge, from a register
 ``cmd_o``                                    out ``vq_cmd_t``       command
 ``cmd_ready_i``                              in  logic              command taken into an empty slot
 ``resync_ready_i``                           in  logic              a symbol resync may be offered (order table and pattern tracker)
 ``tbl_resp_i``                               in  ``vq_tbl_resp_t``  OR of every unit's table response
 ``end_slot_i``                               in  ``vq_slot_t``      slot at the end of the pipeline (the alert engine's ``slot_o``)
 ``init_done_i``                              in  logic              every unit's RAM sweep has finished
-``gap_i`` ... ``eviction_i``                 in  logic              event pulses, one count each
+``gap_i`` ... ``momentum_eviction_i``        in  logic              event pulses, one count each
 ``stash_full_i``                             in  logic              order-table stash full, level or pulse
 ``port0_count_inc_i``, ``port1_count_inc_i`` in  logic [15:0][15:0] per-cycle increments of the port counters
 ``irq_o``                                    out logic              interrupt, level, from a register
@@ -99,15 +99,21 @@ returns zero without an error.
 
 The counter block at 0x400 holds 17 registers, ``ACCEPTED`` and one for each
 of the 16 reject causes, so it ends at 0x440 (``OVER_RESTING``). The event
-counters at 0x480 are 12 and end at 0x4AC (``PATTERN_EVICTIONS``).
+counters at 0x480 are 13 and end at 0x4B0 (``MOMENTUM_EVICTIONS``). The
+shadow registers end at 0x190 (``IGN_MIN``) and their active copies at
+0x290. ``VERSION`` reads 0x00010200.
 
 Configuration
 -------------
 
-The shadow registers (0x100 to 0x180) are written by software. The seven
-pattern registers from 0x168 on hold fields narrower than a word
+The shadow registers (0x100 to 0x190) are written by software. The pattern
+and ignition registers from 0x168 on hold fields narrower than a word
 (``SPOOF_NUM`` and ``SPOOF_DEN`` 16 bits, ``LAYER_LEVELS`` 6, ``LAYER_TICKS`` 5,
-``PATTERN_NS`` 30), and ``CLASS_ENABLE`` holds the seven class enables. A write of 1 to
+``PATTERN_NS`` and ``IGN_NS`` 30, ``IGN_TICKS`` and ``IGN_DRIVES`` 16), and
+``CLASS_ENABLE`` holds the eight class enables, momentum in bit 7. Their
+reset values are those of the specification, among them ``IGN_NS``
+1,000,000, ``IGN_TICKS`` and ``IGN_DRIVES`` 0xFFFF and ``IGN_MIN``
+0xFFFFFFFF. A write of 1 to
 bit 0 of ``COMMIT`` copies all of them into the pending set on
 ``cfg_pending_o`` and sets ``STATUS`` bit 1. The pending set then stays
 unchanged until the commit has been applied, because every unit loads it when
@@ -140,16 +146,22 @@ command is copied into a register, so later writes to ``TBL_INDEX`` or
 ``TBL_WDATA`` do not change it, and ``TBL_RDATA`` is cleared.
 
 ``cmd_valid_o`` is then held with a stable ``cmd_o`` until ``cmd_ready_i``.
-A symbol resync is offered only while ``resync_ready_i`` is high, which
+A symbol resync is offered only once ``resync_ready_i`` is high, which
 ``vq_top`` forms as the AND of the order table's and the pattern tracker's
-``resync_ready_o``, so the resync waits for both scrubbers' passes. Once the
+``resync_ready_o``, so the resync waits for both scrubbers' passes. The
+offer is a register, so a waiting resync is offered in the cycle after
+``resync_ready_i`` rises, and other commands in the cycle after the
+``TBL_CTRL`` write as before. Once raised, the offer holds until it is taken. Once the
 command has been taken, the next slot of kind command on ``end_slot_i`` is its
 slot, and the command completes 8 cycles after it, which covers the
 heavy-hitter tracker beside the pipeline. Every valid ``tbl_resp_i`` from the
-start to the completion is ORed into ``TBL_RDATA``. A read of table 10 is
-answered by the pattern tracker no later than the cycle in which its slot
-leaves the sketch, well before the slot reaches ``end_slot_i``, so the command
-engine needs nothing for it beyond the OR. On completion
+start to the completion is ORed into ``TBL_RDATA``. The table field of
+``TBL_CTRL`` is four bits and is carried to ``cmd_o`` as written, so a read of
+table 11 (momentum) travels exactly as one of table 10. Both are answered by
+the pattern tracker no later than the cycle in which their slot leaves the
+sketch, well before the slot reaches ``end_slot_i``, and the 256-bit
+response fills all eight ``TBL_RDATA`` words, so the command engine needs
+nothing for them beyond the OR. On completion
 ``TBL_STATUS`` bit 0 clears, bit 1 sets and ``CMD_DONE`` is raised.
 
 Counters and interrupts
@@ -182,6 +194,7 @@ Input                                      Counter                          Inte
 ``suspect_i``                              ``SUSPECT_SYMBOLS``              ``SUSPECT``
 ``relocation_i``                           ``RELOCATIONS``
 ``eviction_i``                             ``PATTERN_EVICTIONS``
+``momentum_eviction_i``                    ``MOMENTUM_EVICTIONS``
 ``stash_full_i``, rising                                                    ``STASH_FULL``
 ``port*_count_inc_i``                      port counters, by the increment
 ``port*_count_inc_i[FIFO_FULL]`` not zero                                   ``FIFO_OVERFLOW``
@@ -194,6 +207,29 @@ is cleared by writing 1 to it in ``IRQ_STATUS``. A set and a clear in the same
 cycle leave the bit set. ``irq_o`` is registered and follows the status one
 cycle later. It is high while any enabled status bit is set.
 
+Outputs from registers
+----------------------
+
+Every output of the block goes to another unit or to the APB port and is
+driven straight by a flip-flop, with no logic behind it.
+
+==========================================================  =======================================================
+Output                                                      Register
+==========================================================  =======================================================
+``prdata_o``, ``pready_o``, ``pslverr_o``                    read data, ready and error registers
+``cfg_pending_o``, ``cfg_load_o``, ``commit_pending_o``      pending set, load pulse and epoch wait registers
+``port0_cfg_o``, ``port1_cfg_o``                             port registers and the enable bits of ``CTRL``
+``pause_o``, ``pane_stats_en_o``, ``hh_stats_en_o``          bits of ``CTRL``
+``cmd_valid_o``, ``cmd_o``                                   offer register and command register
+``irq_o``                                                    interrupt register
+==========================================================  =======================================================
+
+There is no exception. The command offer was the only output formed by logic
+(the command state and ``resync_ready_i``). Its register costs no cycle on
+the APB protocol or on a latency path, because an ordinary command is still
+offered in the cycle after the ``TBL_CTRL`` write and only a resync that waits
+for the scrubbers is offered one cycle after they allow it.
+
 Verification
 ------------
 
@@ -204,7 +240,7 @@ specification. It runs again from a random start state.
 =========================================================  ====================================================================
 Test                                                       Result
 =========================================================  ====================================================================
-reset value of every register, by a read of each           156 registers match the specification
+reset value of every register, by a read of each           165 registers match the specification
 every word address read                                    mapped words answer, the rest and misaligned ones are errors
 RW registers written and read back, with a strobe low      writable bits only, strobe errors change nothing
 writes to RO registers and unmapped words                  errors, values unchanged
@@ -215,7 +251,13 @@ shadow writes after a commit                               reach the pending set
 pattern registers written past their fields, committed     field widths kept, pending set on ``cfg_pending_o``,
 and applied at an epoch slot                               ``ACTIVE_*`` at 0x268 to 0x280 change at the epoch only
 ``PATTERN_EVICTIONS`` pulses, back to back, then a clear   4 counted, ``RELOCATIONS`` unchanged, zero in the next
-                                                           transfer, 0x4B0 an error
+                                                           transfer, 0x4B4 an error
+ignition registers and ``CLASS_ENABLE`` written past       field widths kept, pending set on ``cfg_pending_o``,
+their fields, committed and applied at an epoch slot       ``ACTIVE_*`` at 0x284 to 0x290 change at the epoch only
+``MOMENTUM_EVICTIONS`` pulses beside the pattern ones      3 and 2 counted, zero after a clear, write an error,
+                                                           0x4B4 an error
+table read of table 11                                     ``cmd_o`` carries table 11, the 256-bit response fills
+                                                           ``TBL_RDATA0-7``
 table read with ``cmd_ready_i`` held low                   command held and stable, responses ORed, done after the tail
 symbol resync with ``resync_ready_i`` low                  not offered until it rises, other commands not held
 counters under random traffic, 3,000 cycles                every counter matches the model
