@@ -193,8 +193,8 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_sketch``         123,799    20,331     429,168      1,792   -81.6     153.3       \-      26
 ``vq_heavy``          227,725    40,870     47,783       66      138.9     138.9       \-      32
 ``vq_pattern``        121,224    21,884     269,843      1,096   56.9      56.9        \-      15
-``vq_alert``          133,830    31,054     402,671      1,664   54.4      54.4        \-      49
-``vq_csr``            21,508     5,937      3,713        0       157.5     157.5       \-      2
+``vq_alert``          135,808    31,793     403,039      1,664   26.7      26.7        \-      30
+``vq_csr``            22,650     6,257      3,907        0       149.5     149.5       \-      1
 ``vq_top``            1,636,848  229,394    4,361,342    18,008  -18.2     -18.2       177.1   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 

@@ -407,17 +407,19 @@ Synthesis
 ---------
 
 The unit was synthesized alone at full size at the slow corner with the
-project's constraints (``make synth-vq_alert``), with the pattern classes in.
+project's constraints (``make synth-vq_alert``), with the three pattern
+classes and every output from a register.
 
 =========  =========  ===========  ======  =============  ===============
 Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between
                                            paths (ps)     registers (ps)
 =========  =========  ===========  ======  =============  ===============
-133,830    31,054     402,671      1,664   54.4           54.4
+135,808    31,793     403,039      1,664   26.7           26.7
 =========  =========  ===========  ======  =============  ===============
 
-The clock is met. The worst path is a digit product of the rate-limit
-tolerance, from the pending set. The record FIFO holds 3,992 bits and the
-evidence FIFO 1,208, both built from registers. The beat multiplexer of the
+The clock is met, and the synthesis tool's estimate after layout leaves 30 ps.
+The worst path is a digit product of the rate-limit tolerance, from the
+pending set. The record FIFO holds 4,000 bits and the evidence FIFO 1,536,
+both built from registers. The beat multiplexer of the
 DMA stream, with its 12 alert beats, has 184 ps to spare from
 ``dma_tready_i``.
