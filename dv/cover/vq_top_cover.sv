@@ -356,4 +356,135 @@ module vq_top_cover
   `VQ_COVER(c_pattern_forward_fired, clk_i, core_rst_ni,
             u_pattern.u_totals.fired_link || u_pattern.u_totals.fired_pre_hit14_q)
 
+  // momentum table, the same stages as the spoofing table
+  logic                                                        momentum_update;
+  vq_pattern_pkg::pat_event_t                                  momentum_event;
+  logic                        [vq_pattern_pkg::PAT_WAY_W-1:0] momentum_way;
+  logic                                                        momentum_tie;
+  logic                                                        momentum_drive;
+  logic                                                        momentum_exit;
+  vq_pattern_pkg::pat_action_e                                 momentum_action;
+
+  assign momentum_update = u_pattern.u_momentum_pairs.req_q[7];
+  assign momentum_event  = u_pattern.u_momentum_pairs.ev;
+  assign momentum_drive  = momentum_update && momentum_event.trade;
+  assign momentum_exit   = momentum_update && momentum_event.pull;
+  assign momentum_action = u_pattern.u_momentum_pairs.access8.action;
+
+  always_comb begin
+    momentum_way = '0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      if (u_pattern.u_momentum_pairs.take[w]) begin
+        momentum_way = vq_pattern_pkg::PAT_WAY_W'(w);
+      end
+    end
+    momentum_tie = 1'b0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      if (w != int'(momentum_way) && u_pattern.u_momentum_pairs.in_word.view.way[w].remaining ==
+          u_pattern.u_momentum_pairs.in_word.view.way[momentum_way].remaining) begin
+        momentum_tie = 1'b1;
+      end
+    end
+  end
+
+  // episode steps
+  `VQ_COVER(c_momentum_open, clk_i, core_rst_ni,
+            momentum_drive && (momentum_action == vq_pattern_pkg::ACT_RESTART))
+  `VQ_COVER(c_momentum_extend, clk_i, core_rst_ni,
+            momentum_drive && (momentum_action == vq_pattern_pkg::ACT_EXTEND))
+  `VQ_COVER(c_momentum_late_drive, clk_i, core_rst_ni,
+            momentum_drive && u_pattern.u_momentum_pairs.ignore)
+  `VQ_COVER(c_momentum_exit_counted, clk_i, core_rst_ni, u_pattern.u_momentum_totals.counted10)
+  `VQ_COVER(c_momentum_exit_no_episode, clk_i, core_rst_ni,
+            momentum_exit && (u_pattern.u_momentum_pairs.pull_way == '0))
+  `VQ_COVER(
+      c_momentum_exit_no_reference, clk_i, core_rst_ni,
+      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_PULL) && !u_pattern.u_momentum_totals.base10.exit_valid)
+  `VQ_COVER(
+      c_momentum_exit_short, clk_i, core_rst_ni,
+      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_PULL) && u_pattern.u_momentum_totals.base10.exit_valid && !u_pattern.u_momentum_totals.beyond10)
+  `VQ_COVER(c_momentum_fired, clk_i, core_rst_ni, u_pattern.result_o.raised[2])
+  `VQ_COVER(c_momentum_fired_blocks, clk_i, core_rst_ni,
+            u_pattern.u_momentum_totals.tested && u_pattern.u_momentum_totals.fired_before)
+  `VQ_COVER(
+      c_momentum_drives_saturate, clk_i, core_rst_ni,
+      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_EXTEND) && (u_pattern.u_momentum_totals.base10.drives == '1))
+  `VQ_COVER(
+      c_momentum_exited_saturates, clk_i, core_rst_ni,
+      u_pattern.u_momentum_totals.counted10 && u_pattern.u_momentum_totals.exited_sum10[QTY_W])
+
+  // allocation
+  `VQ_COVER(c_momentum_own_way, clk_i, core_rst_ni,
+            momentum_drive && u_pattern.u_momentum_pairs.has_own)
+  `VQ_COVER(
+      c_momentum_lowest_free, clk_i, core_rst_ni,
+      momentum_drive && u_pattern.u_momentum_pairs.allocate && !u_pattern.u_momentum_pairs.evict)
+  `VQ_COVER(c_momentum_eviction, clk_i, core_rst_ni,
+            momentum_drive && u_pattern.u_momentum_pairs.evict)
+  `VQ_COVER(c_momentum_eviction_tie, clk_i, core_rst_ni,
+            momentum_drive && u_pattern.u_momentum_pairs.evict && momentum_tie)
+
+  // Forwarding distance of each table: the nearest access ahead on the same
+  // set, one to five slots ahead of an event at its update.
+  localparam int unsigned FORWARD_DISTANCES = 5;
+
+  logic [FORWARD_DISTANCES:1]                pattern_ahead_q;
+  logic [FORWARD_DISTANCES:1][PAT_SET_W-1:0] pattern_ahead_set_q;
+  logic [FORWARD_DISTANCES:1]                momentum_ahead_q;
+  logic [FORWARD_DISTANCES:1][PAT_SET_W-1:0] momentum_ahead_set_q;
+  logic [FORWARD_DISTANCES:1]                pattern_distance;
+  logic [FORWARD_DISTANCES:1]                momentum_distance;
+
+  always_ff @(posedge clk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      pattern_ahead_q  <= '0;
+      momentum_ahead_q <= '0;
+    end else begin
+      pattern_ahead_q  <= {pattern_ahead_q[FORWARD_DISTANCES-1:1], pattern_update};
+      momentum_ahead_q <= {momentum_ahead_q[FORWARD_DISTANCES-1:1], momentum_update};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pattern_ahead_set_q <= {
+      pattern_ahead_set_q[FORWARD_DISTANCES-1:1], u_pattern.u_pairs.stage_q[7].set
+    };
+    momentum_ahead_set_q <= {
+      momentum_ahead_set_q[FORWARD_DISTANCES-1:1], u_pattern.u_momentum_pairs.stage_q[7].set
+    };
+  end
+
+  always_comb begin
+    logic pattern_nearer;
+    logic momentum_nearer;
+    pattern_nearer  = 1'b0;
+    momentum_nearer = 1'b0;
+    for (int d = 1; d <= FORWARD_DISTANCES; d++) begin
+      pattern_distance[d] = (pattern_trade || pattern_pull) && !pattern_nearer &&
+          pattern_ahead_q[d] && (pattern_ahead_set_q[d] == u_pattern.u_pairs.stage_q[7].set);
+      momentum_distance[d] = (momentum_drive || momentum_exit) && !momentum_nearer &&
+          momentum_ahead_q[d] &&
+          (momentum_ahead_set_q[d] == u_pattern.u_momentum_pairs.stage_q[7].set);
+      pattern_nearer = pattern_nearer || (pattern_ahead_q[d] &&
+          (pattern_ahead_set_q[d] == u_pattern.u_pairs.stage_q[7].set));
+      momentum_nearer = momentum_nearer || (momentum_ahead_q[d] &&
+          (momentum_ahead_set_q[d] == u_pattern.u_momentum_pairs.stage_q[7].set));
+    end
+  end
+
+  `VQ_COVER(c_pattern_forward_distance_1, clk_i, core_rst_ni, pattern_distance[1])
+  `VQ_COVER(c_pattern_forward_distance_2, clk_i, core_rst_ni, pattern_distance[2])
+  `VQ_COVER(c_pattern_forward_distance_3, clk_i, core_rst_ni, pattern_distance[3])
+  `VQ_COVER(c_pattern_forward_distance_4, clk_i, core_rst_ni, pattern_distance[4])
+  `VQ_COVER(c_pattern_forward_distance_5, clk_i, core_rst_ni, pattern_distance[5])
+  `VQ_COVER(c_momentum_forward_distance_1, clk_i, core_rst_ni, momentum_distance[1])
+  `VQ_COVER(c_momentum_forward_distance_2, clk_i, core_rst_ni, momentum_distance[2])
+  `VQ_COVER(c_momentum_forward_distance_3, clk_i, core_rst_ni, momentum_distance[3])
+  `VQ_COVER(c_momentum_forward_distance_4, clk_i, core_rst_ni, momentum_distance[4])
+  `VQ_COVER(c_momentum_forward_distance_5, clk_i, core_rst_ni, momentum_distance[5])
+  `VQ_COVER(c_momentum_forward_totals, clk_i, core_rst_ni,
+            u_pattern.u_momentum_totals.link10 || u_pattern.u_momentum_totals.pre_hit10_q)
+  `VQ_COVER(c_momentum_forward_fired, clk_i, core_rst_ni,
+            u_pattern.u_momentum_totals.fired_link || u_pattern.u_momentum_totals.fired_pre_hit14_q)
+
 endmodule
