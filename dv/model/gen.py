@@ -2636,6 +2636,763 @@ def test_pattern_line_rate(g, frames=60):
     g.notes.append(f"target pattern_alerts_min {injected * 3 // 4}")
 
 
+# momentum ignition
+
+MAKER = 250
+
+
+def momentum_setup(g, **extra):
+    config = dict(PANE_NS=62_500, SKEW_NS=50_000_000, CLASS_ENABLE=CLASS_MOMENTUM, IGN_NS=2_000_000,
+                  IGN_TICKS=3, IGN_DRIVES=3, IGN_MIN=100, TOKEN_NS=1000, TOKEN_DEPTH=8, **g.seeds())
+    config.update(extra)
+    g.setup(**config)
+
+
+def quotes(feed, session, symbol, bid=-5, ask=5, qty=100):
+    """The maker's bid and ask at offsets from the mid price; None leaves a side empty."""
+    mid = Feed.mid(symbol)
+    msgs = []
+    if bid is not None:
+        msgs.append(feed.add(session, MAKER, symbol, BID, mid + bid, qty))
+    if ask is not None:
+        msgs.append(feed.add(session, MAKER, symbol, ASK, mid + ask, qty))
+    return msgs
+
+
+def drives(feed, session, participant, symbol, direction, offsets, qty=100):
+    mid = Feed.mid(symbol)
+    return [feed.add(session, participant, symbol, direction, mid + offset, qty) for offset in offsets]
+
+
+def at(msgs, start, step=1):
+    for number, msg in enumerate(msgs):
+        msg.timestamp = start + number * step
+    return msgs
+
+
+def expect_momentum(g, total, episodes=()):
+    """The model's momentum alerts in all, and per participant, symbol and direction."""
+    g.notes.append(f"target momentum_alerts {total}")
+    for participant, symbol, direction, count in episodes:
+        g.notes.append(f"target momentum_pair_{participant}_{symbol}_{direction} {count}")
+
+
+@test
+def test_momentum_ramp(g):
+    momentum_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    rising, falling = (10, 3), (11, 4)
+    session = feed.session(20, (3, 4), (10, 11, MAKER))
+    mid = Feed.mid(3)
+
+    # books and exit orders, one short of the distance
+    book = quotes(feed, session, 3) + quotes(feed, session, 4)
+    short = feed.add(session, 10, 3, ASK, mid + 7, 100)
+    sell = feed.add(session, 10, 3, ASK, mid + 9, 300)
+    low_bid = feed.add(session, 10, 3, BID, mid - 6, 120)
+    buy = feed.add(session, 11, 4, BID, Feed.mid(4) - 9, 150)
+    port.frame(stamped(book + [short, sell, low_bid, buy], clock), gap=60)
+
+    # an up ramp of adds and a replace, a down ramp of adds
+    up = drives(feed, session, 10, 3, UP, (-4, -3))
+    up.append(feed.replace(session, up[1].order_id, mid - 2, 100))
+    down = drives(feed, session, 11, 4, DOWN, (4, 3, 2))
+    port.frame(stamped(up + down, clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [rising, falling])
+
+    # the second counted exit reaches IGN_MIN; the third fires nothing
+    exits = [feed.execute(session, short.order_id, 100), feed.execute(session, sell.order_id, 60),
+             feed.execute(session, sell.order_id, 60), feed.execute(session, sell.order_id, 50),
+             feed.execute(session, buy.order_id, 150)]
+    port.frame(stamped(exits, clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [rising, falling])
+
+    # the same pair leads the ask down while its up episode is open
+    lower = drives(feed, session, 10, 3, DOWN, (4, 3, 2))
+    port.frame(stamped(lower + [feed.execute(session, low_bid.order_id, 120)], clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [rising])
+
+    # a second up episode once the first has closed
+    cancels = [feed.cancel(session, order.order_id) for order in [up[0], up[1]] + lower]
+    port.frame(stamped(cancels, clock), gap=60)
+    clock.tick(5_000_000)
+    again = drives(feed, session, 10, 3, UP, (-4, -3, -2))
+    port.frame(stamped(again + [feed.execute(session, sell.order_id, 130)], clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [rising, falling])
+    g.read_state(sessions=(20,), symbols=(3, 4), participants=(10, 11), orders=8, levels=False)
+    expect_momentum(g, 4, [(10, 3, UP, 2), (10, 3, DOWN, 1), (11, 4, DOWN, 1)])
+
+
+@test
+def test_momentum_narrow(g):
+    momentum_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    narrow, moved, empty = (20, 5), (21, 6), (22, 7)
+    session = feed.session(21, (5, 6, 7), (20, 21, 22, MAKER))
+
+    # own offer at the touch, another two ticks out, the ask itself at the old best
+    book = quotes(feed, session, 5, ask=None)
+    near = feed.add(session, 20, 5, ASK, Feed.mid(5) + 1, 200)
+    inside = feed.add(session, 20, 5, ASK, Feed.mid(5) + 3, 200)
+    book += [near, inside] + quotes(feed, session, 5, bid=None, ask=10)
+    maker_ask = quotes(feed, session, 6, ask=1)
+    offer = feed.add(session, 21, 6, ASK, Feed.mid(6) + 4, 200)
+    book += maker_ask + [offer] + quotes(feed, session, 7, ask=None)
+    port.frame(stamped(book, clock), gap=60)
+
+    # bid, then two replaces up; the same ramp where the ask moves, and with no ask at all
+    first = feed.add(session, 20, 5, BID, Feed.mid(5) - 4, 100)
+    ramp = [first, feed.replace(session, first.order_id, Feed.mid(5) - 3, 100),
+            feed.replace(session, first.order_id, Feed.mid(5) - 2, 100)]
+    ramp += drives(feed, session, 21, 6, UP, (-4, -3, -2))
+    ramp += drives(feed, session, 22, 7, UP, (-4, -3, -2))
+    late = feed.add(session, 22, 7, ASK, Feed.mid(7) + 10, 200)
+    port.frame(stamped(ramp + [late], clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [narrow, moved, empty])
+
+    exits = [feed.execute(session, near.order_id, 200), feed.execute(session, inside.order_id, 200),
+             feed.execute(session, maker_ask[1].order_id, 100), feed.execute(session, offer.order_id, 200),
+             feed.execute(session, late.order_id, 200)]
+    port.frame(stamped(exits, clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [narrow, moved, empty])
+    g.read_state(sessions=(21,), symbols=(5, 6, 7), participants=(20, 21, 22), orders=8, levels=False)
+    expect_momentum(g, 1, [(21, 6, UP, 1), (20, 5, UP, 0), (22, 7, UP, 0)])
+
+
+def momentum_partners(g, count, avoid=()):
+    """Pairs of one set, no two with the same participant or symbol."""
+    bits = g.size["pattern_bits"]
+    groups = {}
+    for symbol in range(2, g.size["symbols"]):
+        for participant in range(64, MAKER - 2):
+            number = pattern_set(participant, symbol, bits)
+            if number not in avoid:
+                groups.setdefault(number, []).append((participant, symbol))
+    for number in sorted(groups):
+        chosen = []
+        for pair in groups[number]:
+            if all(pair[0] != other[0] and pair[1] != other[1] for other in chosen):
+                chosen.append(pair)
+        if len(chosen) >= count:
+            return number, chosen[:count]
+    raise SystemExit(f"no set holds {count} pairs apart")
+
+
+@test
+def test_momentum_sets(g):
+    momentum_setup(g, CLASS_ENABLE=CLASS_PATTERN | CLASS_MOMENTUM, SPOOF_MIN=1000, SPOOF_NUM=8,
+                   SPOOF_DEN=1, LAYER_LEVELS=4, LAYER_MIN=400, LAYER_TICKS=3, PATTERN_NS=2_000_000)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    number, pairs = momentum_partners(g, 7)
+    spoofer, b, c, d, e, f, h = pairs
+    session = feed.session(22, sorted(pair[1] for pair in pairs),
+                           sorted(pair[0] for pair in pairs) + [MAKER])
+
+    # the spoofer's book has no maker, so its own resting bids are no drives
+    own = feed.session(26, (spoofer[1],), (spoofer[0],))
+    orders, trade, pulls = pattern_episode(g, own, spoofer[0], spoofer[1], ASK, "spoof")
+    book = [msg for pair in pairs[1:] for msg in quotes(feed, session, pair[1])]
+    exits = {pair: feed.add(session, pair[0], pair[1], ASK, Feed.mid(pair[1]) + 9, 150)
+             for pair in (c, e)}
+    port.frame(stamped(book + orders + list(exits.values()), clock, 10), gap=60)
+    port.frame(stamped(trade, clock), gap=60)
+
+    # c and d tie for the earliest deadline, f evicts c and h then evicts d
+    base = clock.tick(1000)
+    first = [drives(feed, session, pair[0], pair[1], UP, (-4,))[0] for pair in (c, d, b, e, f, h)]
+    for msg, offset in zip(first, (0, 0, 100, 200, 300, 400)):
+        msg.timestamp = base + offset
+    port.frame(first[:5], gap=60)
+    g.drain()
+    read_momentum_sets(g, [spoofer])
+    read_pattern_sets(g, [spoofer])
+    g.script.read(PATTERN_EVICTIONS)
+    g.script.read(MOMENTUM_EVICTIONS)
+
+    # the spoof still fires; h's drive evicts d; c's exit finds no way
+    clock.now = base + 1000
+    port.frame(stamped(pulls + [first[5], feed.execute(session, exits[c].order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [spoofer])
+
+    # e completes its ignition in the full set
+    ramp = drives(feed, session, e[0], e[1], UP, (-3, -2))
+    port.frame(stamped(ramp + [feed.execute(session, exits[e].order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [spoofer])
+    read_pattern_sets(g, [spoofer])
+    g.script.read(PATTERN_EVICTIONS)
+    g.script.read(MOMENTUM_EVICTIONS)
+    g.read_state(sessions=(22, 26), participants=[pair[0] for pair in pairs[:4]], orders=0, levels=False)
+    g.notes.append(f"momentum set {number}: " + " ".join(f"{p},{s}" for p, s in pairs))
+    g.notes.append("target pattern_alerts 1")
+    g.notes.append("target counter_MOMENTUM_EVICTIONS 2")
+    expect_momentum(g, 1, [(e[0], e[1], UP, 1), (c[0], c[1], UP, 0)])
+
+
+@test
+def test_momentum_window(g):
+    window = 1_000_000
+    momentum_setup(g, IGN_NS=window, IGN_TICKS=5)
+    feed = g.feed
+    port = g.ports[0]
+    beats = feed.session(24, (), ())
+    session = feed.session(23, (8, 9), (30, 31, MAKER))
+    book = quotes(feed, session, 8, bid=-10, ask=2) + quotes(feed, session, 9, bid=-10, ask=2)
+    sell = feed.add(session, 30, 8, ASK, Feed.mid(8) + 7, 500)
+    other = feed.add(session, 31, 9, ASK, Feed.mid(9) + 7, 500)
+    start = T0 + 1_000_000
+    port.frame(at(book + [sell, other], start - 10_000), gap=60)
+
+    # three drives in 0.8 window, a fourth past the window changes nothing
+    ramp = drives(feed, session, 30, 8, UP, (-9, -7, -4, -3))
+    for msg, offset in zip(ramp, (0, 400_000, 800_000, 1_100_000)):
+        msg.timestamp = start + offset
+    port.frame(ramp, gap=60)
+    g.drain()
+    read_momentum_sets(g, [(30, 8)])
+    fill = feed.execute(session, sell.order_id, 200)
+    fill.timestamp = start + 1_200_000
+    port.frame([fill], gap=60)
+    g.drain()
+
+    # a drive after the deadline opens a fresh episode, which then expires
+    fresh = drives(feed, session, 30, 8, UP, (-2,))[0]
+    fresh.timestamp = start + 1_900_000
+    port.frame([fresh], gap=60)
+    g.drain()
+    read_momentum_sets(g, [(30, 8)])
+    beat = feed.heartbeat(beats)
+    beat.timestamp = start + 3_000_000
+    late = feed.execute(session, sell.order_id, 100)
+    late.timestamp = start + 3_100_000
+    port.frame([beat], gap=60)
+    g.drain()
+    read_momentum_sets(g, [(30, 8)])
+    port.frame([late], gap=60)
+    g.drain()
+
+    # drives at exactly one window from the start and one ns past it, an exit at the deadline
+    begin = start + 4_000_000
+    edge = drives(feed, session, 31, 9, UP, (-9, -7, -5, -4))
+    for msg, offset in zip(edge, (0, 1000, window, window + 1)):
+        msg.timestamp = begin + offset
+    port.frame(edge, gap=60)
+    g.drain()
+    read_momentum_sets(g, [(31, 9)])
+    fill = feed.execute(session, other.order_id, 200)
+    fill.timestamp = begin + 2 * window
+    beat = feed.heartbeat(beats)
+    beat.timestamp = begin + 2 * window + 1
+    port.frame([fill], gap=60)
+    g.drain()
+    read_momentum_sets(g, [(31, 9)])
+    port.frame([beat], gap=60)
+    g.drain()
+    read_momentum_sets(g, [(31, 9)])
+    g.read_state(sessions=(23,), symbols=(8, 9), participants=(30, 31), orders=4, levels=False)
+    expect_momentum(g, 2, [(30, 8, UP, 1), (31, 9, UP, 1)])
+
+
+@test
+def test_momentum_scrub(g):
+    window = (1 << 30) - 1
+    momentum_setup(g, PANE_NS=62_500_000, SKEW_NS=2_000_000_000, IGN_NS=window)
+    feed = g.feed
+    port = g.ports[0]
+    pair = (40, 10)
+    session = feed.session(25, (10,), (40, MAKER))
+    start = T0 + 1_000_000
+    book = quotes(feed, session, 10)
+    buy = feed.add(session, 40, 10, BID, Feed.mid(10) - 8, 150)
+    lead = drives(feed, session, 40, 10, DOWN, (4,))[0]
+    port.frame(at(book + [buy, lead, feed.cancel(session, lead.order_id)], start), gap=60)
+    g.drain()
+
+    # up episodes, each opened one ns past the last one's deadline, keep the way
+    # busy for about 21 s of stream time while the down episode stays closed
+    now = start + 10
+    for link in range(10):
+        if link:
+            now += 2 * window + 1
+        for offset in (0, window // 2, window):
+            drive = drives(feed, session, 40, 10, UP, (-4,))[0]
+            g.script.time(now + offset)
+            port.frame(at([drive, feed.cancel(session, drive.order_id)], now + offset), gap=60)
+            g.drain()
+        if link % 3 == 0:
+            read_momentum_sets(g, [pair])
+
+    # the closed direction reopens fresh beside the open one and fires
+    stamp = now + window + 1000
+    g.script.time(stamp)
+    ramp = drives(feed, session, 40, 10, DOWN, (4, 3, 2))
+    port.frame(at(ramp, stamp, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [pair])
+    port.frame(at([feed.execute(session, buy.order_id, 150)], stamp + 5000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [pair])
+    g.read_state(sessions=(25,), symbols=(10,), participants=(40,), orders=4, levels=False)
+
+    # two symbol resynchronizations back to back, each watched until done
+    for _ in range(2):
+        g.script.write(TBL_INDEX, 60)
+        g.script.write(TBL_CTRL, OP_SYMBOL_RESYNC | (TABLE_SYMBOL << 4))
+        for _ in range(400):
+            g.script.add(f"APBL {TBL_STATUS:03x}", 2)
+        g.script.poll(TBL_STATUS, 3, 2)
+    g.notes.append(f"target resync_wait_bound {2 << g.size['pattern_bits']}")
+    expect_momentum(g, 1, [(40, 10, DOWN, 1), (40, 10, UP, 0)])
+
+
+@test
+def test_momentum_resync(g):
+    momentum_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    first, second = (70, 14), (71, 15)
+    gapped = feed.session(30, (14,), (70, MAKER))
+    healthy = feed.session(31, (15,), (71, MAKER))
+    cases = ((gapped, first), (healthy, second))
+
+    def prepare():
+        msgs, sells = [], {}
+        for session, (participant, symbol) in cases:
+            msgs += quotes(feed, session, symbol)
+            sells[participant] = feed.add(session, participant, symbol, ASK, Feed.mid(symbol) + 9, 400)
+            msgs.append(sells[participant])
+        port.frame(stamped(msgs, clock), gap=60)
+        return sells
+
+    # two drives each, then a gap quarantines the first symbol and a duplicate
+    # add makes the second suspect before the third drive and the exit
+    sells = prepare()
+    ramps = {pair: drives(feed, session, pair[0], pair[1], UP, (-4, -3)) for session, pair in cases}
+    port.frame(stamped(ramps[first] + ramps[second], clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, (first, second))
+    feed.skip(gapped, 2)
+    duplicate = ramps[second][0].copy(seq=healthy.seq)
+    feed.skip(healthy, 1)
+    excluded = [duplicate]
+    for session, pair in cases:
+        excluded += drives(feed, session, pair[0], pair[1], UP, (-2,))
+        excluded.append(feed.execute(session, sells[pair[0]].order_id, 150))
+    port.frame(stamped(excluded, clock, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, (first, second))
+    for symbol in (first[1], second[1]):
+        g.script.table_read(TABLE_SYMBOL, symbol)
+
+    # after the resynchronizations the ramp goes on in fresh episodes
+    g.script.session_resync(gapped.number, gapped.seq)
+    for pair in (first, second):
+        g.script.symbol_resync(pair[1])
+        feed.forget_symbol(pair[1])
+    read_momentum_sets(g, (first, second))
+    sells = prepare()
+    for step in ((-4,), (-3, -2)):
+        msgs = []
+        for session, pair in cases:
+            msgs += drives(feed, session, pair[0], pair[1], UP, step)
+            msgs.append(feed.execute(session, sells[pair[0]].order_id, 150))
+        port.frame(stamped(msgs, clock, 1000), gap=60)
+        g.drain()
+        read_momentum_sets(g, (first, second))
+    g.read_state(sessions=(30, 31), symbols=(14, 15), participants=(70, 71), orders=4, levels=False)
+    expect_momentum(g, 2, [(70, 14, UP, 1), (71, 15, UP, 1)])
+
+
+@test
+def test_momentum_silence(g):
+    window = (1 << 30) - 1
+    momentum_setup(g, PANE_NS=62_500_000, SKEW_NS=2_000_000_000, IGN_NS=window)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    cases = ((80, 16, (1 << 32) + 500), (81, 17, window + 1000), (82, 18, window - 100))
+    for participant, symbol, silence in cases:
+        session = feed.session(32 + participant - 80, (symbol,), (participant, MAKER))
+        msgs = quotes(feed, session, symbol)
+        sell = feed.add(session, participant, symbol, ASK, Feed.mid(symbol) + 9, 150)
+        msgs.append(sell)
+        msgs += drives(feed, session, participant, symbol, UP, (-4, -3, -2))
+        port.frame(stamped(msgs, clock), gap=60)
+        g.drain()
+        read_momentum_sets(g, [(participant, symbol)])
+
+        # both feeds are silent, then the exit comes
+        last = clock.now
+        g.script.time(last + silence)
+        port.frame(at([feed.execute(session, sell.order_id, 150)], last + silence), gap=60)
+        g.drain()
+        read_momentum_sets(g, [(participant, symbol)])
+        clock.now = last + silence + 1_000_000
+    g.read_state(sessions=(32, 33, 34), symbols=(16, 17, 18), participants=(80, 81, 82), orders=0,
+                 levels=False)
+    expect_momentum(g, 1, [(82, 18, UP, 1), (80, 16, UP, 0), (81, 17, UP, 0)])
+
+
+def epoch(g, session, stamp, **values):
+    """Shadow writes, a commit, and a heartbeat past a pane boundary that applies it."""
+    g.configure(**values)
+    g.script.write(COMMIT, 1)
+    beat = g.feed.heartbeat(session)
+    beat.timestamp = stamp
+    g.ports[0].frame([beat], gap=60)
+    g.drain()
+    g.script.applied()
+
+
+@test
+def test_momentum_limits(g):
+    momentum_setup(g, PANE_NS=6250, IGN_NS=100_000)
+    feed = g.feed
+    port = g.ports[0]
+    beats = feed.session(41, (), ())
+    session = feed.session(40, range(20, 24), (90, 91, 92, 93, MAKER))
+    book = []
+    sells = {}
+    for participant, symbol in ((90, 20), (91, 21)):
+        book += quotes(feed, session, symbol)
+        sells[participant] = feed.add(session, participant, symbol, ASK, Feed.mid(symbol) + 9, 500)
+        book.append(sells[participant])
+    start = T0 + 1_000_000
+    port.frame(at(book, start - 10_000), gap=60)
+
+    # a window lengthened at an epoch after the first drive
+    first = drives(feed, session, 90, 20, UP, (-4,))
+    port.frame(at(first, start), gap=60)
+    g.drain()
+    epoch(g, beats, start + 7000, IGN_NS=1_000_000)
+    later = drives(feed, session, 90, 20, UP, (-3, -2))
+    for msg, offset in zip(later, (50_000, 500_000)):
+        msg.timestamp = start + offset
+    port.frame(later, gap=60)
+    g.drain()
+    read_momentum_sets(g, [(90, 20)])
+    fill = feed.execute(session, sells[90].order_id, 150)
+    fill.timestamp = start + 900_000
+    port.frame([fill], gap=60)
+    g.drain()
+
+    # and shortened after another: the late drive counts nothing, the episode keeps its deadline
+    begin = start + 3_000_000
+    lead = drives(feed, session, 91, 21, UP, (-4,))
+    port.frame(at(lead, begin), gap=60)
+    g.drain()
+    epoch(g, beats, begin + 7000, IGN_NS=100_000)
+    late = drives(feed, session, 91, 21, UP, (-3,))
+    fill = feed.execute(session, sells[91].order_id, 150)
+    port.frame([at(late, begin + 200_000)[0], at([fill], begin + 500_000)[0]], gap=60)
+    g.drain()
+    read_momentum_sets(g, [(91, 21)])
+    g.read_active()
+
+    # E saturates at the largest IGN_MIN, with IGN_DRIVES 0
+    begin += 2_000_000
+    epoch(g, beats, begin, IGN_NS=1_000_000, IGN_DRIVES=0, IGN_MIN=MASK32)
+    msgs = quotes(feed, session, 22)
+    big = [feed.add(session, 92, 22, ASK, Feed.mid(22) + 9, 3_000_000_000),
+           feed.add(session, 92, 22, ASK, Feed.mid(22) + 10, 2_000_000_000)]
+    msgs += big + drives(feed, session, 92, 22, UP, (-2,))
+    msgs += [feed.execute(session, big[0].order_id, 3_000_000_000)]
+    port.frame(at(msgs, begin + 10_000, 100), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(92, 22)])
+    port.frame(at([feed.execute(session, big[1].order_id, 2_000_000_000)], begin + 20_000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(92, 22)])
+
+    # the largest IGN_TICKS, met exactly and missed by one tick, at IGN_DRIVES 2
+    begin += 100_000
+    epoch(g, beats, begin, IGN_TICKS=0xFFFF, IGN_DRIVES=2, IGN_MIN=1)
+    mid = Feed.mid(23)
+    book = quotes(feed, session, 23)
+    msgs = book + drives(feed, session, 93, 23, UP, (-4,)) + [feed.cancel(session, book[1].order_id)]
+    msgs += drives(feed, session, 93, 23, UP, (0xFFFF - 5,))
+    far = [feed.add(session, 93, 23, ASK, mid + 5 + 0xFFFF - 1, 10),
+           feed.add(session, 93, 23, ASK, mid + 5 + 0xFFFF, 10)]
+    msgs += far
+    port.frame(at(msgs, begin + 10_000, 100), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(93, 23)])
+    fills = [feed.execute(session, order.order_id, 10) for order in far]
+    port.frame(at(fills, begin + 20_000, 100), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(93, 23)])
+    g.read_state(sessions=(40,), symbols=range(20, 24), participants=(90, 91, 92, 93), orders=8,
+                 levels=False)
+    expect_momentum(g, 3, [(90, 20, UP, 1), (91, 21, UP, 0), (92, 22, UP, 1), (93, 23, UP, 1)])
+
+
+@test
+def test_momentum_drives(g):
+    count = 0xFFFF + 5
+    momentum_setup(g, IGN_NS=100_000_000, IGN_DRIVES=0xFFFF)
+    feed = g.feed
+    port = g.ports[0]
+    session = feed.session(42, (30,), (60, MAKER))
+    mid = Feed.mid(30)
+
+    # one bid replaced a tick up at every message after the ask has gone
+    book = quotes(feed, session, 30)
+    bid = feed.add(session, 60, 30, BID, mid - 4, 100)
+    msgs = book + [bid, feed.cancel(session, book[1].order_id)]
+    msgs += [feed.replace(session, bid.order_id, mid - 4 + step, 100) for step in range(1, count)]
+    sell = feed.add(session, 60, 30, ASK, mid + count + 10, 150)
+    msgs += [sell]
+    for first in range(0, len(msgs), wire.MAX_MESSAGES):
+        port.frame(msgs[first:first + wire.MAX_MESSAGES])
+    g.drain()
+    read_momentum_sets(g, [(60, 30)])
+    port.frame([feed.execute(session, sell.order_id, 150)], gap=60)
+    g.drain()
+    read_momentum_sets(g, [(60, 30)])
+    g.read_state(sessions=(42,), symbols=(30,), participants=(60,), orders=2, levels=False)
+    expect_momentum(g, 1, [(60, 30, UP, 1)])
+
+
+def ignition(feed, session, participant, symbol, direction, qty=150):
+    """Quotes, the leader's exit order beyond the distance and three drives; the exit comes later."""
+    mid = Feed.mid(symbol)
+    sign = 1 if direction == UP else -1
+    orders = quotes(feed, session, symbol)
+    held = feed.add(session, participant, symbol, 1 - direction, mid + sign * 9, qty)
+    orders.append(held)
+    ramp = drives(feed, session, participant, symbol, direction, [-sign * step for step in (4, 3, 2)])
+    return orders, ramp, held
+
+
+@test
+def test_momentum_alerts(g):
+    momentum_setup(g, TOKEN_NS=100_000, TOKEN_DEPTH=1, IGN_NS=10_000_000)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    beats = feed.session(47, (), ())
+
+    # a second ignition of one participant meets its rate limit and is not raised again
+    trader = 90
+    session = feed.session(40, (20, 21), (trader, MAKER))
+    first = ignition(feed, session, trader, 20, UP)
+    second = ignition(feed, session, trader, 21, DOWN, 300)
+    port.frame(stamped(first[0] + first[1] + second[0] + second[1], clock), gap=60)
+    port.frame(stamped([feed.execute(session, first[2].order_id, 150),
+                        feed.execute(session, second[2].order_id, 150)], clock), gap=60)
+    clock.tick(300_000)
+    port.frame(stamped([feed.execute(session, second[2].order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(trader, 20), (trader, 21)])
+
+    # a stalled DMA stream fills the alert FIFO
+    crowd = [(100 + number, 24 + number) for number in range(24)]
+    groups = [ignition(feed, feed.session(10 + number, (symbol,), (participant, MAKER)), participant,
+                       symbol, UP, 300)
+              for number, (participant, symbol) in enumerate(crowd)]
+    packed(port, stamped([msg for group in groups for msg in group[0] + group[1]], clock))
+    g.drain()
+    g.script.backpressure(100)
+    for start in range(0, len(groups), 6):
+        msgs = [feed.execute(feed.sessions[10 + number], groups[number][2].order_id, 150)
+                for number in range(start, start + 6)]
+        port.frame(stamped(msgs, clock), gap=60)
+    g.send()
+    g.wait(6000)
+    g.script.backpressure(0)
+    g.drain()
+    # a further exit of every episode raises nothing, dropped or not
+    packed(port, stamped([feed.execute(feed.sessions[10 + number], group[2].order_id, 150)
+                          for number, group in enumerate(groups)], clock))
+    g.drain()
+    read_momentum_sets(g, crowd[:4])
+
+    # with the class disabled an episode that passes is kept and not marked
+    quiet = (95, 22)
+    session = feed.session(45, (22,), (95, MAKER))
+    orders, ramp, held = ignition(feed, session, quiet[0], quiet[1], UP, 300)
+    g.configure(CLASS_ENABLE=0)
+    g.script.write(COMMIT, 1)
+    beat = feed.heartbeat(beats)
+    beat.timestamp = clock.tick(100_000)
+    port.frame([beat], gap=60)
+    g.drain()
+    g.script.applied()
+    port.frame(stamped(orders + ramp + [feed.execute(session, held.order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [quiet])
+
+    # enabled again, a drive raises nothing and the next counted exit is tested
+    g.configure(CLASS_ENABLE=CLASS_MOMENTUM)
+    g.script.write(COMMIT, 1)
+    beat = feed.heartbeat(beats)
+    beat.timestamp = clock.tick(100_000)
+    port.frame([beat], gap=60)
+    g.drain()
+    g.script.applied()
+    port.frame(stamped(drives(feed, session, quiet[0], quiet[1], UP, (-1,)), clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [quiet])
+    port.frame(stamped([feed.execute(session, held.order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [quiet])
+    g.read_state(sessions=(40, 45), participants=(trader, quiet[0]), alerts=(trader,), orders=0,
+                 levels=False)
+    g.notes.append("target counter_SUPPRESSED_RATE 1")
+    g.notes.append("target counter_ALERT_DROPPED 1")
+    g.notes += [f"target momentum_pair_{trader}_20_{UP} 1", f"target momentum_pair_{trader}_21_{DOWN} 0",
+                f"target momentum_pair_{quiet[0]}_{quiet[1]}_{UP} 1"]
+
+
+@test
+def test_momentum_meet(g):
+    momentum_setup(g, CLASS_ENABLE=CLASS_PATTERN | CLASS_MOMENTUM, SPOOF_MIN=1000, SPOOF_NUM=8,
+                   SPOOF_DEN=1, LAYER_LEVELS=4, LAYER_MIN=400, LAYER_TICKS=3, PATTERN_NS=2_000_000)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    session = feed.session(50, (26, 27, 28), (50, 51, 52, MAKER))
+
+    # an execute that is a spoofing trade and a momentum exit, then the ramp's bids pulled
+    orders, ramp, held = ignition(feed, session, 50, 26, UP, 100)
+    for msg in ramp:
+        msg.qty = 1500
+        session.orders[msg.order_id].qty = 1500
+    port.frame(stamped(orders + ramp, clock), gap=60)
+    port.frame(stamped([feed.execute(session, held.order_id, 100)], clock), gap=60)
+    port.frame(stamped([feed.cancel(session, msg.order_id) for msg in ramp], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(50, 26)])
+    read_pattern_sets(g, [(50, 26)])
+
+    # a replace that is a pull and a drive
+    mid = Feed.mid(27)
+    book = quotes(feed, session, 27)
+    trade = feed.add(session, 51, 27, ASK, mid + 20, 100)
+    sell = feed.add(session, 51, 27, ASK, mid + 9, 100)
+    rest = feed.add(session, 51, 27, BID, mid - 6, 2000)
+    port.frame(stamped(book + [trade, sell, rest, feed.execute(session, trade.order_id, 100)], clock),
+               gap=60)
+    port.frame(stamped([feed.replace(session, rest.order_id, mid - 4, 500)], clock), gap=60)
+    port.frame(stamped(drives(feed, session, 51, 27, UP, (-3, -2))
+                       + [feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(51, 27)])
+    read_pattern_sets(g, [(51, 27)])
+
+    # drives and exits of one pair in consecutive slots
+    book = quotes(feed, session, 28)
+    held = feed.add(session, 52, 28, ASK, Feed.mid(28) + 9, 180)
+    port.frame(stamped(book + [held], clock), gap=60)
+    burst = drives(feed, session, 52, 28, UP, (-4,)) + [feed.execute(session, held.order_id, 60)]
+    burst += drives(feed, session, 52, 28, UP, (-3, -2))
+    burst += [feed.execute(session, held.order_id, 60) for _ in range(2)]
+    port.frame(stamped(burst, clock, 1), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(52, 28)])
+
+    # drives of colliding pairs in consecutive slots, an evicted pair driving again at once
+    used = {pattern_set(p, s, g.size["pattern_bits"]) for p, s in ((50, 26), (51, 27), (52, 28))}
+    number, pairs = momentum_partners(g, 5, avoid=used)
+    crowd = feed.session(51, sorted(pair[1] for pair in pairs), sorted(pair[0] for pair in pairs) + [MAKER])
+    setup, held = [], {}
+    for pair in pairs:
+        setup += quotes(feed, crowd, pair[1])
+        held[pair] = feed.add(crowd, pair[0], pair[1], ASK, Feed.mid(pair[1]) + 9, 150)
+        setup.append(held[pair])
+    port.frame(stamped(setup, clock), gap=60)
+    burst = [drives(feed, crowd, pair[0], pair[1], UP, (-4,))[0] for pair in pairs]
+    burst += drives(feed, crowd, pairs[0][0], pairs[0][1], UP, (-3,))
+    burst += drives(feed, crowd, pairs[4][0], pairs[4][1], UP, (-3, -2))
+    burst.append(feed.execute(crowd, held[pairs[4]].order_id, 150))
+    port.frame(stamped(burst, clock, 1), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+    g.script.read(MOMENTUM_EVICTIONS)
+    g.read_state(sessions=(50, 51), participants=(50, 51, 52), orders=0, levels=False)
+    g.notes.append(f"momentum set {number}: " + " ".join(f"{p},{s}" for p, s in pairs))
+    g.notes.append("target pattern_alerts 2")
+    g.notes.append("target counter_MOMENTUM_EVICTIONS 2")
+    expect_momentum(g, 4, [(50, 26, UP, 1), (51, 27, UP, 1), (52, 28, UP, 1),
+                           (pairs[4][0], pairs[4][1], UP, 1)])
+
+
+@test
+def test_momentum_line_rate(g, frames=60):
+    g.speed = 32
+    g.tagged = 0.5
+    momentum_setup(g, PANE_NS=6250, SKEW_NS=0x04000000, CLASS_ENABLE=CLASS_PATTERN | CLASS_MOMENTUM,
+                   SPOOF_MIN=1000, SPOOF_NUM=8, SPOOF_DEN=1, LAYER_LEVELS=4, LAYER_MIN=400,
+                   LAYER_TICKS=3, PATTERN_NS=2_000_000)
+    participants = g.size["participants"]
+    symbols = g.size["symbols"]
+    open_symbols = symbols - 12
+    background_participants = range(participants // 2)
+    leaders = list(range(participants // 2, participants * 3 // 4))
+    spoofers = list(range(participants * 3 // 4, MAKER))
+    injected = 0
+    pairs = []
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(open_symbols), background_participants)
+                    for number in range(6)]
+        count = frames * wire.MAX_MESSAGES
+        stream = [None] * count
+
+        def place(groups, start):
+            spot = start
+            for group in groups:
+                for msg in group:
+                    while stream[spot] is not None:
+                        spot += 1
+                    stream[spot] = msg
+                    spot += g.rng.randrange(1, 12)
+
+        for number in range(20):
+            participant = spoofers[(20 * port + number) % len(spoofers)]
+            symbol = (7 * number + 32 * port) % open_symbols
+            pairs.append((participant, symbol))
+            side = ASK if number % 2 else BID
+            kind = "spoof" if number % 4 < 2 else "layer"
+            own = g.feed.session(16 + 20 * port + number, (symbol,), (participant,))
+            place(pattern_episode(g, own, participant, symbol, side, kind), g.rng.randrange(0, count - 400))
+            injected += 1
+        # ignitions on symbols and sessions of their own, up and down
+        for number, own in enumerate((6, 7, 56, 57, 58, 59)):
+            participant = leaders[6 * port + number]
+            symbol = open_symbols + 6 * port + number
+            own = g.feed.session(own + 8 * port if own < 8 else own + 4 * port, (symbol,),
+                                 (participant, MAKER))
+            orders, ramp, held = ignition(g.feed, own, participant, symbol, number % 2)
+            exit_ = [g.feed.execute(own, held.order_id, 150)]
+            place((orders, ramp, exit_), g.rng.randrange(0, count - 400))
+        msgs = [msg if msg is not None else g.feed.event(g.rng.choice(sessions), limit=120)
+                for msg in stream]
+        for first in range(0, count, wire.MAX_MESSAGES):
+            chunk = msgs[first:first + wire.MAX_MESSAGES]
+            g.ports[port].frame(chunk, **g.headers(len(chunk)))
+    g.drain()
+    g.read_state(sessions=range(16), symbols=range(0, symbols, 8), participants=spoofers[:8],
+                 orders=4, levels=False)
+    read_pattern_sets(g, pairs[::6])
+    read_momentum_sets(g, [(leaders[number], open_symbols + number) for number in range(0, 12, 3)])
+    g.notes.append(f"target pattern_alerts_min {injected * 3 // 4}")
+    g.notes.append("target momentum_alerts 12")
+
+
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 
