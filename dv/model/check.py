@@ -30,7 +30,8 @@ TABLE_FULL_ADDR = 0x400 + 4 * CAUSES["TABLE_FULL"]
 OVERFLOW_FULL_ADDR = 0x498
 IDENTITY_ADDRS = [0x400 + 4 * code for code in range(17)] + [0x500, 0x540]
 TARGETS = {"table_full", "relocating_percent", "back_to_back", "pattern_alerts", "pattern_alerts_min",
-           "momentum_alerts", "momentum_alerts_min"}
+           "momentum_alerts", "momentum_alerts_min", "resync_wait_bound"}
+SYMBOL_RESYNC_START = 0x2 | (TBL_SYMBOL << 4)
 
 
 class LogError(Exception):
@@ -739,9 +740,25 @@ class Checker:
             self.fail(f"target: {momentum} momentum alerts in the model, the test needs at least "
                       f"{targets['momentum_alerts_min']}")
 
+        # momentum_pair_P_S_U: alert records of one episode direction
+        for name, value in targets.items():
+            if not name.startswith("momentum_pair_"):
+                continue
+            try:
+                participant, symbol, direction = (int(word) for word in name.split("_")[2:])
+            except ValueError:
+                self.fail(f"target: {name} does not name a participant, symbol and direction")
+                continue
+            count = sum(1 for record in self.model_alerts if (record[0] >> 40) & MOMENTUM_MASK
+                        and (record[0] >> 16) & 0xFFFF == participant and record[0] & 0xFFFF == symbol
+                        and (record[11] >> 40) & 1 == direction)
+            if count != int(value):
+                self.fail(f"target: {count} momentum alerts of participant {participant} symbol {symbol} "
+                          f"direction {direction} in the model, the test is built for {value}")
+
         for name, value in targets.items():
             if not name.startswith("counter_"):
-                if name not in TARGETS:
+                if name not in TARGETS and not name.startswith("momentum_pair_"):
                     self.fail(f"target: {name} is not a target the checker knows")
                 continue
             counter = name[len("counter_"):]
@@ -750,6 +767,35 @@ class Checker:
             elif self.model.counters[counter] < int(value):
                 self.fail(f"target: {counter} is {self.model.counters[counter]} in the model, the test "
                           f"needs at least {value}")
+
+    def check_resync_wait(self):
+        """Cycles from each symbol resynchronization's TBL_CTRL write to the first live
+        TBL_STATUS read that shows it done. Every later one may exceed the first by at
+        most the target's idle slots, because the script leaves no slot in between."""
+        bound = stimulus_targets(self.directory).get("resync_wait_bound")
+        if bound is None:
+            return
+        waits = []
+        reads = self.live_reads or []
+        for entry in self.entries:
+            if entry[0] != "A" or entry[2] != 0x300 or entry[3] & 0xFF != SYMBOL_RESYNC_START:
+                continue
+            done = next((read[1] for read in reads if read[0] > entry[1] and read[2] == 0x320
+                         and read[3] & 3 == 2), None)
+            if done is None:
+                self.fail(f"symbol resynchronization written at cycle {entry[1]} is not seen done by a "
+                          f"live read")
+                return
+            waits.append(done - entry[1])
+        if len(waits) < 2:
+            self.fail(f"resync_wait_bound needs two symbol resynchronizations, the log has {len(waits)}")
+            return
+        self.report.append(f"symbol resynchronization done after {', '.join(map(str, waits))} cycles; "
+                           f"the first is the command's own latency, the bound {waits[0]} + {bound}")
+        for number, wait in enumerate(waits[1:], 2):
+            if wait > waits[0] + int(bound):
+                self.fail(f"symbol resynchronization {number} done {wait} cycles after its write, "
+                          f"bound {waits[0]} + {bound}")
 
     def check_sketch(self):
         for number, exact in enumerate(self.exact):
@@ -1020,6 +1066,7 @@ class Checker:
         self.check_pattern()
         self.check_sketch()
         self.check_live()
+        self.check_resync_wait()
         self.report_table()
         self.report_window()
 
