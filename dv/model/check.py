@@ -769,26 +769,33 @@ class Checker:
                           f"needs at least {value}")
 
     def check_resync_wait(self):
-        """Cycles from each symbol resynchronization's TBL_CTRL write to the first live
-        TBL_STATUS read that shows it done. Every later one may exceed the first by at
-        most the target's idle slots, because the script leaves no slot in between."""
+        """Cycles from a symbol resynchronization's TBL_CTRL write to the first live
+        TBL_STATUS read that shows it done, for each one followed by live reads before
+        the next command. The first gives the command's own latency, and every later
+        one may exceed it by at most the target's idle slots, because the script
+        sends no message meanwhile."""
         bound = stimulus_targets(self.directory).get("resync_wait_bound")
         if bound is None:
             return
-        waits = []
         reads = self.live_reads or []
-        for entry in self.entries:
-            if entry[0] != "A" or entry[2] != 0x300 or entry[3] & 0xFF != SYMBOL_RESYNC_START:
+        commands = [entry for entry in self.entries if entry[0] == "A" and entry[2] == 0x300]
+        waits = []
+        for number, entry in enumerate(commands):
+            if entry[3] & 0xFF != SYMBOL_RESYNC_START:
                 continue
-            done = next((read[1] for read in reads if read[0] > entry[1] and read[2] == 0x320
-                         and read[3] & 3 == 2), None)
+            end = commands[number + 1][1] if number + 1 < len(commands) else float("inf")
+            watched = [read for read in reads if entry[1] < read[0] < end and read[2] == 0x320]
+            if not watched:
+                continue
+            done = next((read[1] for read in watched if read[3] & 3 == 2), None)
             if done is None:
-                self.fail(f"symbol resynchronization written at cycle {entry[1]} is not seen done by a "
-                          f"live read")
+                self.fail(f"symbol resynchronization written at cycle {entry[1]} is not seen done by "
+                          f"the {len(watched)} live reads after it")
                 return
             waits.append(done - entry[1])
         if len(waits) < 2:
-            self.fail(f"resync_wait_bound needs two symbol resynchronizations, the log has {len(waits)}")
+            self.fail(f"resync_wait_bound needs two watched symbol resynchronizations, the log has "
+                      f"{len(waits)}")
             return
         self.report.append(f"symbol resynchronization done after {', '.join(map(str, waits))} cycles; "
                            f"the first is the command's own latency, the bound {waits[0]} + {bound}")

@@ -2947,14 +2947,18 @@ def test_momentum_scrub(g):
     read_momentum_sets(g, [pair])
     g.read_state(sessions=(25,), symbols=(10,), participants=(40,), orders=4, levels=False)
 
-    # two symbol resynchronizations back to back, each watched until done
-    for _ in range(2):
-        g.script.write(TBL_INDEX, 60)
+    # the first resynchronization shows the command's latency; the third, written
+    # as the second is seen done, waits for the scrubber passes after the second
+    for symbol, watched in ((60, True), (61, False), (62, True)):
+        g.script.write(TBL_INDEX, symbol)
         g.script.write(TBL_CTRL, OP_SYMBOL_RESYNC | (TABLE_SYMBOL << 4))
-        for _ in range(400):
+        for _ in range(400 if watched else 0):
             g.script.add(f"APBL {TBL_STATUS:03x}", 2)
         g.script.poll(TBL_STATUS, 3, 2)
-    g.notes.append(f"target resync_wait_bound {2 << g.size['pattern_bits']}")
+    # the order table's scrubber pass of BUCKETS + 1 idle slots outlasts the
+    # tracker's two passes, so it sets the wait that the ports can see
+    passes = max(2 << g.size["pattern_bits"], g.size["buckets"] + 1)
+    g.notes.append(f"target resync_wait_bound {passes}")
     expect_momentum(g, 1, [(40, 10, DOWN, 1), (40, 10, UP, 0)])
 
 
