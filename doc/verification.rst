@@ -259,6 +259,42 @@ Tests
    * - ``pattern_line_rate``
      - ``line_rate`` traffic with spoofing and layering mixed in, every alert against the model and the latency of every pattern alert measured
      - latency target for pattern alerts
+   * - ``momentum_ramp``
+     - up and down ramps of adds and a replace with exits short of and beyond the exit distance, each episode raising exactly one alert with its evidence beats, both directions of one pair, and a second episode of one direction after the first has closed
+     - momentum class, record evidence, table 11
+   * - ``momentum_narrow``
+     - quotes that only narrow the spread with exits at and inside the old ask, which raise nothing, an ignition whose ask moves by exactly the distance, and a ramp on a book without an ask
+     - review M1
+   * - ``momentum_sets``
+     - seven pairs built from the set hash: a spoofing episode beside drives that fill the momentum ways and evict by earliest deadline and its tie, the spoof still raised, an exit of an evicted pair, and an ignition in the full set, with both eviction counters read
+     - review M2, allocation
+   * - ``momentum_window``
+     - a drive past one window from the start that changes nothing and an exit after it that fires, a drive after the deadline that opens a fresh episode, expiry, and drives and an exit at exactly one window and at the deadline
+     - review M3
+   * - ``momentum_scrub``
+     - a way kept busy for about 21 s of stream time by up episodes opened one nanosecond past each deadline, with idle slots between the drives, while its down episode stays closed, then reopens fresh and fires; three symbol resynchronizations, the first and third timed by live reads
+     - review M4, scrubber bound
+   * - ``momentum_resync``
+     - ramps across a gap that quarantines one symbol and a duplicate add that makes another suspect, no change while excluded, and fresh episodes after the resynchronizations
+     - momentum with suspect and quarantined symbols
+   * - ``momentum_silence``
+     - silences above 2^32 ns and just above the window after a ramp, which close it, and one just below the window, which does not
+     - stream time for momentum
+   * - ``momentum_limits``
+     - the ignition window lengthened and shortened at an epoch in mid-episode, ``E`` saturated at the largest ``IGN_MIN`` with ``IGN_DRIVES`` 0, and the largest ``IGN_TICKS`` met exactly and missed by one tick at ``IGN_DRIVES`` 2
+     - ignition settings, saturation of ``E``
+   * - ``momentum_drives``
+     - 65,540 drives of one bid replaced a tick up in packed frames, so that the drive count saturates at 65,535 and meets ``IGN_DRIVES`` 0xFFFF
+     - saturation of the drive count
+   * - ``momentum_alerts``
+     - momentum alerts held back by the rate limit and dropped on a full alert FIFO, counted and not raised again, and the class disabled at an epoch while an episode passes, then enabled, after which a drive raises nothing and the next counted exit raises the episode
+     - suppression of momentum alerts
+   * - ``momentum_meet``
+     - an execute that is a spoofing trade and a momentum exit, a replace that is a pull and a drive, drives and exits of one pair in consecutive slots, and five colliding pairs driving in consecutive slots with an evicted pair driving again at once
+     - events that meet in both tables
+   * - ``momentum_line_rate``
+     - ``pattern_line_rate`` traffic with twelve ignitions on symbols of their own, every alert against the model and the latency of every momentum alert measured
+     - latency target for momentum alerts
 
 Cover points
 ------------
@@ -438,57 +474,86 @@ message at the MAC interface to the first beat of its alert record. Alerts
 that wait behind more than the specified burst of queued alerts are not held
 to the limit, and the checker says how many there were.
 
-=====================  ======  ==============================================================
-Test                   Result  Measured
-=====================  ======  ==============================================================
-``registers``          pass
-``smoke``              pass    alert latency 60 cycles
-``clean``              pass    42 alerts, worst latency 68 cycles
-``errors``             pass    55 alerts, worst latency 67 cycles
-``dual_loss``          pass    gaps and duplicates on both ports counted as the model does
-``silence``            pass    37 alerts, worst latency 67 cycles
-``port_reset``         pass    23 alerts, worst latency 65 cycles
-``core_reset``         pass    worst latency 69 cycles
-``core_reset_frame``   pass    13 alerts, worst latency 62 cycles
-``line_rate``          pass    121 alerts, worst latency 62 cycles, no message lost
-``backpressure``       pass    49 alert, 32 pane and 1,007 heavy-hitter records checked,
-                               worst latency 75 cycles over 41 alerts
-``reconfig``           pass    51 alerts, worst latency 71 cycles
-``seed_switch``        pass    48 alerts, worst latency 79 cycles over the 36 held to the
-                               limit
-``crossed``            pass    no alert record, every counter and read as the model gives
-``replace_window``     pass    5 alerts, ``OVERFLOW_FULL`` and the overflow reads as the
-                               model gives
-``stash``              pass    9 adds refused by the bounds, the one free add accepted,
-                               ``STASH_FULL`` set twice, one ``STALE_ORDER``
-``pane_expiry``        pass
-``throughput``         pass    12,886 messages, none lost or reordered, no ``TABLE_FULL``,
-                               917 relocations for the 4,600 adds after the preload (19.9%)
-``smoke_full``         pass    alert latency 60 cycles
-``line_rate_full``     pass    119 alerts, worst latency 62 cycles, no message lost
-``suspect``            pass    19 alerts, worst latency 72 cycles over the 17 held to the
-                               limit
-``resync_replay``      pass    2 alerts, every counter as the model gives
-``resync_loss``        pass    1 alert, every counter as the model gives
-``throughput_full``    pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
-                               518 relocations for the 4,600 adds after the preload (11.3%)
-``resync_inflight``    pass    10 alerts, worst latency 64 cycles, late copies counted as
-                               duplicates
-``apb_stress``         pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live
-                               reads as the model gives
-``pattern_spoof``      pass    4 alerts, one for each class and trade side, evidence beats as
-                               the model gives, worst latency 60 cycles
-``pattern_requote``    pass    nothing raised by 20 requotes, 1 alert for the replace out of
-                               the distance
-``pattern_steady``     pass    2 alerts, the second an hour of stream time after the first
-``pattern_sets``       pass    1 alert, 3 evictions and every pattern table read as the model
-                               gives
-``pattern_resync``     pass    2 alerts after the resynchronizations, none while excluded
-``pattern_silence``    pass    1 alert, for the silence just below the window
-``pattern_limits``     pass    11 alerts, suppressed and dropped pattern alerts counted and
-                               not raised again
-``pattern_line_rate``  pass    48 pattern alerts, worst latency 62 cycles, no message lost
-=====================  ======  ==============================================================
+========================  ======  ==============================================================
+Test                      Result  Measured
+========================  ======  ==============================================================
+``registers``             pass
+``smoke``                 pass    alert latency 60 cycles
+``clean``                 pass    42 alerts, worst latency 68 cycles
+``errors``                pass    55 alerts, worst latency 67 cycles
+``dual_loss``             pass    gaps and duplicates on both ports counted as the model does
+``silence``               pass    37 alerts, worst latency 67 cycles
+``port_reset``            pass    23 alerts, worst latency 65 cycles
+``core_reset``            pass    worst latency 69 cycles
+``core_reset_frame``      pass    13 alerts, worst latency 62 cycles
+``line_rate``             pass    121 alerts, worst latency 62 cycles, no message lost
+``backpressure``          pass    49 alert, 32 pane and 1,007 heavy-hitter records checked,
+                                  worst latency 75 cycles over 41 alerts
+``reconfig``              pass    51 alerts, worst latency 71 cycles
+``seed_switch``           pass    48 alerts, worst latency 79 cycles over the 36 held to the
+                                  limit
+``crossed``               pass    no alert record, every counter and read as the model gives
+``replace_window``        pass    5 alerts, ``OVERFLOW_FULL`` and the overflow reads as the
+                                  model gives
+``stash``                 pass    9 adds refused by the bounds, the one free add accepted,
+                                  ``STASH_FULL`` set twice, one ``STALE_ORDER``
+``pane_expiry``           pass
+``throughput``            pass    12,886 messages, none lost or reordered, no ``TABLE_FULL``,
+                                  917 relocations for the 4,600 adds after the preload (19.9%)
+``smoke_full``            pass    alert latency 60 cycles
+``line_rate_full``        pass    119 alerts, worst latency 62 cycles, no message lost
+``suspect``               pass    19 alerts, worst latency 72 cycles over the 17 held to the
+                                  limit
+``resync_replay``         pass    2 alerts, every counter as the model gives
+``resync_loss``           pass    1 alert, every counter as the model gives
+``throughput_full``       pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
+                                  518 relocations for the 4,600 adds after the preload (11.3%)
+``resync_inflight``       pass    10 alerts, worst latency 64 cycles, late copies counted as
+                                  duplicates
+``apb_stress``            pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live
+                                  reads as the model gives
+``pattern_spoof``         pass    4 alerts, one for each class and trade side, evidence beats as
+                                  the model gives, worst latency 60 cycles
+``pattern_requote``       pass    nothing raised by 20 requotes, 1 alert for the replace out of
+                                  the distance
+``pattern_steady``        pass    2 alerts, the second an hour of stream time after the first
+``pattern_sets``          pass    1 alert, 3 evictions and every pattern table read as the model
+                                  gives
+``pattern_resync``        pass    2 alerts after the resynchronizations, none while excluded
+``pattern_silence``       pass    1 alert, for the silence just below the window
+``pattern_limits``        pass    11 alerts, suppressed and dropped pattern alerts counted and
+                                  not raised again
+``pattern_line_rate``     pass    48 pattern alerts, worst latency 62 cycles, no message lost
+``momentum_ramp``         pass    4 alerts, one per episode and direction, evidence beats and
+                                  table 11 as the model gives
+``momentum_narrow``       pass    nothing raised by the narrowing quotes or without an ask, 1
+                                  alert where the ask moved
+``momentum_sets``         pass    1 spoof alert beside 2 momentum evictions, 1 momentum alert in
+                                  the full set
+``momentum_window``       pass    2 alerts, the drive past one window and the expired episode
+                                  changing nothing
+``momentum_scrub``        pass    1 alert from the reopened direction, and the third symbol
+                                  resynchronization done 270 cycles after its write against 58
+                                  for the first
+``momentum_resync``       pass    2 alerts after the resynchronizations, none while excluded
+``momentum_silence``      pass    1 alert, for the silence just below the window
+``momentum_limits``       pass    3 alerts: the lengthened window, saturated E and the largest
+                                  IGN_TICKS
+``momentum_drives``       pass    1 alert at a drive count of 65,535 after 65,540 drives
+``momentum_alerts``       pass    10 alert records, suppressed and dropped momentum alerts
+                                  counted and not raised again
+``momentum_meet``         pass    2 spoof and 4 momentum alerts, 2 momentum evictions
+``momentum_line_rate``    pass    12 momentum and 40 pattern alerts, worst momentum latency 66
+                                  cycles, no message lost
+========================  ======  ==============================================================
+
+The third symbol resynchronization of ``momentum_scrub`` is written as soon
+as the second is seen done, so it waits for both scrubbers to finish a pass
+after the second. The order table's pass of ``BUCKETS + 1`` idle slots (257 on
+the reduced build) outlasts the tracker's two passes of 64 sets, so the 212
+cycles measured beyond the command's own latency are bounded by the order
+table, and the tracker's bound of 128 idle slots cannot be seen apart from it
+at the ports.
 
 In ``stash`` 80 adds are accepted and 8 refused, then 8 accepted and 1
 refused after 8 cancels, as the shared buckets fix. The relocating share of
