@@ -2649,7 +2649,7 @@ def momentum_setup(g, **extra):
 
 
 def quotes(feed, session, symbol, bid=-5, ask=5, qty=100):
-    """The maker's bid and ask at offsets from the mid price; None leaves a side empty."""
+    """The maker's bid and ask at offsets from the mid price, None leaving a side empty."""
     mid = Feed.mid(symbol)
     msgs = []
     if bid is not None:
@@ -2703,7 +2703,7 @@ def test_momentum_ramp(g):
     g.drain()
     read_momentum_sets(g, [rising, falling])
 
-    # the second counted exit reaches IGN_MIN; the third fires nothing
+    # the second counted exit reaches IGN_MIN and the third fires nothing
     exits = [feed.execute(session, short.order_id, 100), feed.execute(session, sell.order_id, 60),
              feed.execute(session, sell.order_id, 60), feed.execute(session, sell.order_id, 50),
              feed.execute(session, buy.order_id, 150)]
@@ -2743,9 +2743,9 @@ def test_momentum_narrow(g):
     near = feed.add(session, 20, 5, ASK, Feed.mid(5) + 1, 200)
     inside = feed.add(session, 20, 5, ASK, Feed.mid(5) + 3, 200)
     book += [near, inside] + quotes(feed, session, 5, bid=None, ask=10)
-    maker_ask = quotes(feed, session, 6, ask=1)
+    touch = quotes(feed, session, 6, ask=1)
     offer = feed.add(session, 21, 6, ASK, Feed.mid(6) + 4, 200)
-    book += maker_ask + [offer] + quotes(feed, session, 7, ask=None)
+    book += touch + [offer] + quotes(feed, session, 7, ask=None)
     port.frame(stamped(book, clock), gap=60)
 
     # bid, then two replaces up; the same ramp where the ask moves, and with no ask at all
@@ -2760,7 +2760,7 @@ def test_momentum_narrow(g):
     read_momentum_sets(g, [narrow, moved, empty])
 
     exits = [feed.execute(session, near.order_id, 200), feed.execute(session, inside.order_id, 200),
-             feed.execute(session, maker_ask[1].order_id, 100), feed.execute(session, offer.order_id, 200),
+             feed.execute(session, touch[1].order_id, 100), feed.execute(session, offer.order_id, 200),
              feed.execute(session, late.order_id, 200)]
     port.frame(stamped(exits, clock, 1000), gap=60)
     g.drain()
@@ -2821,7 +2821,7 @@ def test_momentum_sets(g):
     g.script.read(PATTERN_EVICTIONS)
     g.script.read(MOMENTUM_EVICTIONS)
 
-    # the spoof still fires; h's drive evicts d; c's exit finds no way
+    # the spoof still fires, h's drive evicts d and c's exit finds no way
     clock.now = base + 1000
     port.frame(stamped(pulls + [first[5], feed.execute(session, exits[c].order_id, 150)], clock), gap=60)
     g.drain()
@@ -2947,7 +2947,7 @@ def test_momentum_scrub(g):
     read_momentum_sets(g, [pair])
     g.read_state(sessions=(25,), symbols=(10,), participants=(40,), orders=4, levels=False)
 
-    # the first resynchronization shows the command's latency; the third, written
+    # the first resynchronization shows the command's latency, and the third, written
     # as the second is seen done, waits for the scrubber passes after the second
     for symbol, watched in ((60, True), (61, False), (62, True)):
         g.script.write(TBL_INDEX, symbol)
@@ -3094,7 +3094,7 @@ def test_momentum_limits(g):
     port.frame([fill], gap=60)
     g.drain()
 
-    # and shortened after another: the late drive counts nothing, the episode keeps its deadline
+    # and shortened after another, so the late drive counts nothing and the deadline stays
     begin = start + 3_000_000
     lead = drives(feed, session, 91, 21, UP, (-4,))
     port.frame(at(lead, begin), gap=60)
@@ -3172,7 +3172,7 @@ def test_momentum_drives(g):
 
 
 def ignition(feed, session, participant, symbol, direction, qty=150):
-    """Quotes, the leader's exit order beyond the distance and three drives; the exit comes later."""
+    """Quotes, the leader's exit order beyond the distance and three drives."""
     mid = Feed.mid(symbol)
     sign = 1 if direction == UP else -1
     orders = quotes(feed, session, symbol)
@@ -3375,10 +3375,10 @@ def test_momentum_line_rate(g, frames=60):
             place(pattern_episode(g, own, participant, symbol, side, kind), g.rng.randrange(0, count - 400))
             injected += 1
         # ignitions on symbols and sessions of their own, up and down
-        for number, own in enumerate((6, 7, 56, 57, 58, 59)):
+        for number, base in enumerate((6, 7, 56, 57, 58, 59)):
             participant = leaders[6 * port + number]
             symbol = open_symbols + 6 * port + number
-            own = g.feed.session(own + 8 * port if own < 8 else own + 4 * port, (symbol,),
+            own = g.feed.session(base + 8 * port if base < 8 else base + 4 * port, (symbol,),
                                  (participant, MAKER))
             orders, ramp, held = ignition(g.feed, own, participant, symbol, number % 2)
             exit_ = [g.feed.execute(own, held.order_id, 150)]
