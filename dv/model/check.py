@@ -22,12 +22,16 @@ STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 3
 PATTERN_MASK = 0x60
+MOMENTUM_MASK = 0x80
 MAX_LISTED = 25
 DETECTION_BEAT = 4
 RELOCATIONS = 0x4A8
 TABLE_FULL_ADDR = 0x400 + 4 * CAUSES["TABLE_FULL"]
 OVERFLOW_FULL_ADDR = 0x498
 IDENTITY_ADDRS = [0x400 + 4 * code for code in range(17)] + [0x500, 0x540]
+TARGETS = {"table_full", "relocating_percent", "back_to_back", "pattern_alerts", "pattern_alerts_min",
+           "momentum_alerts", "momentum_alerts_min", "resync_wait_bound"}
+SYMBOL_RESYNC_START = 0x2 | (TBL_SYMBOL << 4)
 
 
 class LogError(Exception):
@@ -679,6 +683,7 @@ class Checker:
             self.fail(f"{missing} alert records have no latency line")
         worst = 0
         worst_pattern = None
+        worst_momentum = None
         exempt = 0
         measured = 0
         for number, ((cycle, beats), cycles) in enumerate(zip(alerts, matched)):
@@ -693,6 +698,8 @@ class Checker:
             worst = max(worst, cycles)
             if (beats[0] >> 40) & PATTERN_MASK:
                 worst_pattern = max(worst_pattern or 0, cycles)
+            if (beats[0] >> 40) & MOMENTUM_MASK:
+                worst_momentum = max(worst_momentum or 0, cycles)
             if cycles > LATENCY_LIMIT:
                 self.fail(f"alert for session {beats[1] >> 56} sequence {beats[1] & MASK32}: latency "
                           f"{cycles} cycles, limit {LATENCY_LIMIT}", "latency")
@@ -705,6 +712,8 @@ class Checker:
             self.report.append(line)
         if worst_pattern is not None:
             self.report.append(f"pattern alert latency: worst {worst_pattern} cycles")
+        if worst_momentum is not None:
+            self.report.append(f"momentum alert latency: worst {worst_momentum} cycles")
 
     def check_pattern(self):
         """Targets of the pattern scenarios, against the model's own outcome, so that a
@@ -721,8 +730,36 @@ class Checker:
         if "pattern_alerts_min" in targets and pattern < int(targets["pattern_alerts_min"]):
             self.fail(f"target: {pattern} pattern alerts in the model, the test needs at least "
                       f"{targets['pattern_alerts_min']}")
+        momentum = sum(1 for record in self.model_alerts if (record[0] >> 40) & MOMENTUM_MASK)
+        if momentum or any(name.startswith("momentum") for name in targets):
+            self.report.append(f"momentum alerts: {momentum}")
+        if "momentum_alerts" in targets and momentum != int(targets["momentum_alerts"]):
+            self.fail(f"target: {momentum} momentum alerts in the model, the test is built for "
+                      f"{targets['momentum_alerts']}")
+        if "momentum_alerts_min" in targets and momentum < int(targets["momentum_alerts_min"]):
+            self.fail(f"target: {momentum} momentum alerts in the model, the test needs at least "
+                      f"{targets['momentum_alerts_min']}")
+
+        # momentum_pair_P_S_U: alert records of one episode direction
+        for name, value in targets.items():
+            if not name.startswith("momentum_pair_"):
+                continue
+            try:
+                participant, symbol, direction = (int(word) for word in name.split("_")[2:])
+            except ValueError:
+                self.fail(f"target: {name} does not name a participant, symbol and direction")
+                continue
+            count = sum(1 for record in self.model_alerts if (record[0] >> 40) & MOMENTUM_MASK
+                        and (record[0] >> 16) & 0xFFFF == participant and record[0] & 0xFFFF == symbol
+                        and (record[11] >> 40) & 1 == direction)
+            if count != int(value):
+                self.fail(f"target: {count} momentum alerts of participant {participant} symbol {symbol} "
+                          f"direction {direction} in the model, the test is built for {value}")
+
         for name, value in targets.items():
             if not name.startswith("counter_"):
+                if name not in TARGETS and not name.startswith("momentum_pair_"):
+                    self.fail(f"target: {name} is not a target the checker knows")
                 continue
             counter = name[len("counter_"):]
             if counter not in self.model.counters:
@@ -730,6 +767,42 @@ class Checker:
             elif self.model.counters[counter] < int(value):
                 self.fail(f"target: {counter} is {self.model.counters[counter]} in the model, the test "
                           f"needs at least {value}")
+
+    def check_resync_wait(self):
+        """Cycles from a symbol resynchronization's TBL_CTRL write to the first live
+        TBL_STATUS read that shows it done, for each one followed by live reads before
+        the next command. The first gives the command's own latency, and every later
+        one may exceed it by at most the target's idle slots, because the script
+        sends no message meanwhile."""
+        bound = stimulus_targets(self.directory).get("resync_wait_bound")
+        if bound is None:
+            return
+        reads = self.live_reads or []
+        commands = [entry for entry in self.entries if entry[0] == "A" and entry[2] == 0x300]
+        waits = []
+        for number, entry in enumerate(commands):
+            if entry[3] & 0xFF != SYMBOL_RESYNC_START:
+                continue
+            end = commands[number + 1][1] if number + 1 < len(commands) else float("inf")
+            watched = [read for read in reads if entry[1] < read[0] < end and read[2] == 0x320]
+            if not watched:
+                continue
+            done = next((read[1] for read in watched if read[3] & 3 == 2), None)
+            if done is None:
+                self.fail(f"symbol resynchronization written at cycle {entry[1]} is not seen done by "
+                          f"the {len(watched)} live reads after it")
+                return
+            waits.append(done - entry[1])
+        if len(waits) < 2:
+            self.fail(f"resync_wait_bound needs two watched symbol resynchronizations, the log has "
+                      f"{len(waits)}")
+            return
+        self.report.append(f"symbol resynchronization done after {', '.join(map(str, waits))} cycles; "
+                           f"the first is the command's own latency, the bound {waits[0]} + {bound}")
+        for number, wait in enumerate(waits[1:], 2):
+            if wait > waits[0] + int(bound):
+                self.fail(f"symbol resynchronization {number} done {wait} cycles after its write, "
+                          f"bound {waits[0]} + {bound}")
 
     def check_sketch(self):
         for number, exact in enumerate(self.exact):
@@ -1000,6 +1073,7 @@ class Checker:
         self.check_pattern()
         self.check_sketch()
         self.check_live()
+        self.check_resync_wait()
         self.report_table()
         self.report_window()
 
@@ -1036,9 +1110,9 @@ def live_fields(addr):
         return [(0x3, (0x300,))]
     if addr == 0x014:
         return [(MASK32, (0x014,))]
-    if 0x200 <= addr <= 0x280:
+    if 0x200 <= addr <= 0x290:
         return [(MASK32, (0x010,))]
-    if 0x400 <= addr <= 0x4AC or 0x500 <= addr <= 0x57C:
+    if 0x400 <= addr <= 0x4B0 or 0x500 <= addr <= 0x57C:
         return [(MASK32, (0x01C,))]
     return [(MASK32, None)]
 
