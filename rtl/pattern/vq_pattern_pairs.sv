@@ -318,6 +318,13 @@ module vq_pattern_pairs
 
   localparam int unsigned COPY_FIRST = INPUT;
 
+  // The write stage is moved on to the next clock once for every copy, and
+  // the set compare selects after the subtracts, because the compare's
+  // fan-out ahead of them was the tracker's longest path.
+  pat_word_t ahead;
+
+  assign ahead = advance(word8_q, step_next, kill, kill_symbol);
+
   logic      [UPDATE-1:COPY_FIRST] copy_hit;
   logic      [UPDATE-1:COPY_FIRST] copy_valid;
   pat_word_t [UPDATE-1:COPY_FIRST] copy_word;
@@ -349,8 +356,8 @@ module vq_pattern_pairs
       end
       copy_hit[k] = req && req8_q && (set8_q == set);
       copy_valid[k] = copy_hit[k] || held;
-      copy_word[k] = advance(copy_hit[k] ? rekey(word8_q, participant, symbol) : source, step_next,
-                             kill, kill_symbol);
+      copy_word[k] = copy_hit[k] ? rekey(ahead, participant, symbol) :
+          advance(source, step_next, kill, kill_symbol);
     end
   end
 
