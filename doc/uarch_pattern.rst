@@ -1,40 +1,82 @@
 Pattern tracker
 ===============
 
-The pattern tracker (``vq_pattern``) keeps the spoofing and layering episodes
-of the interface specification, section Spoofing and layering, in a pair
-table of 4 ways per set. Every slot of the book's output passes through it
-with a fixed latency, one slot a cycle. A trade, a pull or a pattern table
-read makes one read-modify-write of its set. Every other slot gives the set
-to the scrubber. The result of a slot leaves on ``result_o`` for the alert
-engine, exactly ``ALIGN`` cycles after the slot arrived.
+The pattern tracker (``vq_pattern``) keeps two kinds of episode of the
+interface specification in two pair tables of 4 ways per set. The spoofing
+table holds the spoofing and layering episodes, and the momentum table holds
+the momentum ignition episodes. Every slot of the book's output passes
+through the tracker with a fixed latency, one slot a cycle. Each table makes
+at most one read-modify-write of one set per slot. A slot that accesses
+neither table gives the same set of both tables to the scrubber. The result
+of a slot leaves on ``result_o`` for the alert engine, exactly ``ALIGN``
+cycles after the slot arrived.
 
-The work is split between two pipelines. The control pipeline
-(``vq_pattern_pairs``) holds each way's tag and the times of its two
-episodes, decides which way an event takes and whether an episode is open,
-extended or restarted. The totals pipeline (``vq_pattern_totals``) holds the
-traded and pulled quantities, the pulled order count, the level map and the
-fired bits of each episode, and makes the class tests. The top
-(``vq_pattern``) classifies the slot, forms the set, the withdrawn quantity
-and the clock step, and runs the initialization sweep and the scrubber.
+Both tables have the same structure. An opening event on one side opens or
+extends the episode of that side, and a counted event on the other side
+counts into it. The control pipeline (``vq_pattern_pairs``) is therefore
+instantiated once for each table. It holds each way's tag and the times of
+its two episodes, decides which way an event takes and whether an episode
+is open, extended or restarted. Each table has its own totals pipeline,
+which holds the episode totals and fired bits and makes the class tests
+(``vq_pattern_totals`` for spoofing, ``vq_pattern_momentum`` for momentum).
+The top (``vq_pattern``) classifies the slot, forms the set, the withdrawn
+quantity, the exit limit and the clock step, keeps the symbol generations,
+runs the initialization sweep and the scrubber, and forms the result.
+
+=====================  =============  ===========================  ===================
+Table                  Opening event  Counted event                Episode side
+=====================  =============  ===========================  ===================
+spoofing               trade          pull                         trade side ``B``
+momentum               drive          exit                         drive side ``u``
+=====================  =============  ===========================  ===================
+
+An execute is a trade in the spoofing table and an exit in the momentum
+table. A replace is a pull in the spoofing table and can be a drive in the
+momentum table. Both tables are updated in the same slot, each as if the
+other did not exist.
 
 Ports
 -----
 
-==================  ===  ==================================================================
-Port                Dir  Description
-==================  ===  ==================================================================
-``cfg_pending_i``   in   pending configuration, loaded on ``cfg_load_i`` or at an epoch slot
-``cfg_load_i``      in   load the active copy now
-``slot_i``          in   the book's output slot, one a cycle
-``result_o``        out  the slot's kind, port and index, and for a pull that raised a
-                         pattern class the classes and the episode after the event
-``tbl_resp_o``      out  the table 10 response of a pattern read, in the cycle of its result
-``init_done_o``     out  the initialization sweep has finished
-``resync_ready_o``  out  low from a symbol resynchronization until the scrubber has made
-                         a whole pass that started after it
-``eviction_o``      out  one pulse for each way taken from a pair with an open episode
-==================  ===  ==================================================================
+=======================  ===  ==============================================================
+Port                     Dir  Description
+=======================  ===  ==============================================================
+``cfg_pending_i``        in   pending configuration, loaded on ``cfg_load_i`` or at an epoch
+                              slot
+``cfg_load_i``           in   load the active copy now
+``slot_i``               in   the book's output slot, one a cycle
+``result_o``             out  the slot's kind, port and index, the pattern classes raised
+                              and beats 9 to 11 of the alert record
+``tbl_resp_o``           out  the response of a table 10 or 11 read, in the cycle of its
+                              result
+``init_done_o``          out  the initialization sweep has finished
+``resync_ready_o``       out  low from a symbol resynchronization until the scrubber has
+                              made a whole pass that started after it
+``eviction_o``           out  one pulse for each spoofing way taken from a pair with an
+                              open episode
+``momentum_eviction_o``  out  one pulse for each momentum way taken from a pair with an
+                              open episode
+=======================  ===  ==============================================================
+
+Every output is driven straight from a register, with no logic between the
+register and the port. The result and the response are merged from both
+tables in stage 14 and registered in stage 15. ``init_done_o`` has a register
+of its own beside the sweep flag.
+
+``result_o.raised`` holds spoof (bit 0), layer (bit 1) and momentum (bit 2).
+One event raises classes of one kind at most, because pulls raise spoof and
+layer and exits raise momentum. ``result_o.evidence`` holds beats 9 to 11 of
+the alert record, zero when nothing is raised:
+
+====  ==========================================  ==========================================
+Beat  Spoof or layer                              Momentum
+====  ==========================================  ==========================================
+9     63:32 ``X``, 31:0 ``Q``                     63:32 ``R``, 31:0 ``Rx``
+10    63:48 ``N``, 40 trade side, 37:32 bits set  63:32 ``K``, 31:0 ``E``
+      in ``M``, 31:0 ``M``
+11    31:0 ``C - L``                              63:48 ``V``, 40 direction ``u``, 31:0
+                                                  ``C - S``
+====  ==========================================  ==========================================
 
 ``ALIGN`` must be at least the internal latency of 15 cycles. The top-level
 instance uses ``PDIR_LATENCY + SKETCH_LATENCY``, which is 15, so no delay is
@@ -44,6 +86,8 @@ Pipeline
 --------
 
 Stages are counted from the cycle in which a slot is on ``slot_i`` (stage 0).
+The two control pipelines run side by side in stages 3 to 8 and the two
+totals pipelines in stages 8 to 14.
 
 =====  ======================================================================
 Stage  Work
@@ -52,24 +96,27 @@ Stage  Work
        epoch and load strobes and the pending configuration are registered
 1      the slot's active configuration, hash products, prices plus the layer
        distance, resting less new quantity, stream-time difference in a low
-       and a high part
-2      set, withdrawn quantity, clamped clock step
-3      set address to the control RAM, lower part of the clock
-4      read in flight, upper part of the clock
-5      control word from the RAM, generations of its four symbols, ``D - C``
+       and a high part, the drive's price test and the exit limit
+2      set of each table, withdrawn quantity, clamped clock step
+3      set addresses to the control RAMs, lower part of the clock
+4      reads in flight, upper part of the clock
+5      control words from the RAMs, generations of their symbols, ``D - C``
        and ``C - S`` of every episode
 6      open bit of every episode, deadline of every way, eviction order, and
        the values that stage 7 needs from the next slot
-7      update (way taken, restart or extend, scrub clearing), and the word as
-       the next slot sees it
-8      control RAM write, totals RAM address of the episode
-9      totals read in flight, the newer of two later totals selected
-10     totals update
-11     totals RAM write, the spoof margin in carry-save form, level count,
-       quantity floors
-12     the margin's two halves added, fired RAM address
-13     spoof and layer tests
-14     fired bits resolved, classes raised, result and read response formed
+7      update (way taken, restart, extension or late drive, scrub clearing),
+       and the word as the next slot sees it
+8      control RAM writes, totals RAM addresses of the episodes
+9      totals reads in flight, the newer of two later totals selected
+10     totals updates, the exit's price test beside the exit quantity's sum
+11     totals RAM writes, the spoof margin in carry-save form, level count,
+       quantity floors, the momentum move ``K - R`` or ``R - K``, drive and
+       exit floors
+12     the margin's two halves added, the move against ``IGN_TICKS``, fired
+       RAM addresses
+13     spoof and layer tests, momentum test registered
+14     fired bits resolved, classes raised, evidence beats and read
+       responses formed and merged
 15     ``result_o`` and ``tbl_resp_o`` registers
 =====  ======================================================================
 
@@ -80,53 +127,98 @@ each half of the constant and the participant's product with the lower half
 stage. The spoof test ``Q x SPOOF_DEN > X x SPOOF_NUM`` is made on the
 difference of the two products. Its 16 partial products of ``Q`` and the 16
 inverted partial products of ``X``, with 16 to complete the negation, are
-reduced to a sum and a carry word of 50 bits by 3:2 counters, eight deep.
-Stage 12 adds the lower 25 bits and the upper 25 bits for either carry, and
-stage 13 selects the upper half and tests the sign.
+reduced to a sum and a carry word of 50 bits by the library's carry-save
+reducer (``vq_carry_save``). Stage 12 adds the lower 25 bits and the upper 25
+bits for either carry with the library's prefix adder (``vq_prefix_adder``),
+and stage 13 selects the upper half and tests the sign. The momentum move is
+formed by the same prefix adder. No test divides.
 
-Pair table
-----------
+Pair tables
+-----------
 
-The table is held in three RAMs, all behind ``vq_ram_1r1w`` with a read
-latency of 2, as a RAM built from many macros reads.
+Each table is held in three RAMs, all behind ``vq_ram_1r1w`` with a read
+latency of 2, as a RAM built from many macros reads. An episode is addressed
+by set, way and side, as ``{set, way, side}``, in the totals and fired RAMs.
 
-===========  ========================  =============  ==========================================
-RAM          Words                     Bits a word    Contents
-===========  ========================  =============  ==========================================
-control      one a set                 1,136 (full)   4 ways: participant, symbol, and per trade
-                                       1,104 (red.)   side the opened bit, ``g``, ``S``,
-                                                      ``L - S`` and ``D``
-totals       one an episode            112            ``X``, ``Q``, ``N``, ``M``
-fired        one an episode            2              spoof and layer fired bits
-===========  ========================  =============  ==========================================
+==================  ==============  =============  ==========================================
+RAM                 Words           Bits a word    Contents
+==================  ==============  =============  ==========================================
+spoofing control    one a set       1,136 (full)   4 ways: participant, symbol, and per trade
+                                    1,104 (red.)   side the opened bit, ``g``, ``S``,
+                                                   ``L - S`` and ``D``
+spoofing totals     one an episode  112            ``X``, ``Q``, ``N``, ``M``
+spoofing fired      one an episode  2              spoof and layer fired bits
+momentum control    one a set       896 (full)     4 ways: participant, symbol, and per
+                                    864 (red.)     direction the opened bit, ``g``, ``S``
+                                                   and ``D``
+momentum totals     one an episode  145            ``R``, ``Rx``, ``Rv``, ``K``, ``V``, ``E``
+momentum fired      one an episode  1              momentum fired bit
+==================  ==============  =============  ==========================================
 
-An episode is addressed by set, way and trade side. A control way is the
-tag (12 + 10 bits at full size, 8 + 6 reduced) and two episodes of 131 bits:
+A control word holds way 3 in its top bits down to way 0 in its bottom bits.
+Each way holds, from the top, the participant (12 bits full, 8 reduced),
+the symbol (10 bits full, 6 reduced), the episode of side 1 and the episode
+of side 0. Side 0 is the bid trade side in the spoofing table and the up
+direction in the momentum table. An episode holds, from the top:
 
 ===========  ====  ============================================================
 Field        Bits  Meaning
 ===========  ====  ============================================================
 opened       1     the episode was opened and not yet cleared by the scrubber
-``g``        4     the symbol's generation at the opening trade
+``g``        4     the symbol's generation at the opening event
 ``S``        48    start, on the tracker clock
-``L - S``    30    last trade, below the pattern window
-``D``        48    deadline, the last trade's ``C + W``
+``L - S``    30    last trade, below the pattern window (spoofing table only)
+``D``        48    deadline, the last extension's ``C + W``
 ===========  ====  ============================================================
 
-With ``VQ_RAM_MACROS`` the wrapper builds the RAMs from 64 x 64 register
-files:
+A spoofing episode is 131 bits and a momentum episode 101. The momentum
+table leaves ``L - S`` out of its RAM (parameter ``KEEP_LAST``), and reads it
+as zero.
 
-=======  ========================  ==========================  ==================
-Build    Control                   Totals                      Fired
-=======  ========================  ==========================  ==================
-full     2,048 x 1,136, 576 tiles  16,384 x 112, 512 tiles     16,384 x 2, 8 tiles
-reduced  64 x 1,104, 18 tiles      512 x 112, 16 tiles         1,024 bits, registers
-=======  ========================  ==========================  ==================
+A totals word holds its fields from the top down:
+
+===========  ===============================  ==================================
+Table        Field and bits                   Meaning
+===========  ===============================  ==================================
+spoofing     ``X`` 111:80                     traded quantity
+             ``Q`` 79:48                      pulled quantity
+             ``N`` 47:32                      pulled orders
+             ``M`` 31:0                       level map
+momentum     ``R`` 144:113                    drive side's best before the
+                                              opening drive
+             ``Rx`` 112:81                    exit side's best before the
+                                              opening drive, zero without one
+             ``Rv`` 80                        the exit side had a best
+             ``K`` 79:48                      peak drive price
+             ``V`` 47:32                      drive count
+             ``E`` 31:0                       counted exit quantity
+===========  ===============================  ==================================
+
+With ``VQ_RAM_MACROS`` the wrapper builds the RAMs from 64 x 64 register
+files. Words narrower than half a tile share a row.
+
+=======  ====================  ==========================  =======================
+Build    Table                 Control                     Totals, fired
+=======  ====================  ==========================  =======================
+full     spoofing              2,048 x 1,136, 576 tiles    16,384 x 112, 512 tiles
+                                                           16,384 x 2, 8 tiles
+full     momentum              2,048 x 896, 448 tiles      16,384 x 145, 768 tiles
+                                                           16,384 x 1, 4 tiles
+reduced  spoofing              64 x 1,104, 18 tiles        512 x 112, 16 tiles
+                                                           1,024 bits, registers
+reduced  momentum              64 x 864, 14 tiles          512 x 145, 24 tiles
+                                                           512 bits, registers
+=======  ====================  ==========================  =======================
+
+The full build thus has 2,316 tiles and the reduced build 72. The momentum
+totals word of 145 bits takes three tile columns, so 47 bits of each of its
+rows are unused.
 
 Views and forwarding
 --------------------
 
-Deciding a trade needs, for all eight episodes of the set, whether each is
+Both control pipelines forward in the same way. Deciding an opening event
+needs, for all eight episodes of the set, whether each is
 open at the slot's clock and how far its deadline lies ahead. These depend
 on the clock, so they cannot be stored. Each copy of a set word in flight
 carries a view beside it. The view holds, per episode, the open bit,
@@ -150,9 +242,10 @@ RAM. The update one ahead reaches stage 7 straight from the write stage. The
 updates two to five ahead are copied from the write stage while the read is
 in flight (stages 3 to 6), each copy moved on with the write stage. Stage 7
 takes the write stage when the slot ahead used the same set, else the newest
-copy, else the word read. Every access (trade, pull, read or scrub) passes
-its word through the write stage, so a read or a scrub is also seen by the
-slots behind it.
+copy, else the word read. An event therefore sees the access of its set that
+lies one, two, three, four or five slots ahead of it. Every access (opening
+event, counted event, read or scrub) passes its word through the write stage,
+so a read or a scrub is also seen by the slots behind it.
 
 The totals are read in stage 8, after the way is known, and updated in
 stage 10. The totals of the three updates ahead are taken from the stage 11
@@ -161,12 +254,15 @@ are read in stage 12 and resolved in stage 14 in the same way, from the
 three resolutions ahead. The class tests run on the totals after the update,
 so a fired bit is known only in stage 14. Keeping the fired bits out of the
 control word keeps the loop of stage 7 short, and the loops of stages 10 and
-14 are one 32-bit add and one OR.
+14 are one 32-bit add and one OR. In the momentum totals the exit's sum
+``E + q``, the peak compare and the exit's price test run side by side in
+stage 10, and the price test only selects the sum.
 
 Update
 ------
 
-Stage 7 closes the loop of the control word in one cycle. A trade takes the
+Stage 7 closes the loop of the control word in one cycle. An opening event
+(a trade, or a drive in the momentum table) takes the
 pair's own way (the way whose tag matches and that is not free), else the
 lowest free way, else the earliest way by the order bits. A new way gets the
 tag, a restarted episode and a cleared other episode. The restart or
@@ -178,11 +274,73 @@ kept episode's deadline against each other way's later deadline. The way is
 taken first when both are not later (lower way) or earlier (higher way), so
 ties go to the lower way.
 
-A pull looks up the pair's way and the episode of the opposite side. It is
-counted when that episode is open and the withdrawn quantity is not zero,
-and changes only the totals. A read selects the way and side of its command
-data. A scrub clears every episode that is not open. The access, with the
-episode's address and its view, goes on to the totals.
+An opening event on an open episode whose age ``C - S`` exceeds ``W`` is
+late. A late trade restarts its episode. A late drive changes nothing and
+passes no access to the totals (parameter ``LATE_RESTART`` clear), so the
+episode ends at its deadline, at most two windows after its start.
+
+A counted event (a pull, or an exit in the momentum table) looks up the
+pair's way and the episode of the opposite side. A pull is counted when that
+episode is open and the withdrawn quantity is not zero, and changes only the
+totals. An exit on an open episode goes on to the momentum totals, which
+decide whether it is counted. A read selects the way and side of its
+command data. A scrub clears every episode that is not open. The access,
+with the episode's address and its view, goes on to the totals.
+
+Momentum table
+--------------
+
+Stage 0 marks every accepted add and replace of a symbol that is neither
+suspect nor quarantined as a candidate drive, and stage 1 keeps it as a drive
+when its side had a best before the event and its price is better (bid
+above, ask below). The drive's direction ``u`` is its side. The best of the
+drive's side is ``R`` and the other side's best is ``Rx``, both from the
+slot's best prices before the event. An accepted execute of such a symbol is
+an exit of direction ``u``, the side opposite its own. Stage 1 also forms
+the exit limit from the order's stored price ``P``, ``P - IGN_TICKS`` for an
+exit on the ask (up) and ``P + IGN_TICKS`` for one on the bid (down), with a
+33rd bit that marks a limit below zero or above 2^32 - 1.
+
+==============  ====================================================================
+Access          Totals update in stage 10
+==============  ====================================================================
+restart         ``R``, ``Rx`` (zero without an exit side best) and ``Rv`` of the
+                drive, ``K`` the drive price, ``V = 1``, ``E = 0``, fired bit clear
+extend          ``V = min(V + 1, 65535)``, and ``K`` the drive price when it is
+                further in direction ``u``
+exit            counted when ``Rv`` is set and the limit is in range and at least
+                ``Rx`` (up) or at most ``Rx`` (down). A counted exit sets
+                ``E = min(E + q, 2^32 - 1)``. An uncounted exit changes nothing.
+==============  ====================================================================
+
+After a counted exit the class is tested on the totals after the update:
+``V >= IGN_DRIVES`` and ``E >= IGN_MIN`` in stage 11, and the move
+(``K - R`` up, ``R - K`` down, formed in stage 11) at least ``IGN_TICKS`` in
+stage 12. A borrow in the move fails the test. In stage 14 a counted exit
+that passes, with the class enabled and its fired bit clear, raises
+momentum and sets the fired bit. A disabled class is not tested and its
+fired bit stays.
+
+A read of table 11 (index the set, data bits 1:0 the way and bit 8 the
+direction) answers zero for a closed episode, else:
+
+=========  ===========================================
+Bits       Field
+=========  ===========================================
+0          open
+1          fired
+2          ``Rv``
+7:4        ``g``
+31:16      participant
+47:32      symbol
+63:48      ``V``
+95:64      ``R``
+127:96     ``Rx``, zero when ``Rv`` is clear
+159:128    ``K``
+191:160    ``E``
+223:192    ``C - S``
+255:224    ``D - C``
+=========  ===========================================
 
 Tracker clock
 -------------
@@ -198,11 +356,16 @@ No stored time aliases. An open episode has ``0 <= D - C <= W`` and
 ``[0, 2^31)``, and takes the low 31 bits of ``C - S`` as the age. A closed
 episode is wrongly seen open only if ``C - D`` reaches 2^48 - 2^31 while its
 opened bit is still set. The scrubber clears it at its next visit. Any slot
-without a trade, a pull or a pattern read scrubs one set, and the
-specification's rates leave at least two thirds of the slots so, less a
-burst of the 64 messages that the message FIFOs hold. A pass over 2,048 sets
+without an accepted add, cancel, partial cancel, replace or execute and
+without a read of table 10 or 11 scrubs one set, and the specification's
+rates leave at least two thirds of the slots so, less a burst of the 64
+messages that the message FIFOs hold. A pass over 2,048 sets
 therefore ends within 4,096 slots, in which ``C`` moves at most 2^42, far
 below 2^48.
+
+Each control pipeline keeps its own copy of the clock, and the copies are
+equal because they take the same steps. The symbol generations are kept
+once, in the top, and advanced in stage 5 for both tables.
 
 Generations are 4 bits. A symbol resynchronization waits until the scrubber
 has finished a pass that started after the previous one, so an episode of
@@ -211,15 +374,21 @@ an old generation is cleared before its generation can come round again.
 Scrubber, sweep and resynchronization wait
 ------------------------------------------
 
-The scrubber takes the sets in turn. Its visit is an access like any other,
-through the same forwarding, and clears only episodes that are not open, so
-it changes no outcome.
+The scrubber takes the sets in turn and visits the same set of both tables
+in one slot. Its visit is an access like any other, through the same
+forwarding. It clears every episode that is not open in every way, whether
+or not the way is free, so a way kept busy by one open episode never keeps
+the stale times of its other one. It changes no outcome. Since every idle
+slot scrubs, a pass ends within ``PAT_SETS`` idle slots after it starts.
+Slots that carry an add which is not a drive, or an event of a suspect
+symbol, may scrub as well.
 
-After a core reset the sweep writes zero to every control word, one set a
+After a core reset the sweep writes zero to every control word of both
+tables, one set a
 cycle (2,048 cycles at full size, 64 reduced), and ``init_done_o`` rises
 after it. A zero control word has every episode closed. The totals and fired
 RAMs are not swept. An episode's totals and fired bits are written by the
-trade that opens it before anything reads them, and a read of a closed
+event that opens it before anything reads them, and a read of a closed
 episode answers zero. Slots are not classified as accesses during the sweep,
 and a pattern read then answers zero.
 
@@ -243,42 +412,56 @@ slot before
 a scrubber visit and an event on one set           as if the visit had run in its own slot, and
                                                    it changes no outcome
 a symbol resynchronization and an event behind it  the event sees the symbol's episodes closed
+                                                   in both tables
+an execute that is a trade and an exit, or a       both tables are updated in the same slot, each
+replace that is a pull and a drive                 as if the other did not exist
 =================================================  ==================================================
 
 Latency and synthesis
 ---------------------
 
-The tracker's internal latency is 15 cycles. The unit is synthesized alone
-at full size at the slow corner by ``make synth-vq_pattern``, with the
-figures below.
+The tracker's internal latency is 15 cycles with both tables, the same as
+``PDIR_LATENCY + SKETCH_LATENCY``, so the alert engine needs no delay. The
+momentum test takes stages 11 to 13 beside the spoof test, and the merge of
+the two results adds no stage. The unit is synthesized alone at full size at
+the slow corner by ``make synth-vq_pattern``, with the figures below.
 
 =================================  ====================================
 Figure                             Full size, slow corner
 =================================  ====================================
-cells                              121,224
-registers                          21,884
-area                               269,843 um2, of which 251,339 um2 in
-                                   1,096 register-file macros
-worst slack at 1,739 ps            56.9 ps, register to register
-slack by synthesis's estimate of   15 ps
+cells                              225,528
+registers                          36,575
+area                               564,692 um2, of which 531,114 um2 in
+                                   2,316 register-file macros
+worst slack at 1,739 ps            98.4 ps, register to register
+slack by synthesis's estimate of   -35 ps
 the layout
 =================================  ====================================
 
-The latest path runs from the set compare with the write stage in stage 6
-to the copy of the control word that the next slot sees. Two paths were
-changed after synthesis showed them. The final adds of the spoof margin are
-written with a prefix network (``half_add``), because synthesis built them
-as ripple chains that missed the period by 0.7 ps. The epoch strobe, the
-load strobe and the pending configuration are registered before they select
-the slot's configuration, because in the whole ``vq_top`` the book's epoch
-output reached every configuration bit through an unbuffered fan-out and
-missed by 156.4 ps. The selection therefore belongs to stage 1, and its
-outcome is unchanged.
+The latest register-to-register path runs from the spoof settings through
+the carry-save reduction of the margin in stage 11. The estimate of the
+layout misses the period on two 31-bit subtracts that synthesis builds as
+ripple chains: ``D - C`` less the next clock step where a copy of a control
+word moves on in stage 6, and ``D - C`` of the word read in stage 5. Both
+paths are the same in the two tables.
+
+Three paths were changed after synthesis showed them. The final adds of the
+spoof margin have their carries from a prefix network (``vq_prefix_adder``),
+because synthesis built them as ripple chains that missed the period by
+0.7 ps. The epoch strobe, the load strobe and the pending configuration are
+registered before they select the slot's configuration, because in the
+whole ``vq_top`` the book's epoch output reached every configuration bit
+through an unbuffered fan-out and missed by 156.4 ps. The selection
+therefore belongs to stage 1, and its outcome is unchanged. The copies of a
+control word in flight take the write stage's word already moved on to the
+next clock, and the set compare selects after the subtracts. With the
+compare ahead of them, its fan-out and a subtract made the longest path of
+the tracker with both tables (56.1 ps).
 
 The reduced build of the unit alone was laid out by ``make pnr
-PNR_TOP=vq_pattern`` on the present RTL, with the layout configuration and
-constraints of the synthesis chapter and a port clock latency for each
-corner.
+PNR_TOP=vq_pattern`` on the RTL before the momentum table was added, with the
+layout configuration and constraints of the synthesis chapter and a port
+clock latency for each corner. The layout has not been run with both tables.
 
 ==============================  ==========================================
 Figure                          Reduced size, routed
@@ -295,15 +478,23 @@ routed netlist against the RTL  equivalent
 Assertions
 ----------
 
-===============================  ==============================================================
-Assertion                        Checks
-===============================  ==============================================================
-``a_pattern_result_aligned``     ``result_o`` carries the kind, port and index of the slot 15
-                                 cycles before
-``a_pairs_one_pair_per_set``     no two held ways of a set have the same pair after an update
-``a_pairs_one_own``              at most one own way is found
-``a_pairs_closed_counted``       a pull is never counted on a closed episode
-``a_totals_read_closed``         a read of a closed episode returns zero
-``a_pairs_req_in_init``          no access and no write while the sweep runs
-``a_pattern_outputs_known``      outputs are never unknown outside reset
-===============================  ==============================================================
+The assertions of ``vq_pattern_pairs`` hold in both instances.
+
+================================  =============================================================
+Assertion                         Checks
+================================  =============================================================
+``a_pattern_result_aligned``      ``result_o`` carries the kind, port and index of the slot 15
+                                  cycles before
+``a_pattern_one_kind``            one event raises classes of one kind at most
+``a_pattern_idle_unscrubbed``     every idle slot after the sweep scrubs
+``a_pattern_scrub_bound``         a scrubber pass ends within ``PAT_SETS`` idle slots
+``a_pairs_one_pair_per_set``      no two held ways of a set have the same pair after an update
+``a_pairs_one_own``               at most one own way is found
+``a_pairs_closed_counted``        a counted event is never passed on for a closed episode
+``a_totals_read_closed``          a read of a closed spoofing episode returns zero
+``a_momentum_read_closed``        a read of a closed momentum episode returns zero
+``a_momentum_counted_closed``     an exit is never counted on a closed episode
+``a_momentum_raised_on_exit``     momentum is raised only by an exit on an open episode
+``a_pairs_req_in_init``           no access and no write while the sweep runs
+``a_pattern_outputs_known``       outputs are never unknown outside reset
+================================  =============================================================
