@@ -112,13 +112,19 @@ def candidate_lines(units, changed=None):
         for path in unit_files(unit):
             with open(os.path.join(ROOT, path)) as handle:
                 checker = False
+                depth = 0
                 for number, text in enumerate(handle, start=1):
-                    # code for simulation alone is a checker, not design
+                    # code for simulation alone is a checker, not design,
+                    # and so is every line of an assertion or cover macro
                     if re.match(r"\s*`ifndef\s+SYNTHESIS", text):
                         checker = True
                     elif checker and re.match(r"\s*`(endif|else)", text):
                         checker = False
-                    if checker or SKIP.match(text) or "VQ_ASSERT" in text or "VQ_COVER" in text or "rst_n" in text:
+                    opened = depth > 0 or re.search(r"`VQ_(ASSERT|COVER)", text)
+                    if opened:
+                        code = text.split("//")[0]
+                        depth = max(depth + code.count("(") - code.count(")"), 0)
+                    if checker or opened or SKIP.match(text) or "VQ_ASSERT" in text or "VQ_COVER" in text or "rst_n" in text:
                         continue
                     if changed is not None and number not in changed.get(path, ()):
                         continue
