@@ -42,9 +42,9 @@ UNIT_TESTS = {
 PREFIX_TESTS = {
     "rtl/window/vq_pdir.sv": "test-pdir",
     "rtl/sketch/vq_heavy": "test-heavy",
-    # the shared adders, through the window bank that sums with both
-    "rtl/lib/vq_prefix_adder.sv": "test-window",
-    "rtl/lib/vq_carry_save.sv": "test-window",
+    # the shared adders against plain sums
+    "rtl/lib/vq_prefix_adder.sv": "test-lib",
+    "rtl/lib/vq_carry_save.sv": "test-lib",
 }
 # library files that a draw may take, each with the test of PREFIX_TESTS
 LIB_FILES = [path for path in PREFIX_TESTS if path.startswith("rtl/lib/")]

@@ -1,0 +1,9 @@
+UNIT_TESTS += test-lib
+
+LIB_F := dv/unit/lib/lib.f
+
+# the shared adder and reducer against plain sums, random and at the carry
+# chains' corners
+.PHONY: test-lib
+test-lib:
+	$(call sim_run,$(LIB_F),tb_lib,$(SEED))
