@@ -307,3 +307,86 @@ Assertion                        Checks
 ``a_pairs_req_in_init``          no access and no write while the sweep runs
 ``a_pattern_outputs_known``      outputs are never unknown outside reset
 ===============================  ==============================================================
+
+Verification
+------------
+
+The unit testbench (``dv/unit/pattern``) and the bounded proof
+(``dv/formal/pattern``) share one checker, ``vq_pattern_check``. It holds a
+reference written from the interface specification, section Spoofing and
+layering, that applies one slot at a time to a table with exact 64-bit
+times, and compares the tracker with it at its outputs and at every write of
+its three RAMs.
+
+=====================  ==================================================================
+Assertion              Checks
+=====================  ==================================================================
+``a_result``           ``result_o`` equals the reference's result of the slot ``ALIGN``
+                       cycles before
+``a_resp``             each pattern table response equals the reference's, in order
+``a_resp_due``         each response comes within ``ALIGN`` cycles of its read
+``a_eviction``         eviction pulses match the reference's evictions, at most ``ALIGN``
+                       cycles late
+``a_control``          every control word written in stage 8 against the reference's set
+                       after the writing slot: an episode open in the reference is stored
+                       with its tag, ``g``, ``S``, ``L - S`` and ``D`` exactly, and one
+                       closed in the reference reads closed by its opened bit, generation
+                       or deadline
+``a_totals``           the totals written in stage 11 of an episode open in the reference
+``a_fired``            the fired bits written in stage 15 of an episode open in the
+                       reference
+=====================  ==================================================================
+
+The write checks find a fault in the update or the forwarding at the slot
+that makes it, before it can be hidden by a later event or reach a result.
+They reach the RAM ports through hierarchical references, so the tracker
+needs no ports for verification.
+
+``make test-pattern`` runs the testbench eight times, with the checker's
+assertions on.
+
+=================================  ==========================================================
+Run                                Content
+=================================  ==========================================================
+directed, seed 1                   trade and pull in both orders, two to four pairs of one
+                                   set back to back and interleaved, evictions by deadline
+                                   and on a tie, expiry at the slot's own step, reads right
+                                   after an event, restarts, requotes, epochs and loads,
+                                   suspect, quarantined and resynchronized symbols,
+                                   generation wrap, stream-time jumps, enables, saturation
+                                   and layer distances, each also against hand-worked counts
+random, seeds 2 and 3              60,000 slots over three sets, then 15,000 over two
+random, seed 4                     the same with two sets throughout
+reset, seed 5                      a core reset in mid-traffic and an event in the first
+                                   slot after the sweep
+reset, seeds 6, 7 and 11           the same with the tracker's registers starting random
+=================================  ==========================================================
+
+The proof (``make formal-pattern``) runs on two sets of four ways over four
+participants and four symbols. Prices lie around fixed best prices,
+quantities are 1 to 7, stream time steps by 0, 1, 3 or 2^30 + 1 ns at a
+message, the window is 3 or 6 ns at every slot, and the merge leaves an
+empty slot behind every replace. At most three messages or resyncs follow
+the sweep, and reads may come in any slot. The first slot after the sweep
+arrives in cycle 3.
+
+======  =====  =============================================================  ============  ======
+Task    Depth  Checked                                                        Time          Result
+======  =====  =============================================================  ============  ======
+prove   20     results of the first two slots after the sweep, reads and      4 min 9 s     pass
+               evictions up to the slot after them
+write   15     control words written by the first four slots after the        7 min 26 s    pass
+               sweep, totals written by the first
+cover   22     five back-to-back messages into one set, an eviction, a        2 min 22 s    pass
+               spoof, an open read
+======  =====  =============================================================  ============  ======
+
+The times were taken with the three tasks running side by side on a shared
+machine, so ``make formal-pattern`` takes about 7.5 minutes. The proof is
+bounded and says nothing about longer traces. Each further slot makes the
+write task about fifteen times harder: the check of the fifth slot after the
+sweep did not finish within four minutes, with every stream-time step and
+window allowed or with steps of 0 and 1 ns and the shorter window alone. Five
+back-to-back events into one set, which take in every forwarding distance
+and a read of a word written by an event, are therefore reached by the cover
+task and checked in simulation, not by the proof.

@@ -1,18 +1,21 @@
 FORMAL_TESTS += formal-pattern
 
-# Bounded proof that the pipelined pair table gives the outcomes of one event
+# Bounded proofs that the pipelined pair table gives the outcomes of one event
 # at a time, on two sets of four ways over four participants and four
-# symbols: 20 cycles from reset with at most three messages or resyncs after
-# the sweep and reads in any slot, so the results of the first two events
-# and the reads up to the slot after them are checked. The cover task allows
-# five events and shows an eviction, both classes and back-to-back events of
-# one set. SymbiYosys runs from the repository root, where the file paths
-# start.
-PATTERN_SBY_TASKS := prove cover
+# symbols, with at most three messages or resyncs after the sweep and reads
+# in any slot. The first slot after the sweep arrives in cycle 3. The prove
+# task runs 20 cycles and checks the results of the first two slots after the
+# sweep and the reads up to the slot after them. The write task runs 15
+# cycles and checks the control words written by the first four slots after
+# the sweep and the totals written by the first. The cover task allows five
+# events and shows five back-to-back events into one set, an eviction, both
+# classes and an open read. SymbiYosys runs from the repository root, where
+# the file paths start.
+PATTERN_SBY_TASKS := prove write cover
 
 .PHONY: formal-pattern $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS))
 formal-pattern:
-	@$(MAKE) --no-print-directory -j2 $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS))
+	@$(MAKE) --no-print-directory -j3 $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS))
 
 $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS)): formal-pattern-%:
 	@mkdir -p $(BUILD)/formal

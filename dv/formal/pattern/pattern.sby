@@ -1,21 +1,28 @@
 [tasks]
 prove
+write
 cover
 
 [options]
 prove: mode bmc
 prove: depth 20
+write: mode bmc
+write: depth 15
 cover: mode cover
 cover: depth 22
 
 [engines]
 prove: abc bmc3
+write: abc bmc3
 cover: smtbmc yices
 
 [script]
-prove: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=3 --top vq_pattern_formal
-cover: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=5 --top vq_pattern_formal
+prove: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref_pkg.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=3 --top vq_pattern_formal
+write: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref_pkg.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=3 --top vq_pattern_formal
+cover: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern.sv vq_pattern_ref_pkg.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=5 --top vq_pattern_formal
 prep -top vq_pattern_formal
+prove: chformal -assert -remove c:u_check.a_control c:u_check.a_totals c:u_check.a_fired
+write: chformal -assert -remove c:u_check.a_result c:u_check.a_resp c:u_check.a_resp_due c:u_check.a_eviction
 memory_map
 opt
 
@@ -28,6 +35,7 @@ vq_pattern_pkg.sv rtl/pattern/vq_pattern_pkg.sv
 vq_pattern_pairs.sv rtl/pattern/vq_pattern_pairs.sv
 vq_pattern_totals.sv rtl/pattern/vq_pattern_totals.sv
 vq_pattern.sv rtl/pattern/vq_pattern.sv
+vq_pattern_ref_pkg.sv dv/formal/pattern/vq_pattern_ref_pkg.sv
 vq_pattern_ref.sv dv/formal/pattern/vq_pattern_ref.sv
 vq_pattern_check.sv dv/formal/pattern/vq_pattern_check.sv
 vq_pattern_formal.sv dv/formal/pattern/vq_pattern_formal.sv

@@ -1,8 +1,11 @@
 module vq_pattern_check
-  import vq_pkg::*, vq_cfg_pkg::*;
+  import vq_pkg::*, vq_cfg_pkg::*, vq_pattern_pkg::*, vq_pattern_ref_pkg::*;
 #(
-    parameter int unsigned ALIGN   = PDIR_LATENCY + SKETCH_LATENCY,
-    parameter int unsigned CLOCK_W = 64
+    parameter int unsigned ALIGN = PDIR_LATENCY + SKETCH_LATENCY,
+    // stages of the RAM writes, counted from the slot's arrival
+    parameter int unsigned CONTROL_STAGE = 8,
+    parameter int unsigned TOTALS_STAGE = 11,
+    parameter int unsigned FIRED_STAGE = 15
 ) (
     input logic           clk_i,
     input logic           rst_ni,
@@ -12,6 +15,17 @@ module vq_pattern_check
     input vq_pat_result_t result_i,
     input vq_tbl_resp_t   tbl_resp_i,
     input logic           eviction_i,
+
+    // RAM write ports of the pair table
+    input logic                            control_we_i,
+    input logic        [    PAT_SET_W-1:0] control_addr_i,
+    input pat_set_t                        control_data_i,
+    input logic                            totals_we_i,
+    input logic        [PAT_EPISODE_W-1:0] totals_addr_i,
+    input pat_totals_t                     totals_data_i,
+    input logic                            fired_we_i,
+    input logic        [PAT_EPISODE_W-1:0] fired_addr_i,
+    input logic        [              1:0] fired_data_i,
 
     output logic [31:0] ref_evictions_o,
     output logic [31:0] dut_evictions_o,
@@ -33,9 +47,9 @@ module vq_pattern_check
   logic           trade;
   logic           withdrawn;
 
-  vq_pattern_ref #(
-      .CLOCK_W(CLOCK_W)
-  ) u_ref (
+  ref_state_t     state;
+
+  vq_pattern_ref u_ref (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .cfg_pending_i(cfg_pending_i),
@@ -45,7 +59,8 @@ module vq_pattern_check
       .tbl_resp_o   (expected_resp),
       .eviction_o   (eviction),
       .trade_o      (trade),
-      .withdrawn_o  (withdrawn)
+      .withdrawn_o  (withdrawn),
+      .state_o      (state)
   );
 
   // expected results, delayed to the cycle the tracker gives them
@@ -66,11 +81,11 @@ module vq_pattern_check
   end
 
   // expected table responses in order, each due within ALIGN cycles
-  logic [TBL_DATA_W-1:0] resp_data_q [DEPTH];
-  logic [          31:0] resp_time_q [DEPTH];
+  logic [TBL_DATA_W-1:0] resp_data_q[DEPTH];
+  logic [          31:0] resp_time_q[DEPTH];
   logic [     PTR_W-1:0] head_q;
   logic [     PTR_W-1:0] tail_q;
-  logic [     PTR_W:0]   count_q;
+  logic [       PTR_W:0] count_q;
   logic [          31:0] cycle_q;
   logic                  pop;
 
@@ -177,11 +192,109 @@ module vq_pattern_check
 
   assign eviction_ok = (unmatched_q >= 0) && (unmatched_q <= $signed({1'b0, recent}));
 
+  // states after the slots before, to meet each RAM write of their slot
+  localparam int unsigned HISTORY = FIRED_STAGE - 1;
+
+  ref_state_t history_q[HISTORY];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < HISTORY; i++) history_q[i] <= '0;
+    end else begin
+      history_q[0] <= state;
+      for (int i = 1; i < HISTORY; i++) history_q[i] <= history_q[i-1];
+    end
+  end
+
+  // An episode that the reference holds open is written exactly. One that it
+  // holds closed must read closed by the stored fields, so the scrubber may
+  // leave it or clear it.
+  function automatic logic control_matches(input pat_set_t word, input ref_set_t expected,
+                                           input ref_generations_t generation,
+                                           input ref_time_t now);
+    logic                       ok;
+    ref_episode_t               want;
+    pat_episode_t               got;
+    logic         [CLOCK_W-1:0] remaining;
+    ok = 1'b1;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      for (int e = 0; e < 2; e++) begin
+        want = expected[w].episode[e];
+        got = word[w].episode[e];
+        remaining = got.deadline - CLOCK_W'(now);
+        if (episode_open(want, now)) begin
+          ok &= got.opened && (got.gen == want.generation) &&
+              (word[w].participant == PARTICIPANT_W'(expected[w].participant)) &&
+              (word[w].symbol == SYMBOL_W'(expected[w].symbol)) &&
+              (got.start == CLOCK_W'(want.start)) &&
+              (got.last == OFFSET_W'(want.last - want.start)) &&
+              (got.deadline == CLOCK_W'(want.deadline));
+        end else begin
+          ok &= !got.opened || (got.gen != generation[word[w].symbol]) ||
+              (remaining[CLOCK_W-1:SPAN_W] != '0);
+        end
+      end
+    end
+    return ok;
+  endfunction
+
+  // episodes are addressed by set, way and trade side
+  function automatic ref_episode_t episode_at(input ref_state_t after,
+                                              input logic [PAT_EPISODE_W-1:0] address);
+    return after.spoof[address[PAT_EPISODE_W-1-:PAT_SET_W]][address[PAT_WAY_W:1]].episode[address[0]];
+  endfunction
+
+  ref_state_t   control_after;
+  ref_state_t   totals_after;
+  ref_state_t   fired_after;
+  ref_episode_t totals_want;
+  ref_episode_t fired_want;
+  pat_totals_t  totals_expected;
+  logic         control_ok;
+  logic         totals_ok;
+  logic         fired_ok;
+
+  assign control_after = history_q[CONTROL_STAGE-2];
+  assign totals_after = history_q[TOTALS_STAGE-2];
+  assign fired_after = history_q[FIRED_STAGE-2];
+  assign totals_want = episode_at(totals_after, totals_addr_i);
+  assign fired_want = episode_at(fired_after, fired_addr_i);
+
+  always_comb begin
+    totals_expected.traded = totals_want.traded;
+    totals_expected.pulled = totals_want.pulled;
+    totals_expected.orders = totals_want.orders;
+    totals_expected.level_map = totals_want.level_map;
+  end
+
+  assign control_ok = !control_we_i || control_matches(
+      control_data_i,
+      control_after.spoof[control_addr_i],
+      control_after.generation,
+      control_after.now
+  );
+  assign totals_ok = !totals_we_i || !episode_open(
+      totals_want, totals_after.now
+  ) || (totals_data_i == totals_expected);
+  assign fired_ok = !fired_we_i || !episode_open(
+      fired_want, fired_after.now
+  ) || (fired_data_i == fired_want.fired);
+
 `ifdef FORMAL
-  a_result : assert property (@(posedge clk_i) !rst_ni || result_ok);
-  a_resp : assert property (@(posedge clk_i) !rst_ni || resp_ok);
-  a_resp_due : assert property (@(posedge clk_i) !rst_ni || resp_due_ok);
-  a_eviction : assert property (@(posedge clk_i) !rst_ni || eviction_ok);
+  a_result :
+  assert property (@(posedge clk_i) !rst_ni || result_ok);
+  a_resp :
+  assert property (@(posedge clk_i) !rst_ni || resp_ok);
+  a_resp_due :
+  assert property (@(posedge clk_i) !rst_ni || resp_due_ok);
+  a_eviction :
+  assert property (@(posedge clk_i) !rst_ni || eviction_ok);
+  a_control :
+  assert property (@(posedge clk_i) !rst_ni || control_ok);
+  a_totals :
+  assert property (@(posedge clk_i) !rst_ni || totals_ok);
+  a_fired :
+  assert property (@(posedge clk_i) !rst_ni || fired_ok);
 `else
   int unsigned failures = 0;
   vq_pat_result_t want;
@@ -225,6 +338,30 @@ module vq_pattern_check
     failures++;
     $error("%m: %0d eviction pulses, expected %0d to %0d", $sampled(dut_evictions_q),
            $sampled(aligned_evictions_q), $sampled(ref_evictions_q));
+  end
+
+  a_control :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) control_ok)
+  else begin
+    failures++;
+    $error("%m: control word of set %0d differs from the reference at clock %0d",
+           $sampled(control_addr_i), $sampled(control_after.now));
+  end
+
+  a_totals :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) totals_ok)
+  else begin
+    failures++;
+    $error("%m: totals of episode %0d written %h, expected %h", $sampled(totals_addr_i),
+           $sampled(totals_data_i), $sampled(totals_expected));
+  end
+
+  a_fired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fired_ok)
+  else begin
+    failures++;
+    $error("%m: fired bits of episode %0d written %b, expected %b", $sampled(fired_addr_i),
+           $sampled(fired_data_i), $sampled(fired_want.fired));
   end
 `endif
 

@@ -1,7 +1,7 @@
 module vq_pattern_formal
   import vq_pkg::*, vq_cfg_pkg::*;
 #(
-    parameter int unsigned ALIGN = PDIR_LATENCY + SKETCH_LATENCY,
+    parameter int unsigned ALIGN  = PDIR_LATENCY + SKETCH_LATENCY,
     // messages and resyncs after the sweep; reads are not counted
     parameter int unsigned EVENTS = 6
 ) (
@@ -61,15 +61,15 @@ module vq_pattern_formal
 
   // legal slots only, with empty slots during the sweep, an empty slot
   // behind every replace and stream time that only messages raise
-  logic           init_done;
-  logic           resync_ready;
-  logic           replace_q;
-  logic [   63:0] stream_q;
-  logic [   63:0] stream;
-  logic [   31:0] base;
-  vq_slot_t       slot_in;
-  vq_slot_t       replace_slot_q;
-  logic           message;
+  logic            init_done;
+  logic            resync_ready;
+  logic            replace_q;
+  logic     [63:0] stream_q;
+  logic     [63:0] stream;
+  logic     [31:0] base;
+  vq_slot_t        slot_in;
+  vq_slot_t        replace_slot_q;
+  logic            message;
 
   assign message = init_done && !replace_q && (kind_i == 2'd1);
   assign base = side_i ? BEST_ASK : BEST_BID;
@@ -161,11 +161,8 @@ module vq_pattern_formal
   logic [31:0] open_reads;
   logic [31:0] pending_reads;
 
-  // stream time grows by at most 2^30 + 1 a slot, so 40 bits of tracker
-  // clock hold any trace of the proof's depth
   vq_pattern_check #(
-      .ALIGN  (ALIGN),
-      .CLOCK_W(40)
+      .ALIGN(ALIGN)
   ) u_check (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -175,6 +172,15 @@ module vq_pattern_formal
       .result_i       (result),
       .tbl_resp_i     (tbl_resp),
       .eviction_i     (eviction),
+      .control_we_i   (u_dut.u_pairs.u_ram.we_i),
+      .control_addr_i (u_dut.u_pairs.u_ram.waddr_i),
+      .control_data_i (u_dut.u_pairs.u_ram.wdata_i),
+      .totals_we_i    (u_dut.u_totals.u_totals.we_i),
+      .totals_addr_i  (u_dut.u_totals.u_totals.waddr_i),
+      .totals_data_i  (u_dut.u_totals.u_totals.wdata_i),
+      .fired_we_i     (u_dut.u_totals.u_fired.we_i),
+      .fired_addr_i   (u_dut.u_totals.u_fired.waddr_i),
+      .fired_data_i   (u_dut.u_totals.u_fired.wdata_i),
       .ref_evictions_o(ref_evictions),
       .dut_evictions_o(dut_evictions),
       .trades_o       (trades),
@@ -198,10 +204,14 @@ module vq_pattern_formal
 
   // the validator passes known types with a quantity, a resync waits for
   // the scrubber, and the slots that change state are limited to EVENTS
-  am_type : assume property (@(posedge clk_i) type_i >= 3'd1 && type_i <= 3'd6);
-  am_qty : assume property (@(posedge clk_i) qty_i != 3'd0 && rest_i != 3'd0);
-  am_resync : assume property (@(posedge clk_i) !rst_n || kind_i != 2'd3 || resync_ready);
-  am_budget : assume property (@(posedge clk_i) !rst_n || !kind_i[0] || 32'(sent_q) < EVENTS);
+  am_type :
+  assume property (@(posedge clk_i) type_i >= 3'd1 && type_i <= 3'd6);
+  am_qty :
+  assume property (@(posedge clk_i) qty_i != 3'd0 && rest_i != 3'd0);
+  am_resync :
+  assume property (@(posedge clk_i) !rst_n || kind_i != 2'd3 || resync_ready);
+  am_budget :
+  assume property (@(posedge clk_i) !rst_n || !kind_i[0] || 32'(sent_q) < EVENTS);
 
   // what the depth reaches
   logic [31:0] pair_product;
@@ -212,21 +222,38 @@ module vq_pattern_formal
   assign pair_product = {16'(participant_i), 16'(symbol_i)} * 32'hCC9E_2D51;
   assign pair_set = pair_product[31];
 
+  logic [2:0] run_q;
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       last_message_q <= 1'b0;
       last_set_q <= 1'b0;
+      run_q <= '0;
     end else begin
       last_message_q <= message && !rejected_i;
       last_set_q <= pair_set;
+      if (!message || rejected_i) begin
+        run_q <= '0;
+      end else if (last_message_q && pair_set == last_set_q && run_q != '1) begin
+        run_q <= run_q + 3'd1;
+      end else begin
+        run_q <= 3'd1;
+      end
     end
   end
 
-  cv_same_set : cover property (@(posedge clk_i) rst_n && message && !rejected_i && last_message_q &&
+  cv_same_set :
+  cover property (@(posedge clk_i) rst_n && message && !rejected_i && last_message_q &&
                                                   pair_set == last_set_q);
-  cv_eviction : cover property (@(posedge clk_i) rst_n && dut_evictions != 32'd0);
-  cv_spoof : cover property (@(posedge clk_i) rst_n && result.raised[0]);
-  cv_layer : cover property (@(posedge clk_i) rst_n && result.raised[1]);
-  cv_open_read : cover property (@(posedge clk_i) rst_n && tbl_resp.valid && tbl_resp.data[0]);
+  cv_five_same_set :
+  cover property (@(posedge clk_i) rst_n && run_q == 3'd5);
+  cv_eviction :
+  cover property (@(posedge clk_i) rst_n && dut_evictions != 32'd0);
+  cv_spoof :
+  cover property (@(posedge clk_i) rst_n && result.raised[0]);
+  cv_layer :
+  cover property (@(posedge clk_i) rst_n && result.raised[1]);
+  cv_open_read :
+  cover property (@(posedge clk_i) rst_n && tbl_resp.valid && tbl_resp.data[0]);
 
 endmodule

@@ -1,8 +1,6 @@
 module vq_pattern_ref
-  import vq_pkg::*, vq_cfg_pkg::*;
-#(
-    parameter int unsigned CLOCK_W = 64
-) (
+  import vq_pkg::*, vq_cfg_pkg::*, vq_pattern_ref_pkg::*;
+(
     input  logic           clk_i,
     input  logic           rst_ni,
     input  vq_cfg_t        cfg_pending_i,
@@ -12,37 +10,12 @@ module vq_pattern_ref
     output vq_tbl_resp_t   tbl_resp_o,
     output logic           eviction_o,
     output logic           trade_o,
-    output logic           withdrawn_o
+    output logic           withdrawn_o,
+    output ref_state_t     state_o
 );
 
+  localparam int unsigned CLOCK_W = REF_CLOCK_W;
   localparam logic [CLOCK_W-1:0] STEP_LIMIT = CLOCK_W'(64'd1 << 30);
-
-  // episodes are kept with exact times, and a closed episode is cleared
-  // outright, so no generation or clock ever wraps in the reference
-  typedef struct packed {
-    logic               opened;
-    logic [CLOCK_W-1:0] start;
-    logic [CLOCK_W-1:0] last;
-    logic [CLOCK_W-1:0] deadline;
-    logic [GEN_W-1:0]   generation;
-    logic [QTY_W-1:0]   traded;
-    logic [QTY_W-1:0]   pulled;
-    logic [15:0]        orders;
-    logic [31:0]        level_map;
-    logic [1:0]         fired;
-  } episode_t;
-
-  typedef struct packed {
-    logic [15:0]   participant;
-    logic [15:0]   symbol;
-    episode_t [1:0] episode;
-  } way_t;
-
-  typedef way_t [PAT_WAYS-1:0] set_t;
-
-  function automatic logic episode_open(input episode_t e, input logic [CLOCK_W-1:0] now);
-    return e.opened && (now <= e.deadline);
-  endfunction
 
   function automatic logic [PAT_SET_W-1:0] set_of(input logic [15:0] participant,
                                                   input logic [15:0] symbol);
@@ -58,7 +31,8 @@ module vq_pattern_ref
     return count;
   endfunction
 
-  function automatic logic [QTY_W-1:0] add_sat(input logic [QTY_W-1:0] a, input logic [QTY_W-1:0] b);
+  function automatic logic [QTY_W-1:0] add_sat(input logic [QTY_W-1:0] a,
+                                               input logic [QTY_W-1:0] b);
     logic [QTY_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
     return sum[QTY_W] ? '1 : sum[QTY_W-1:0];
@@ -103,9 +77,9 @@ module vq_pattern_ref
   end
 
   // tracker clock
-  logic [TIME_W-1:0]  stream_q;
+  logic [ TIME_W-1:0] stream_q;
   logic [CLOCK_W-1:0] clock_q;
-  logic [TIME_W-1:0]  stream_step;
+  logic [ TIME_W-1:0] stream_step;
   logic [CLOCK_W-1:0] now;
 
   assign stream_step = slot_i.stream_time - stream_q;
@@ -141,36 +115,36 @@ module vq_pattern_ref
                   (slot_i.cmd.index < SYMBOLS);
 
   // pair table and symbol generations
-  set_t             table_q      [PAT_SETS];
-  logic [GEN_W-1:0] generation_q [ SYMBOLS];
+  ref_set_t                 table_q     [PAT_SETS];
+  logic     [    GEN_W-1:0] generation_q[ SYMBOLS];
 
-  logic [PAT_SET_W-1:0] set_index;
-  set_t                 set_read;
-  set_t                 set_next;
-  logic                 set_write;
+  logic     [PAT_SET_W-1:0] set_index;
+  ref_set_t                 set_read;
+  ref_set_t                 set_next;
+  logic                     set_write;
 
   assign set_index = set_of(slot_i.msg.participant, slot_i.msg.symbol);
   assign set_read  = table_q[set_index];
 
   // one event at a time
   always_comb begin
-    logic     [PAT_WAYS-1:0] held;
-    logic     [PAT_WAYS-1:0] busy;
-    logic     [ CLOCK_W-1:0] way_deadline [PAT_WAYS];
-    logic                    found;
-    logic                    any_free;
-    int unsigned             way;
-    logic                    trade_side;
-    episode_t                e;
-    logic                    best_valid;
-    logic     [ PRICE_W-1:0] best;
-    logic                    old_within;
-    logic                    new_within;
-    logic     [   QTY_W-1:0] withdrawn;
-    logic     [        47:0] pulled_scaled;
-    logic     [        47:0] traded_scaled;
-    logic     [         1:0] pass;
-    logic     [PRICE_W+1:0] reach;
+    logic         [PAT_WAYS-1:0] held;
+    logic         [PAT_WAYS-1:0] busy;
+    logic         [ CLOCK_W-1:0] way_deadline  [PAT_WAYS];
+    logic                        found;
+    logic                        any_free;
+    int unsigned                 way;
+    logic                        trade_side;
+    ref_episode_t                e;
+    logic                        best_valid;
+    logic         [ PRICE_W-1:0] best;
+    logic                        old_within;
+    logic                        new_within;
+    logic         [   QTY_W-1:0] withdrawn;
+    logic         [        47:0] pulled_scaled;
+    logic         [        47:0] traded_scaled;
+    logic         [         1:0] pass;
+    logic         [ PRICE_W+1:0] reach;
 
     set_next = set_read;
     set_write = 1'b0;
@@ -182,24 +156,26 @@ module vq_pattern_ref
     result_o.index = slot_i.index;
 
     for (int w = 0; w < PAT_WAYS; w++) begin
-      busy[w] = episode_open(set_read[w].episode[0], now) || episode_open(set_read[w].episode[1], now);
+      busy[w] = episode_open(set_read[w].episode[0], now) ||
+          episode_open(set_read[w].episode[1], now);
       held[w] = busy[w] && (set_read[w].participant == slot_i.msg.participant) &&
                 (set_read[w].symbol == slot_i.msg.symbol);
       way_deadline[w] = '0;
       for (int side = 0; side < 2; side++) begin
-        if (episode_open(set_read[w].episode[side], now) &&
-            (set_read[w].episode[side].deadline > way_deadline[w])) begin
+        if (episode_open(
+                set_read[w].episode[side], now
+            ) && (set_read[w].episode[side].deadline > way_deadline[w])) begin
           way_deadline[w] = set_read[w].episode[side].deadline;
         end
       end
     end
 
     found = 1'b0;
-    way = 0;
+    way   = 0;
     for (int w = PAT_WAYS - 1; w >= 0; w--) begin
       if (held[w]) begin
         found = 1'b1;
-        way = w;
+        way   = w;
       end
     end
 
@@ -264,7 +240,7 @@ module vq_pattern_ref
         withdrawn = '0;
         if (old_within) begin
           case (slot_i.msg.msg_type)
-            MSG_CANCEL: withdrawn = slot_i.ot.qty_before;
+            MSG_CANCEL:  withdrawn = slot_i.ot.qty_before;
             MSG_PARTIAL: withdrawn = slot_i.msg.qty;
             default: begin
               if (!new_within) begin
@@ -285,8 +261,7 @@ module vq_pattern_ref
           pass[0] = settings.enable[0] && !e.fired[0] && (e.pulled >= settings.spoof_min) &&
                     (pulled_scaled > traded_scaled);
           pass[1] = settings.enable[1] && !e.fired[1] &&
-                    (bits_set(e.level_map) >= settings.layer_levels) &&
-                    (e.pulled >= settings.layer_min);
+              (bits_set(e.level_map) >= settings.layer_levels) && (e.pulled >= settings.layer_min);
           e.fired = e.fired | pass;
           set_next[way].episode[trade_side] = e;
           set_write = 1'b1;
@@ -307,10 +282,17 @@ module vq_pattern_ref
 
   assign trade_o = trade;
 
+  // state after the slot before, at its clock
+  always_comb begin
+    state_o.now = clock_q;
+    for (int s = 0; s < SYMBOLS; s++) state_o.generation[s] = generation_q[s];
+    for (int s = 0; s < PAT_SETS; s++) state_o.spoof[s] = table_q[s];
+  end
+
   // pattern table read
   always_comb begin
-    episode_t e;
-    way_t     held_way;
+    ref_episode_t e;
+    ref_way_t     held_way;
     tbl_resp_o = '0;
     if (table_read) begin
       tbl_resp_o.valid = 1'b1;

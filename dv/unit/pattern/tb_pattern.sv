@@ -63,6 +63,15 @@ module tb_pattern;
       .result_i       (result),
       .tbl_resp_i     (tbl_resp),
       .eviction_i     (eviction),
+      .control_we_i   (u_dut.u_pairs.u_ram.we_i),
+      .control_addr_i (u_dut.u_pairs.u_ram.waddr_i),
+      .control_data_i (u_dut.u_pairs.u_ram.wdata_i),
+      .totals_we_i    (u_dut.u_totals.u_totals.we_i),
+      .totals_addr_i  (u_dut.u_totals.u_totals.waddr_i),
+      .totals_data_i  (u_dut.u_totals.u_totals.wdata_i),
+      .fired_we_i     (u_dut.u_totals.u_fired.we_i),
+      .fired_addr_i   (u_dut.u_totals.u_fired.waddr_i),
+      .fired_data_i   (u_dut.u_totals.u_fired.wdata_i),
       .ref_evictions_o(ref_evictions),
       .dut_evictions_o(dut_evictions),
       .trades_o       (trades),
@@ -92,21 +101,21 @@ module tb_pattern;
   end
 
   // stimulus state
-  longint unsigned           stream_ns;
-  longint unsigned           advance_ns;
-  logic            [   31:0] next_index;
-  logic                      epoch_next;
-  logic                      suspect_next;
-  logic                      quarantined_next;
-  logic                      bid_valid        [SYMBOLS];
-  logic                      ask_valid        [SYMBOLS];
-  logic            [   31:0] best_bid         [SYMBOLS];
-  logic            [   31:0] best_ask         [SYMBOLS];
-  logic                      resync_waiting;
-  logic                      resync_seen_low;
-  int unsigned               idle_since_resync;
-  int unsigned               errors;
-  bit                        verbose;
+  longint unsigned        stream_ns;
+  longint unsigned        advance_ns;
+  logic            [31:0] next_index;
+  logic                   epoch_next;
+  logic                   suspect_next;
+  logic                   quarantined_next;
+  logic                   bid_valid         [SYMBOLS];
+  logic                   ask_valid         [SYMBOLS];
+  logic            [31:0] best_bid          [SYMBOLS];
+  logic            [31:0] best_ask          [SYMBOLS];
+  logic                   resync_waiting;
+  logic                   resync_seen_low;
+  int unsigned            idle_since_resync;
+  int unsigned            errors;
+  bit                     verbose;
 
   // trace of evictions and raised classes, before the edge updates the reference
   always @(posedge clk) begin
@@ -115,12 +124,13 @@ module tb_pattern;
         $display("%0t reference evicts at slot %0d, clock %0d", $time, slot_in.index,
                  u_check.u_ref.now);
         for (int w = 0; w < PAT_WAYS; w++) begin
-          $display("  way %0d: p %0d s %0d, bid episode %b deadline %0d, ask episode %b deadline %0d",
-                   w, u_check.u_ref.set_read[w].participant, u_check.u_ref.set_read[w].symbol,
-                   u_check.u_ref.set_read[w].episode[0].opened,
-                   u_check.u_ref.set_read[w].episode[0].deadline,
-                   u_check.u_ref.set_read[w].episode[1].opened,
-                   u_check.u_ref.set_read[w].episode[1].deadline);
+          $display(
+              "  way %0d: p %0d s %0d, bid episode %b deadline %0d, ask episode %b deadline %0d",
+              w, u_check.u_ref.set_read[w].participant, u_check.u_ref.set_read[w].symbol,
+              u_check.u_ref.set_read[w].episode[0].opened,
+              u_check.u_ref.set_read[w].episode[0].deadline,
+              u_check.u_ref.set_read[w].episode[1].opened,
+              u_check.u_ref.set_read[w].episode[1].deadline);
         end
       end
       if (eviction) $display("%0t tracker eviction pulse", $time);
@@ -132,10 +142,10 @@ module tb_pattern;
   end
 
   // expected changes of one case
-  logic            [   31:0] mark_spoofs;
-  logic            [   31:0] mark_layers;
-  logic            [   31:0] mark_evictions;
-  logic            [   31:0] mark_pulls;
+  logic [31:0] mark_spoofs;
+  logic [31:0] mark_layers;
+  logic [31:0] mark_evictions;
+  logic [31:0] mark_pulls;
 
   function automatic int unsigned set_of(input int unsigned participant, input int unsigned symbol);
     logic [31:0] product;
@@ -182,13 +192,14 @@ module tb_pattern;
 
   // one slot a cycle; messages carry the pending advance of stream time
   task automatic send(input vq_slot_t s);
-    s.port = 1'($urandom);
+    s.port  = 1'($urandom);
     s.index = next_index;
     next_index++;
     if (s.kind == SLOT_EVENT) begin
       // a message that leaves stream time alone may carry an older timestamp
       s.msg.timestamp = stream_ns;
-      if ($urandom_range(3) == 0 && stream_ns > 64'd100_000) s.msg.timestamp -= $urandom_range(100_000);
+      if ($urandom_range(3) == 0 && stream_ns > 64'd100_000)
+        s.msg.timestamp -= $urandom_range(100_000);
       if (advance_ns != 0) begin
         stream_ns += advance_ns;
         s.msg.timestamp = stream_ns;
@@ -200,12 +211,12 @@ module tb_pattern;
     s.stream_time = stream_ns;
     slot_in = s;
     if (verbose && s.kind != SLOT_EMPTY) begin
-      $display("%0t slot %0d: kind %0d type %0d cause %0d p %0d s %0d side %0d price %0d qty %0d ot %0d/%0d bbo %0d:%0d/%0d:%0d flags %b%b epoch %b stream %0d cmd %0d/%0d index %0h data %0h",
-               $time, s.index, s.kind, s.msg.msg_type, s.cause, s.msg.participant,
-               s.msg.symbol, s.msg.side, s.msg.price, s.msg.qty, s.ot.price, s.ot.qty_before,
-               s.bbo_before.bid_valid, s.bbo_before.bid, s.bbo_before.ask_valid,
-               s.bbo_before.ask, s.suspect, s.quarantined, s.epoch, s.stream_time, s.cmd.op,
-               s.cmd.table_id, s.cmd.index, s.cmd.data[8:0]);
+      $display(
+          "%0t slot %0d: kind %0d type %0d cause %0d p %0d s %0d side %0d price %0d qty %0d ot %0d/%0d bbo %0d:%0d/%0d:%0d flags %b%b epoch %b stream %0d cmd %0d/%0d index %0h data %0h",
+          $time, s.index, s.kind, s.msg.msg_type, s.cause, s.msg.participant, s.msg.symbol,
+          s.msg.side, s.msg.price, s.msg.qty, s.ot.price, s.ot.qty_before, s.bbo_before.bid_valid,
+          s.bbo_before.bid, s.bbo_before.ask_valid, s.bbo_before.ask, s.suspect, s.quarantined,
+          s.epoch, s.stream_time, s.cmd.op, s.cmd.table_id, s.cmd.index, s.cmd.data[8:0]);
     end
     if (s.kind != SLOT_EVENT) idle_since_resync++;
     @(negedge clk);
@@ -379,8 +390,8 @@ module tb_pattern;
                           input logic [31:0] ask);
     bid_valid[symbol] = 1'b1;
     ask_valid[symbol] = 1'b1;
-    best_bid[symbol] = bid;
-    best_ask[symbol] = ask;
+    best_bid[symbol]  = bid;
+    best_ask[symbol]  = ask;
   endtask
 
   task automatic mark();
@@ -391,8 +402,8 @@ module tb_pattern;
   endtask
 
   // hand-worked outcome of a case, against the reference's counts
-  task automatic expect_case(input string name, input int spoof, input int layer,
-                             input int evicted, input int counted);
+  task automatic expect_case(input string name, input int spoof, input int layer, input int evicted,
+                             input int counted);
     if (spoofs - mark_spoofs != 32'(spoof) || layers - mark_layers != 32'(layer) ||
         ref_evictions - mark_evictions != 32'(evicted) ||
         (counted >= 0 && pulls - mark_pulls != 32'(counted))) begin
@@ -458,7 +469,7 @@ module tb_pattern;
 
   // directed cases
   pair_t pairs[$];
-  pair_t more[$];
+  pair_t more [$];
 
   task automatic case_trade_then_pull();
     pair_t a;
@@ -664,7 +675,7 @@ module tb_pattern;
   // an episode keeps the window of its last trade
   task automatic case_epoch_window();
     vq_cfg_t c;
-    pair_t a;
+    pair_t   a;
     close_all();
     pairs_in_set(42, 4, 40, pairs);
     foreach (pairs[i]) set_best(pairs[i].symbol, 1000, 1002);
@@ -674,8 +685,8 @@ module tb_pattern;
     mark();
     trade(pairs[0], SIDE_ASK, 50);
     c.pattern_ns = 5000;
-    cfg_pending = c;
-    epoch_next = 1'b1;
+    cfg_pending  = c;
+    epoch_next   = 1'b1;
     later(100);
     heartbeat();
     later(1400);
@@ -686,8 +697,8 @@ module tb_pattern;
     cancel(pairs[1], SIDE_BID, 1000, 500);
     // the epoch slot uses its own new window
     c.pattern_ns = 800;
-    cfg_pending = c;
-    epoch_next = 1'b1;
+    cfg_pending  = c;
+    epoch_next   = 1'b1;
     trade(pairs[2], SIDE_ASK, 50);
     later(900);
     cancel(pairs[2], SIDE_BID, 1000, 500);
@@ -819,7 +830,7 @@ module tb_pattern;
 
   task automatic case_enables();
     vq_cfg_t c;
-    pair_t a;
+    pair_t   a;
     close_all();
     pairs_in_set(46, 2, 80, pairs);
     a = pairs[0];
@@ -853,8 +864,8 @@ module tb_pattern;
 
   task automatic case_saturation();
     vq_cfg_t c;
-    pair_t a;
-    pair_t b;
+    pair_t   a;
+    pair_t   b;
     close_all();
     pairs_in_set(47, 2, 90, pairs);
     a = pairs[0];
@@ -891,7 +902,7 @@ module tb_pattern;
 
   task automatic case_layer_ticks();
     vq_cfg_t c;
-    pair_t a;
+    pair_t   a;
     close_all();
     pairs_in_set(48, 1, 100, pairs);
     a = pairs[0];
@@ -946,17 +957,17 @@ module tb_pattern;
 
   // random traffic over a few sets
   task automatic random_traffic(input int unsigned slots, input int unsigned sets);
-    pair_t             pool       [$];
-    int unsigned       set_list   [$];
-    bit                burst;
-    vq_cfg_t           c;
-    pair_t             pair;
-    vq_side_e          side;
-    logic     [31:0] price;
-    logic     [31:0] rest;
-    vq_slot_t          s;
-    int unsigned       roll;
-    longint unsigned   window;
+    pair_t                  pool    [$];
+    int unsigned            set_list[$];
+    bit                     burst;
+    vq_cfg_t                c;
+    pair_t                  pair;
+    vq_side_e               side;
+    logic            [31:0] price;
+    logic            [31:0] rest;
+    vq_slot_t               s;
+    int unsigned            roll;
+    longint unsigned        window;
 
     for (int i = 0; i < sets; i++) begin
       set_list.push_back($urandom_range(PAT_SETS - 1));
@@ -986,15 +997,15 @@ module tb_pattern;
           s.kind = SLOT_COMMAND;
           s.cmd.op = vq_cmd_op_e'($urandom_range(4));
           s.cmd.table_id = vq_table_e'($urandom_range(9));
-          s.cmd.index = set_list[$urandom_range(sets - 1)];
+          s.cmd.index = set_list[$urandom_range(sets-1)];
           if (s.cmd.op != CMD_SYMBOL_RESYNC) send(s);
         end else begin
-          read(set_list[$urandom_range(sets - 1)], $urandom_range(3), $urandom_range(1));
+          read(set_list[$urandom_range(sets-1)], $urandom_range(3), $urandom_range(1));
         end
         continue;
       end
       if (roll >= 990 && roll < 993 && !resync_waiting) begin
-        resync(($urandom_range(19) == 0) ? SYMBOLS : pool[$urandom_range(pool.size() - 1)].symbol);
+        resync(($urandom_range(19) == 0) ? SYMBOLS : pool[$urandom_range(pool.size()-1)].symbol);
         continue;
       end
 
@@ -1015,7 +1026,7 @@ module tb_pattern;
           cfg_load = 1'b1;
         end else begin
           cfg_pending = c;
-          epoch_next = 1'b1;
+          epoch_next  = 1'b1;
         end
       end
 
@@ -1027,10 +1038,10 @@ module tb_pattern;
       else if (roll < 995) later($urandom_range(32'(window)));
       else later(STEP_LIMIT - 2 + {$urandom_range(7), 31'($urandom)});
 
-      pair = pool[$urandom_range(pool.size() - 1)];
+      pair = pool[$urandom_range(pool.size()-1)];
       side = vq_side_e'($urandom_range(1));
       if ($urandom_range(9) == 0) begin
-        best_bid[pair.symbol] = best_bid[pair.symbol] + 32'($urandom_range(4)) - 32'd2;
+        best_bid[pair.symbol]  = best_bid[pair.symbol] + 32'($urandom_range(4)) - 32'd2;
         bid_valid[pair.symbol] = ($urandom_range(15) != 0);
         ask_valid[pair.symbol] = ($urandom_range(15) != 0);
       end
@@ -1047,8 +1058,8 @@ module tb_pattern;
       else if (roll < 55) cancel(pair, side, price, rest);
       else if (roll < 70) partial(pair, side, price, rest, $urandom_range(32'(rest), 1));
       else if (roll < 85) begin
-        replace(pair, side, price, rest, price + 32'($urandom_range(40)) - 32'd20,
-                $urandom_range(1000, 1));
+        replace(pair, side, price, rest, price + 32'($urandom_range(40)) - 32'd20, $urandom_range(
+                1000, 1));
       end else if (roll < 90) begin
         suspect_next = 1'b0;
         quarantined_next = 1'b0;
@@ -1078,8 +1089,8 @@ module tb_pattern;
     for (int s = 0; s < SYMBOLS; s++) begin
       bid_valid[s] = 1'b1;
       ask_valid[s] = 1'b1;
-      best_bid[s] = 32'd1000;
-      best_ask[s] = 32'd1002;
+      best_bid[s]  = 32'd1000;
+      best_ask[s]  = 32'd1002;
     end
     verbose = $test$plusargs("verbose");
     if (!$value$plusargs("test=%s", test)) test = "directed";
@@ -1121,7 +1132,7 @@ module tb_pattern;
       pairs_in_set(50, 1, 0, pairs);
       set_best(pairs[0].symbol, 1000, 1002);
       cfg_pending = base_config();
-      epoch_next = 1'b1;
+      epoch_next  = 1'b1;
       trade(pairs[0], SIDE_ASK, 50);
       cancel(pairs[0], SIDE_BID, 1000, 500);
       read_set(50);
@@ -1134,8 +1145,9 @@ module tb_pattern;
     end
 
     if (trades == 0 || pulls == 0 || spoofs == 0 || open_reads == 0) begin
-      $error("tb_pattern: a case was not reached: %0d trades, %0d pulls, %0d spoofs, %0d open reads",
-             trades, pulls, spoofs, open_reads);
+      $error(
+          "tb_pattern: a case was not reached: %0d trades, %0d pulls, %0d spoofs, %0d open reads",
+          trades, pulls, spoofs, open_reads);
       errors++;
     end
     if (test == "random" && (layers == 0 || ref_evictions == 0)) begin
