@@ -504,10 +504,10 @@ Verification
 
 The unit testbench (``dv/unit/pattern``) and the bounded proof
 (``dv/formal/pattern``) share one checker, ``vq_pattern_check``. It holds a
-reference written from the interface specification, section Spoofing and
-layering, that applies one slot at a time to a table with exact 64-bit
-times, and compares the tracker with it at its outputs and at every write of
-its three RAMs.
+reference written from the interface specification, sections Spoofing and
+layering and Momentum ignition, that applies one slot at a time to both
+tables with exact 64-bit times, and compares the tracker with it at its
+outputs and at every write of its six RAMs.
 
 =====================  ==================================================================
 Assertion              Checks
@@ -516,17 +516,25 @@ Assertion              Checks
                        cycles before
 ``a_resp``             each pattern table response equals the reference's, in order
 ``a_resp_due``         each response comes within ``ALIGN`` cycles of its read
-``a_eviction``         eviction pulses match the reference's evictions, at most ``ALIGN``
-                       cycles late
+``a_eviction``         eviction pulses of each table match the reference's evictions, at
+                       most ``ALIGN`` cycles late
 ``a_control``          every control word written in stage 8 against the reference's set
                        after the writing slot: an episode open in the reference is stored
-                       with its tag, ``g``, ``S``, ``L - S`` and ``D`` exactly, and one
-                       closed in the reference reads closed by its opened bit, generation
-                       or deadline
+                       with its tag, ``g``, ``S``, ``L - S`` (spoofing table only) and
+                       ``D`` exactly, and one closed in the reference reads closed by its
+                       opened bit, generation or deadline
 ``a_totals``           the totals written in stage 11 of an episode open in the reference
 ``a_fired``            the fired bits written in stage 15 of an episode open in the
                        reference
+``a_scrub_bound``      in any ``PAT_SETS`` idle slots every set of both tables is written,
+                       counted at the control write (testbench only)
+``a_resync_bound``     ``resync_ready_o`` rises within ``2 x PAT_SETS`` idle slots of a
+                       symbol resynchronization (testbench only)
 =====================  ==================================================================
+
+The momentum table has its own ``a_momentum_eviction``, ``a_momentum_control``,
+``a_momentum_totals`` and ``a_momentum_fired``. A slot is idle as the
+interface specification defines it for the scrubber.
 
 The write checks find a fault in the update or the forwarding at the slot
 that makes it, before it can be hidden by a later event or reach a result.
@@ -545,7 +553,14 @@ directed, seed 1                   trade and pull in both orders, two to four pa
                                    after an event, restarts, requotes, epochs and loads,
                                    suspect, quarantined and resynchronized symbols,
                                    generation wrap, stream-time jumps, enables, saturation
-                                   and layer distances, each also against hand-worked counts
+                                   and layer distances, then momentum: an ignition in each
+                                   direction, spread-narrowing quotes and an exit side
+                                   without a best, a ramp past one window from its start and
+                                   a drive after the deadline, five pairs of one set with a
+                                   spoofing episode beside four drives and back-to-back
+                                   drives, replaces and exits, and a way held open over
+                                   many scrubber passes with a closed episode beside it,
+                                   each also against hand-worked counts
 random, seeds 2 and 3              60,000 slots over three sets, then 15,000 over two
 random, seed 4                     the same with two sets throughout
 reset, seed 5                      a core reset in mid-traffic and an event in the first
@@ -556,8 +571,10 @@ reset, seeds 6, 7 and 11           the same with the tracker's registers startin
 The proof (``make formal-pattern``) runs on two sets of four ways over four
 participants and four symbols. Prices lie around fixed best prices,
 quantities are 1 to 7, stream time steps by 0, 1, 3 or 2^30 + 1 ns at a
-message, the window is 3 or 6 ns at every slot, and the merge leaves an
-empty slot behind every replace. At most three messages or resyncs follow
+message, the pattern and ignition windows are both 3 or 6 ns at every slot,
+the ignition distance is 1 tick and both the fewest drives and the smallest
+exit quantity are 2, each class enable is free, reads go to either table,
+and the merge leaves an empty slot behind every replace. At most three messages or resyncs follow
 the sweep, and reads may come in any slot. The first slot after the sweep
 arrives in cycle 3.
 

@@ -21,8 +21,8 @@ prove: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1
 write: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_prefix_adder.sv vq_carry_save.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern_momentum.sv vq_pattern.sv vq_pattern_ref_pkg.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=3 --top vq_pattern_formal
 cover: read_slang -DFORMAL -DSYNTHESIS -I lib vq_cfg_pkg.sv vq_pkg.sv vq_ram_1r1w.sv vq_prefix_adder.sv vq_carry_save.sv vq_pattern_pkg.sv vq_pattern_pairs.sv vq_pattern_totals.sv vq_pattern_momentum.sv vq_pattern.sv vq_pattern_ref_pkg.sv vq_pattern_ref.sv vq_pattern_check.sv vq_pattern_formal.sv -G EVENTS=5 --top vq_pattern_formal
 prep -top vq_pattern_formal
-prove: chformal -assert -remove c:u_check.a_control c:u_check.a_totals c:u_check.a_fired
-write: chformal -assert -remove c:u_check.a_result c:u_check.a_resp c:u_check.a_resp_due c:u_check.a_eviction
+prove: chformal -assert -remove c:u_check.a_control c:u_check.a_totals c:u_check.a_fired c:u_check.a_momentum_control c:u_check.a_momentum_totals c:u_check.a_momentum_fired
+write: chformal -assert -remove c:u_check.a_result c:u_check.a_resp c:u_check.a_resp_due c:u_check.a_eviction c:u_check.a_momentum_eviction
 memory_map
 opt
 

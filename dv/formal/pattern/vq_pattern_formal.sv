@@ -23,7 +23,8 @@ module vq_pattern_formal
     input logic       rejected_i,
     input logic       epoch_i,
     input logic       window_i,
-    input logic [1:0] enable_i,
+    input logic [2:0] enable_i,
+    input logic       momentum_table_i,
     input logic [1:0] way_i,
     input logic       set_i,
     input logic       far_i
@@ -49,7 +50,7 @@ module vq_pattern_formal
 
   always_comb begin
     cfg = '0;
-    cfg.class_enable[CLASS_LAYER:CLASS_SPOOF] = enable_i;
+    cfg.class_enable[CLASS_MOMENTUM:CLASS_SPOOF] = enable_i;
     cfg.spoof_min = 32'd2;
     cfg.spoof_num = 16'd1;
     cfg.spoof_den = 16'd1;
@@ -57,6 +58,10 @@ module vq_pattern_formal
     cfg.layer_min = 32'd2;
     cfg.layer_ticks = 5'd1;
     cfg.pattern_ns = window_i ? PAT_WINDOW_W'(6) : PAT_WINDOW_W'(3);
+    cfg.ign_ns = window_i ? PAT_WINDOW_W'(6) : PAT_WINDOW_W'(3);
+    cfg.ign_ticks = 16'd1;
+    cfg.ign_drives = 16'd2;
+    cfg.ign_min = 32'd2;
   end
 
   // legal slots only, with empty slots during the sweep, an empty slot
@@ -105,7 +110,7 @@ module vq_pattern_formal
     end else if (init_done && kind_i == 2'd2) begin
       slot_in.kind = SLOT_COMMAND;
       slot_in.cmd.op = CMD_TABLE_READ;
-      slot_in.cmd.table_id = TBL_PATTERN;
+      slot_in.cmd.table_id = momentum_table_i ? TBL_MOMENTUM : TBL_PATTERN;
       slot_in.cmd.index = far_i ? 32'(PAT_SETS) : 32'(set_i);
       slot_in.cmd.data[1:0] = way_i;
       slot_in.cmd.data[8] = side_i;
@@ -135,20 +140,22 @@ module vq_pattern_formal
   vq_pat_result_t result;
   vq_tbl_resp_t   tbl_resp;
   logic           eviction;
+  logic           momentum_eviction;
 
   vq_pattern #(
       .ALIGN(ALIGN)
   ) u_dut (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_n),
-      .cfg_pending_i (cfg),
-      .cfg_load_i    (1'b0),
-      .slot_i        (slot_in),
-      .result_o      (result),
-      .tbl_resp_o    (tbl_resp),
-      .init_done_o   (init_done),
-      .resync_ready_o(resync_ready),
-      .eviction_o    (eviction)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_n),
+      .cfg_pending_i      (cfg),
+      .cfg_load_i         (1'b0),
+      .slot_i             (slot_in),
+      .result_o           (result),
+      .tbl_resp_o         (tbl_resp),
+      .init_done_o        (init_done),
+      .resync_ready_o     (resync_ready),
+      .eviction_o         (eviction),
+      .momentum_eviction_o(momentum_eviction)
   );
 
   logic [31:0] ref_evictions;
@@ -160,36 +167,56 @@ module vq_pattern_formal
   logic [31:0] reads;
   logic [31:0] open_reads;
   logic [31:0] pending_reads;
+  logic [31:0] ref_momentum_evictions;
+  logic [31:0] dut_momentum_evictions;
+  logic [31:0] drives;
+  logic [31:0] exits;
+  logic [31:0] momentum;
 
   vq_pattern_check #(
       .ALIGN(ALIGN)
   ) u_check (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_n),
-      .cfg_pending_i  (cfg),
-      .cfg_load_i     (1'b0),
-      .slot_i         (slot_in),
-      .result_i       (result),
-      .tbl_resp_i     (tbl_resp),
-      .eviction_i     (eviction),
-      .control_we_i   (u_dut.u_pairs.u_ram.we_i),
-      .control_addr_i (u_dut.u_pairs.u_ram.waddr_i),
-      .control_data_i (u_dut.u_pairs.u_ram.wdata_i),
-      .totals_we_i    (u_dut.u_totals.u_totals.we_i),
-      .totals_addr_i  (u_dut.u_totals.u_totals.waddr_i),
-      .totals_data_i  (u_dut.u_totals.u_totals.wdata_i),
-      .fired_we_i     (u_dut.u_totals.u_fired.we_i),
-      .fired_addr_i   (u_dut.u_totals.u_fired.waddr_i),
-      .fired_data_i   (u_dut.u_totals.u_fired.wdata_i),
-      .ref_evictions_o(ref_evictions),
-      .dut_evictions_o(dut_evictions),
-      .trades_o       (trades),
-      .pulls_o        (pulls),
-      .spoofs_o       (spoofs),
-      .layers_o       (layers),
-      .reads_o        (reads),
-      .open_reads_o   (open_reads),
-      .pending_reads_o(pending_reads)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_n),
+      .cfg_pending_i           (cfg),
+      .cfg_load_i              (1'b0),
+      .slot_i                  (slot_in),
+      .result_i                (result),
+      .tbl_resp_i              (tbl_resp),
+      .eviction_i              (eviction),
+      .momentum_eviction_i     (momentum_eviction),
+      .control_we_i            (u_dut.u_pairs.u_ram.we_i),
+      .control_addr_i          (u_dut.u_pairs.u_ram.waddr_i),
+      .control_data_i          (u_dut.u_pairs.u_ram.wdata_i),
+      .totals_we_i             (u_dut.u_totals.u_totals.we_i),
+      .totals_addr_i           (u_dut.u_totals.u_totals.waddr_i),
+      .totals_data_i           (u_dut.u_totals.u_totals.wdata_i),
+      .fired_we_i              (u_dut.u_totals.u_fired.we_i),
+      .fired_addr_i            (u_dut.u_totals.u_fired.waddr_i),
+      .fired_data_i            (u_dut.u_totals.u_fired.wdata_i),
+      .momentum_control_we_i   (u_dut.u_momentum_pairs.u_ram.we_i),
+      .momentum_control_addr_i (u_dut.u_momentum_pairs.u_ram.waddr_i),
+      .momentum_control_data_i (u_dut.u_momentum_pairs.u_ram.wdata_i),
+      .momentum_totals_we_i    (u_dut.u_momentum_totals.u_totals.we_i),
+      .momentum_totals_addr_i  (u_dut.u_momentum_totals.u_totals.waddr_i),
+      .momentum_totals_data_i  (u_dut.u_momentum_totals.u_totals.wdata_i),
+      .momentum_fired_we_i     (u_dut.u_momentum_totals.u_fired.we_i),
+      .momentum_fired_addr_i   (u_dut.u_momentum_totals.u_fired.waddr_i),
+      .momentum_fired_data_i   (u_dut.u_momentum_totals.u_fired.wdata_i),
+      .ref_evictions_o         (ref_evictions),
+      .dut_evictions_o         (dut_evictions),
+      .trades_o                (trades),
+      .pulls_o                 (pulls),
+      .spoofs_o                (spoofs),
+      .layers_o                (layers),
+      .reads_o                 (reads),
+      .open_reads_o            (open_reads),
+      .pending_reads_o         (pending_reads),
+      .ref_momentum_evictions_o(ref_momentum_evictions),
+      .dut_momentum_evictions_o(dut_momentum_evictions),
+      .drives_o                (drives),
+      .exits_o                 (exits),
+      .momentum_o              (momentum)
   );
 
   logic [3:0] sent_q;
@@ -251,6 +278,10 @@ module vq_pattern_formal
   cover property (@(posedge clk_i) rst_n && dut_evictions != 32'd0);
   cv_spoof :
   cover property (@(posedge clk_i) rst_n && result.raised[0]);
+  cv_momentum :
+  cover property (@(posedge clk_i) rst_n && result.raised[2]);
+  cv_momentum_eviction :
+  cover property (@(posedge clk_i) rst_n && dut_momentum_evictions != 32'd0);
   cv_layer :
   cover property (@(posedge clk_i) rst_n && result.raised[1]);
   cv_open_read :

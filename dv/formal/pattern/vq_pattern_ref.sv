@@ -9,8 +9,10 @@ module vq_pattern_ref
     output vq_pat_result_t result_o,
     output vq_tbl_resp_t   tbl_resp_o,
     output logic           eviction_o,
+    output logic           momentum_eviction_o,
     output logic           trade_o,
     output logic           withdrawn_o,
+    output logic           exit_o,
     output ref_state_t     state_o
 );
 
@@ -48,18 +50,28 @@ module vq_pattern_ref
     logic [31:0]             layer_min;
     logic [4:0]              layer_ticks;
     logic [PAT_WINDOW_W-1:0] pattern_ns;
+    logic                    momentum_enable;
+    logic [PAT_WINDOW_W-1:0] ign_ns;
+    logic [15:0]             ign_ticks;
+    logic [15:0]             ign_drives;
+    logic [31:0]             ign_min;
   } settings_t;
 
   function automatic settings_t settings_of(input vq_cfg_t cfg);
     settings_t s;
-    s.enable       = cfg.class_enable[CLASS_LAYER:CLASS_SPOOF];
-    s.spoof_min    = cfg.spoof_min;
-    s.spoof_num    = cfg.spoof_num;
-    s.spoof_den    = cfg.spoof_den;
-    s.layer_levels = cfg.layer_levels;
-    s.layer_min    = cfg.layer_min;
-    s.layer_ticks  = cfg.layer_ticks;
-    s.pattern_ns   = cfg.pattern_ns;
+    s.enable          = cfg.class_enable[CLASS_LAYER:CLASS_SPOOF];
+    s.spoof_min       = cfg.spoof_min;
+    s.spoof_num       = cfg.spoof_num;
+    s.spoof_den       = cfg.spoof_den;
+    s.layer_levels    = cfg.layer_levels;
+    s.layer_min       = cfg.layer_min;
+    s.layer_ticks     = cfg.layer_ticks;
+    s.pattern_ns      = cfg.pattern_ns;
+    s.momentum_enable = cfg.class_enable[CLASS_MOMENTUM];
+    s.ign_ns          = cfg.ign_ns;
+    s.ign_ticks       = cfg.ign_ticks;
+    s.ign_drives      = cfg.ign_drives;
+    s.ign_min         = cfg.ign_min;
     return s;
   endfunction
 
@@ -110,7 +122,7 @@ module vq_pattern_ref
   assign trade = tracked && (slot_i.msg.msg_type == MSG_EXECUTE);
   assign pull = tracked && (slot_i.msg.msg_type inside {MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE});
   assign table_read = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_TABLE_READ) &&
-                      (slot_i.cmd.table_id == TBL_PATTERN);
+                      (slot_i.cmd.table_id inside {TBL_PATTERN, TBL_MOMENTUM});
   assign resync = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_SYMBOL_RESYNC) &&
                   (slot_i.cmd.index < SYMBOLS);
 
@@ -125,6 +137,8 @@ module vq_pattern_ref
 
   assign set_index = set_of(slot_i.msg.participant, slot_i.msg.symbol);
   assign set_read  = table_q[set_index];
+
+  vq_pat_result_t spoof_result;
 
   // one event at a time
   always_comb begin
@@ -150,10 +164,10 @@ module vq_pattern_ref
     set_write = 1'b0;
     eviction_o = 1'b0;
     withdrawn_o = 1'b0;
-    result_o = '0;
-    result_o.kind = slot_i.kind;
-    result_o.port = slot_i.port;
-    result_o.index = slot_i.index;
+    spoof_result = '0;
+    spoof_result.kind = slot_i.kind;
+    spoof_result.port = slot_i.port;
+    spoof_result.index = slot_i.index;
 
     for (int w = 0; w < PAT_WAYS; w++) begin
       busy[w] = episode_open(set_read[w].episode[0], now) ||
@@ -266,14 +280,12 @@ module vq_pattern_ref
           set_next[way].episode[trade_side] = e;
           set_write = 1'b1;
           if (pass != '0) begin
-            result_o.raised = pass;
-            result_o.trade_side = vq_side_e'(trade_side);
-            result_o.traded = e.traded;
-            result_o.pulled = e.pulled;
-            result_o.orders = e.orders;
-            result_o.levels = bits_set(e.level_map);
-            result_o.level_map = e.level_map;
-            result_o.since_trade = 32'(now - e.last);
+            spoof_result.raised[1:0] = pass;
+            spoof_result.evidence[0] = {e.traded, e.pulled};
+            spoof_result.evidence[1] = {
+              e.orders, 7'd0, trade_side, 2'd0, bits_set(e.level_map), e.level_map
+            };
+            spoof_result.evidence[2] = 64'(now - e.last);
           end
         end
       end
@@ -282,21 +294,184 @@ module vq_pattern_ref
 
   assign trade_o = trade;
 
+  // momentum table, beside the spoofing one and with its own ways
+  ref_momentum_set_t                     momentum_q        [PAT_SETS];
+  ref_momentum_set_t                     momentum_read;
+  ref_momentum_set_t                     momentum_next;
+  logic                                  momentum_write;
+  logic                                  drive;
+  logic                                  momentum_raised;
+  logic              [        2:0][63:0] momentum_evidence;
+
+  logic                                  drive_valid;
+  logic              [PRICE_W-1:0]       drive_best;
+
+  assign momentum_read = momentum_q[set_index];
+  assign drive_valid = (slot_i.msg.side == SIDE_BID) ? slot_i.bbo_before.bid_valid :
+      slot_i.bbo_before.ask_valid;
+  assign drive_best = (slot_i.msg.side == SIDE_BID) ? slot_i.bbo_before.bid : slot_i.bbo_before.ask;
+  assign drive = tracked && (slot_i.msg.msg_type inside {MSG_ADD, MSG_REPLACE}) && drive_valid &&
+                 ((slot_i.msg.side == SIDE_BID) ? (slot_i.msg.price > drive_best) :
+                  (slot_i.msg.price < drive_best));
+
+  always_comb begin
+    logic          [PAT_WAYS-1:0] held;
+    logic          [PAT_WAYS-1:0] busy;
+    ref_time_t                    way_deadline[PAT_WAYS];
+    logic                         found;
+    logic                         any_free;
+    int unsigned                  way;
+    logic                         direction;
+    ref_momentum_t                m;
+    logic          [ PRICE_W+1:0] limit;
+    logic                         counted;
+    logic signed   [ PRICE_W+1:0] move;
+
+    momentum_next = momentum_read;
+    momentum_write = 1'b0;
+    momentum_eviction_o = 1'b0;
+    momentum_raised = 1'b0;
+    momentum_evidence = '0;
+    exit_o = 1'b0;
+
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      busy[w] = momentum_open(momentum_read[w].episode[0], now) ||
+          momentum_open(momentum_read[w].episode[1], now);
+      held[w] = busy[w] && (momentum_read[w].participant == slot_i.msg.participant) &&
+                (momentum_read[w].symbol == slot_i.msg.symbol);
+      way_deadline[w] = '0;
+      for (int d = 0; d < 2; d++) begin
+        if (momentum_open(
+                momentum_read[w].episode[d], now
+            ) && (momentum_read[w].episode[d].deadline > way_deadline[w])) begin
+          way_deadline[w] = momentum_read[w].episode[d].deadline;
+        end
+      end
+    end
+
+    found = 1'b0;
+    way   = 0;
+    for (int w = PAT_WAYS - 1; w >= 0; w--) begin
+      if (held[w]) begin
+        found = 1'b1;
+        way   = w;
+      end
+    end
+
+    // drive, direction up on the bid
+    if (drive) begin
+      direction = slot_i.msg.side;
+      if (!found) begin
+        any_free = 1'b0;
+        for (int w = PAT_WAYS - 1; w >= 0; w--) begin
+          if (!busy[w]) begin
+            any_free = 1'b1;
+            way = w;
+          end
+        end
+        if (!any_free) begin
+          way = 0;
+          for (int w = 1; w < PAT_WAYS; w++) begin
+            if (way_deadline[w] < way_deadline[way]) way = w;
+          end
+          momentum_eviction_o = 1'b1;
+        end
+        momentum_next[way] = '0;
+        momentum_next[way].participant = slot_i.msg.participant;
+        momentum_next[way].symbol = slot_i.msg.symbol;
+      end
+      m = momentum_next[way].episode[direction];
+      if (!momentum_open(m, now)) begin
+        m = '0;
+        m.opened = 1'b1;
+        m.start = now;
+        m.deadline = now + REF_CLOCK_W'(settings.ign_ns);
+        m.generation = generation_q[slot_i.msg.symbol[SYMBOL_W-1:0]];
+        m.drive_reference = drive_best;
+        if (direction == 1'b0) begin
+          m.exit_valid = slot_i.bbo_before.ask_valid;
+          m.exit_reference = slot_i.bbo_before.ask_valid ? slot_i.bbo_before.ask : '0;
+        end else begin
+          m.exit_valid = slot_i.bbo_before.bid_valid;
+          m.exit_reference = slot_i.bbo_before.bid_valid ? slot_i.bbo_before.bid : '0;
+        end
+        m.peak   = slot_i.msg.price;
+        m.drives = 16'd1;
+      end else if ((now - m.start) <= REF_CLOCK_W'(settings.ign_ns)) begin
+        m.drives = (m.drives == 16'hFFFF) ? m.drives : m.drives + 16'd1;
+        if ((direction == 1'b0) ? (slot_i.msg.price > m.peak) : (slot_i.msg.price < m.peak)) begin
+          m.peak = slot_i.msg.price;
+        end
+        m.deadline = now + REF_CLOCK_W'(settings.ign_ns);
+      end
+      momentum_next[way].episode[direction] = m;
+      momentum_write = 1'b1;
+    end
+
+    // exit on the other side, at the order's stored price
+    if (trade && found) begin
+      direction = !slot_i.msg.side;
+      m = momentum_read[way].episode[direction];
+      if (momentum_open(m, now) && m.exit_valid) begin
+        if (direction == 1'b0) begin
+          limit   = {2'b00, m.exit_reference} + (PRICE_W + 2)'(settings.ign_ticks);
+          counted = ({2'b00, slot_i.ot.price} >= limit);
+        end else begin
+          limit   = {2'b00, slot_i.ot.price} + (PRICE_W + 2)'(settings.ign_ticks);
+          counted = (limit <= {2'b00, m.exit_reference});
+        end
+        if (counted) begin
+          exit_o = 1'b1;
+          m.exited = add_sat(m.exited, slot_i.msg.qty);
+          move = (direction == 1'b0) ? $signed({2'b00, m.peak}) - $signed({2'b00, m.drive_reference}
+              ) : $signed({2'b00, m.drive_reference}) - $signed({2'b00, m.peak});
+          if (settings.momentum_enable && !m.fired && (m.drives >= settings.ign_drives) &&
+              (move >= $signed(
+                  (PRICE_W + 2)'(settings.ign_ticks)
+              )) && (m.exited >= settings.ign_min)) begin
+            m.fired = 1'b1;
+            momentum_raised = 1'b1;
+            momentum_evidence[0] = {m.drive_reference, m.exit_reference};
+            momentum_evidence[1] = {m.peak, m.exited};
+            momentum_evidence[2] = {m.drives, 7'd0, direction, 8'd0, 1'b0, 31'(now - m.start)};
+          end
+          momentum_next[way].episode[direction] = m;
+          momentum_write = 1'b1;
+        end
+      end
+    end
+  end
+
+  // one event raises classes of one kind at most
+  always_comb begin
+    result_o = spoof_result;
+    if (momentum_raised) begin
+      result_o.raised[CLASS_MOMENTUM-CLASS_SPOOF] = 1'b1;
+      result_o.evidence = momentum_evidence;
+    end
+  end
+
+
   // state after the slot before, at its clock
   always_comb begin
     state_o.now = clock_q;
     for (int s = 0; s < SYMBOLS; s++) state_o.generation[s] = generation_q[s];
-    for (int s = 0; s < PAT_SETS; s++) state_o.spoof[s] = table_q[s];
+    for (int s = 0; s < PAT_SETS; s++) begin
+      state_o.spoof[s] = table_q[s];
+      state_o.momentum[s] = momentum_q[s];
+    end
   end
 
-  // pattern table read
+  // pattern and momentum table reads
   always_comb begin
-    ref_episode_t e;
-    ref_way_t     held_way;
+    ref_episode_t      e;
+    ref_way_t          held_way;
+    ref_momentum_t     m;
+    ref_momentum_way_t momentum_way;
     tbl_resp_o = '0;
     if (table_read) begin
       tbl_resp_o.valid = 1'b1;
-      if (slot_i.cmd.index < PAT_SETS) begin
+      if (slot_i.cmd.index < PAT_SETS && slot_i.cmd.table_id == TBL_PATTERN) begin
         held_way = table_q[slot_i.cmd.index[PAT_SET_W-1:0]][slot_i.cmd.data[1:0]];
         e = held_way.episode[slot_i.cmd.data[8]];
         if (episode_open(e, now)) begin
@@ -313,16 +488,39 @@ module vq_pattern_ref
           tbl_resp_o.data[255:224] = 32'(e.deadline - now);
         end
       end
+      if (slot_i.cmd.index < PAT_SETS && slot_i.cmd.table_id == TBL_MOMENTUM) begin
+        momentum_way = momentum_q[slot_i.cmd.index[PAT_SET_W-1:0]][slot_i.cmd.data[1:0]];
+        m = momentum_way.episode[slot_i.cmd.data[8]];
+        if (momentum_open(m, now)) begin
+          tbl_resp_o.data[0] = 1'b1;
+          tbl_resp_o.data[1] = m.fired;
+          tbl_resp_o.data[2] = m.exit_valid;
+          tbl_resp_o.data[7:4] = m.generation;
+          tbl_resp_o.data[31:16] = momentum_way.participant;
+          tbl_resp_o.data[47:32] = momentum_way.symbol;
+          tbl_resp_o.data[63:48] = m.drives;
+          tbl_resp_o.data[95:64] = m.drive_reference;
+          tbl_resp_o.data[127:96] = m.exit_valid ? m.exit_reference : '0;
+          tbl_resp_o.data[159:128] = m.peak;
+          tbl_resp_o.data[191:160] = m.exited;
+          tbl_resp_o.data[223:192] = 32'(now - m.start);
+          tbl_resp_o.data[255:224] = 32'(m.deadline - now);
+        end
+      end
     end
   end
 
   // a symbol resynchronization closes every episode of its symbol
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < PAT_SETS; s++) table_q[s] <= '0;
+      for (int s = 0; s < PAT_SETS; s++) begin
+        table_q[s] <= '0;
+        momentum_q[s] <= '0;
+      end
       for (int s = 0; s < SYMBOLS; s++) generation_q[s] <= '0;
     end else begin
       if (set_write) table_q[set_index] <= set_next;
+      if (momentum_write) momentum_q[set_index] <= momentum_next;
       if (resync) begin
         generation_q[slot_i.cmd.index[SYMBOL_W-1:0]] <=
             generation_q[slot_i.cmd.index[SYMBOL_W-1:0]] + GEN_W'(1);
@@ -331,6 +529,10 @@ module vq_pattern_ref
             if (table_q[s][w].symbol == 16'(slot_i.cmd.index)) begin
               table_q[s][w].episode[0].opened <= 1'b0;
               table_q[s][w].episode[1].opened <= 1'b0;
+            end
+            if (momentum_q[s][w].symbol == 16'(slot_i.cmd.index)) begin
+              momentum_q[s][w].episode[0].opened <= 1'b0;
+              momentum_q[s][w].episode[1].opened <= 1'b0;
             end
           end
         end

@@ -6,8 +6,9 @@ module tb_pattern;
 
   localparam int unsigned ALIGN = PDIR_LATENCY + SKETCH_LATENCY;
   localparam int unsigned INIT_LIMIT = 40000;
-  // idle slots allowed for one scrubber pass, generous against one set a slot
-  localparam int unsigned RESYNC_LIMIT = 16 * PAT_SETS;
+  // a resync waits for at most two scrubber passes
+  localparam int unsigned RESYNC_LIMIT = 2 * PAT_SETS;
+  localparam int unsigned CONTROL_STAGE = 8;
   localparam longint unsigned WINDOW = 64'd1_000_000;
   localparam longint unsigned STEP_LIMIT = 64'd1 << 30;
 
@@ -26,20 +27,22 @@ module tb_pattern;
   logic           init_done;
   logic           resync_ready;
   logic           eviction;
+  logic           momentum_eviction;
 
   vq_pattern #(
       .ALIGN(ALIGN)
   ) u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .cfg_pending_i (cfg_pending),
-      .cfg_load_i    (cfg_load),
-      .slot_i        (slot_in),
-      .result_o      (result),
-      .tbl_resp_o    (tbl_resp),
-      .init_done_o   (init_done),
-      .resync_ready_o(resync_ready),
-      .eviction_o    (eviction)
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .cfg_pending_i      (cfg_pending),
+      .cfg_load_i         (cfg_load),
+      .slot_i             (slot_in),
+      .result_o           (result),
+      .tbl_resp_o         (tbl_resp),
+      .init_done_o        (init_done),
+      .resync_ready_o     (resync_ready),
+      .eviction_o         (eviction),
+      .momentum_eviction_o(momentum_eviction)
   );
 
   logic [31:0] ref_evictions;
@@ -51,36 +54,56 @@ module tb_pattern;
   logic [31:0] reads;
   logic [31:0] open_reads;
   logic [31:0] pending_reads;
+  logic [31:0] ref_momentum_evictions;
+  logic [31:0] dut_momentum_evictions;
+  logic [31:0] drives;
+  logic [31:0] exits;
+  logic [31:0] momentum;
 
   vq_pattern_check #(
       .ALIGN(ALIGN)
   ) u_check (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .cfg_pending_i  (cfg_pending),
-      .cfg_load_i     (cfg_load),
-      .slot_i         (slot_in),
-      .result_i       (result),
-      .tbl_resp_i     (tbl_resp),
-      .eviction_i     (eviction),
-      .control_we_i   (u_dut.u_pairs.u_ram.we_i),
-      .control_addr_i (u_dut.u_pairs.u_ram.waddr_i),
-      .control_data_i (u_dut.u_pairs.u_ram.wdata_i),
-      .totals_we_i    (u_dut.u_totals.u_totals.we_i),
-      .totals_addr_i  (u_dut.u_totals.u_totals.waddr_i),
-      .totals_data_i  (u_dut.u_totals.u_totals.wdata_i),
-      .fired_we_i     (u_dut.u_totals.u_fired.we_i),
-      .fired_addr_i   (u_dut.u_totals.u_fired.waddr_i),
-      .fired_data_i   (u_dut.u_totals.u_fired.wdata_i),
-      .ref_evictions_o(ref_evictions),
-      .dut_evictions_o(dut_evictions),
-      .trades_o       (trades),
-      .pulls_o        (pulls),
-      .spoofs_o       (spoofs),
-      .layers_o       (layers),
-      .reads_o        (reads),
-      .open_reads_o   (open_reads),
-      .pending_reads_o(pending_reads)
+      .clk_i                   (clk),
+      .rst_ni                  (rst_n),
+      .cfg_pending_i           (cfg_pending),
+      .cfg_load_i              (cfg_load),
+      .slot_i                  (slot_in),
+      .result_i                (result),
+      .tbl_resp_i              (tbl_resp),
+      .eviction_i              (eviction),
+      .momentum_eviction_i     (momentum_eviction),
+      .control_we_i            (u_dut.u_pairs.u_ram.we_i),
+      .control_addr_i          (u_dut.u_pairs.u_ram.waddr_i),
+      .control_data_i          (u_dut.u_pairs.u_ram.wdata_i),
+      .totals_we_i             (u_dut.u_totals.u_totals.we_i),
+      .totals_addr_i           (u_dut.u_totals.u_totals.waddr_i),
+      .totals_data_i           (u_dut.u_totals.u_totals.wdata_i),
+      .fired_we_i              (u_dut.u_totals.u_fired.we_i),
+      .fired_addr_i            (u_dut.u_totals.u_fired.waddr_i),
+      .fired_data_i            (u_dut.u_totals.u_fired.wdata_i),
+      .momentum_control_we_i   (u_dut.u_momentum_pairs.u_ram.we_i),
+      .momentum_control_addr_i (u_dut.u_momentum_pairs.u_ram.waddr_i),
+      .momentum_control_data_i (u_dut.u_momentum_pairs.u_ram.wdata_i),
+      .momentum_totals_we_i    (u_dut.u_momentum_totals.u_totals.we_i),
+      .momentum_totals_addr_i  (u_dut.u_momentum_totals.u_totals.waddr_i),
+      .momentum_totals_data_i  (u_dut.u_momentum_totals.u_totals.wdata_i),
+      .momentum_fired_we_i     (u_dut.u_momentum_totals.u_fired.we_i),
+      .momentum_fired_addr_i   (u_dut.u_momentum_totals.u_fired.waddr_i),
+      .momentum_fired_data_i   (u_dut.u_momentum_totals.u_fired.wdata_i),
+      .ref_evictions_o         (ref_evictions),
+      .dut_evictions_o         (dut_evictions),
+      .trades_o                (trades),
+      .pulls_o                 (pulls),
+      .spoofs_o                (spoofs),
+      .layers_o                (layers),
+      .reads_o                 (reads),
+      .open_reads_o            (open_reads),
+      .pending_reads_o         (pending_reads),
+      .ref_momentum_evictions_o(ref_momentum_evictions),
+      .dut_momentum_evictions_o(dut_momentum_evictions),
+      .drives_o                (drives),
+      .exits_o                 (exits),
+      .momentum_o              (momentum)
   );
 
   initial begin
@@ -99,6 +122,51 @@ module tb_pattern;
       $error("tb_pattern: unknown value on a control output");
     end
   end
+
+  // In any PAT_SETS idle slots the scrubber visits every set of both tables,
+  // seen at the control writes, where each idle slot arrives CONTROL_STAGE
+  // cycles after the slot itself.
+  logic        [CONTROL_STAGE-1:0] idle_line_q;
+  int unsigned                     spoof_unvisited   [PAT_SETS];
+  int unsigned                     momentum_unvisited[PAT_SETS];
+  int unsigned                     worst_unvisited;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_line_q <= '0;
+      for (int set = 0; set < PAT_SETS; set++) begin
+        spoof_unvisited[set] <= 0;
+        momentum_unvisited[set] <= 0;
+      end
+    end else begin
+      idle_line_q <= {idle_line_q[CONTROL_STAGE-2:0], init_done && idle_for_scrubber(slot_in)};
+      for (int set = 0; set < PAT_SETS; set++) begin
+        if (u_dut.u_pairs.u_ram.we_i && u_dut.u_pairs.u_ram.waddr_i == PAT_SET_W'(set)) begin
+          spoof_unvisited[set] <= 0;
+        end else if (idle_line_q[CONTROL_STAGE-1]) begin
+          spoof_unvisited[set] <= spoof_unvisited[set] + 1;
+        end
+        if (u_dut.u_momentum_pairs.u_ram.we_i &&
+            u_dut.u_momentum_pairs.u_ram.waddr_i == PAT_SET_W'(set)) begin
+          momentum_unvisited[set] <= 0;
+        end else if (idle_line_q[CONTROL_STAGE-1]) begin
+          momentum_unvisited[set] <= momentum_unvisited[set] + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    worst_unvisited = 0;
+    for (int set = 0; set < PAT_SETS; set++) begin
+      if (spoof_unvisited[set] > worst_unvisited) worst_unvisited = spoof_unvisited[set];
+      if (momentum_unvisited[set] > worst_unvisited) worst_unvisited = momentum_unvisited[set];
+    end
+  end
+
+  a_scrub_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) worst_unvisited < PAT_SETS)
+  else $error("tb_pattern: a set went unvisited for %0d idle slots", $sampled(worst_unvisited));
 
   // stimulus state
   longint unsigned        stream_ns;
@@ -141,11 +209,19 @@ module tb_pattern;
     end
   end
 
+  a_resync_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(resync_waiting && !resync_ready && idle_since_resync > RESYNC_LIMIT))
+  else $error("tb_pattern: resync_ready low after %0d idle slots", $sampled(idle_since_resync));
+
   // expected changes of one case
   logic [31:0] mark_spoofs;
   logic [31:0] mark_layers;
   logic [31:0] mark_evictions;
   logic [31:0] mark_pulls;
+  logic [31:0] mark_momentum;
+  logic [31:0] mark_momentum_evictions;
+  logic [31:0] mark_exits;
 
   function automatic int unsigned set_of(input int unsigned participant, input int unsigned symbol);
     logic [31:0] product;
@@ -177,7 +253,7 @@ module tb_pattern;
     c.pane_ns = $urandom;
     c.skew_ns = $urandom;
     c.away_ticks = $urandom;
-    c.class_enable = 7'h7F;
+    c.class_enable = 8'hFF;
     c.rate_on = $urandom;
     c.token_ns = $urandom;
     c.spoof_min = 32'd100;
@@ -187,7 +263,25 @@ module tb_pattern;
     c.layer_min = 32'd100;
     c.layer_ticks = 5'd5;
     c.pattern_ns = PAT_WINDOW_W'(WINDOW);
+    c.ign_ns = PAT_WINDOW_W'(WINDOW);
+    c.ign_ticks = 16'd3;
+    c.ign_drives = 16'd3;
+    c.ign_min = 32'd100;
     return c;
+  endfunction
+
+  // A slot is idle for the scrubber when it carries no accepted order event
+  // and no read of either pattern table.
+  function automatic logic idle_for_scrubber(input vq_slot_t s);
+    if (s.kind == SLOT_EVENT && s.cause == CAUSE_NONE &&
+        s.msg.msg_type inside {MSG_ADD, MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE, MSG_EXECUTE}) begin
+      return 1'b0;
+    end
+    if (s.kind == SLOT_COMMAND && s.cmd.op == CMD_TABLE_READ &&
+        s.cmd.table_id inside {TBL_PATTERN, TBL_MOMENTUM}) begin
+      return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // one slot a cycle; messages carry the pending advance of stream time
@@ -218,7 +312,7 @@ module tb_pattern;
           s.bbo_before.bid, s.bbo_before.ask_valid, s.bbo_before.ask, s.suspect, s.quarantined,
           s.epoch, s.stream_time, s.cmd.op, s.cmd.table_id, s.cmd.index, s.cmd.data[8:0]);
     end
-    if (s.kind != SLOT_EVENT) idle_since_resync++;
+    if (idle_for_scrubber(s)) idle_since_resync++;
     @(negedge clk);
     cfg_load = 1'b0;
     if (resync_waiting) begin
@@ -351,11 +445,9 @@ module tb_pattern;
   endtask
 
   task automatic wait_resync_ready();
-    int unsigned start;
-    start = idle_since_resync;
     while (resync_waiting) begin
       send('0);
-      if (idle_since_resync - start > RESYNC_LIMIT) begin
+      if (idle_since_resync > RESYNC_LIMIT) begin
         $error("tb_pattern: resync_ready still low after %0d idle slots", RESYNC_LIMIT);
         errors++;
         resync_waiting = 1'b0;
@@ -394,11 +486,60 @@ module tb_pattern;
     best_ask[symbol]  = ask;
   endtask
 
+  // an execute at the order's own stored price
+  task automatic execute(input pair_t pair, input vq_side_e side, input logic [31:0] price,
+                         input logic [31:0] qty);
+    vq_slot_t s;
+    s = message(MSG_EXECUTE, pair, side, price, qty);
+    s.ot.price = price;
+    s.ot.qty_before = qty;
+    send(s);
+  endtask
+
+  // a bid above or an offer below the touch, which then becomes the touch
+  task automatic drive(input pair_t pair, input vq_side_e side, input logic [31:0] price);
+    add(pair, side, price, 100);
+    if (side == SIDE_BID) best_bid[pair.symbol] = price;
+    else best_ask[pair.symbol] = price;
+  endtask
+
+  task automatic read_momentum(input int unsigned set);
+    vq_slot_t s;
+    for (int unsigned way = 0; way < PAT_WAYS; way++) begin
+      for (int unsigned direction = 0; direction < 2; direction++) begin
+        s = '0;
+        s.kind = SLOT_COMMAND;
+        s.cmd.op = CMD_TABLE_READ;
+        s.cmd.table_id = TBL_MOMENTUM;
+        s.cmd.index = set;
+        s.cmd.data[1:0] = 2'(way);
+        s.cmd.data[8] = 1'(direction);
+        send(s);
+      end
+    end
+  endtask
+
+  task automatic expect_momentum(input string name, input int raised, input int evicted,
+                                 input int counted);
+    if (momentum - mark_momentum != 32'(raised) ||
+        ref_momentum_evictions - mark_momentum_evictions != 32'(evicted) ||
+        exits - mark_exits != 32'(counted)) begin
+      $error(
+          "tb_pattern: %s: reference gave %0d momentum, %0d evictions, %0d exits; worked out %0d, %0d, %0d",
+          name, momentum - mark_momentum, ref_momentum_evictions - mark_momentum_evictions,
+          exits - mark_exits, raised, evicted, counted);
+      errors++;
+    end
+  endtask
+
   task automatic mark();
     mark_spoofs = spoofs;
     mark_layers = layers;
     mark_evictions = ref_evictions;
     mark_pulls = pulls;
+    mark_momentum = momentum;
+    mark_momentum_evictions = ref_momentum_evictions;
+    mark_exits = exits;
   endtask
 
   // hand-worked outcome of a case, against the reference's counts
@@ -420,6 +561,11 @@ module tb_pattern;
     idle(ALIGN + 2);
     if (pending_reads != 0) begin
       $error("tb_pattern: %s: %0d table reads unanswered", name, pending_reads);
+      errors++;
+    end
+    if (dut_momentum_evictions != ref_momentum_evictions) begin
+      $error("tb_pattern: %s: %0d momentum eviction pulses, expected %0d", name,
+             dut_momentum_evictions, ref_momentum_evictions);
       errors++;
     end
     if (dut_evictions != ref_evictions) begin
@@ -843,7 +989,7 @@ module tb_pattern;
     trade(a, SIDE_ASK, 50);
     cancel(a, SIDE_BID, 1000, 500);
     read_set(46);
-    c.class_enable = 7'h7F;
+    c.class_enable = 8'hFF;
     load(c);
     cancel(a, SIDE_BID, 1000, 10);
     c.class_enable = 7'h1F;
@@ -942,6 +1088,147 @@ module tb_pattern;
     load(base_config());
   endtask
 
+  // three drives move the bid by 5, and the ask has moved by 3 at the exit
+  task automatic case_ignition();
+    pair_t a;
+    close_all();
+    mark();
+    pairs_in_set(52, 1, 0, pairs);
+    a = pairs[0];
+    set_best(a.symbol, 1000, 1010);
+    drive(a, SIDE_BID, 1001);
+    drive(a, SIDE_BID, 1003);
+    later(100);
+    drive(a, SIDE_BID, 1005);
+    read_momentum(52);
+    execute(a, SIDE_ASK, 1012, 500);
+    execute(a, SIDE_ASK, 1013, 60);
+    execute(a, SIDE_ASK, 1013, 60);
+    read_momentum(52);
+    execute(a, SIDE_ASK, 1020, 500);
+    // the mirror image, down on the ask
+    set_best(a.symbol, 990, 1000);
+    drive(a, SIDE_ASK, 999);
+    drive(a, SIDE_ASK, 996);
+    drive(a, SIDE_ASK, 995);
+    execute(a, SIDE_BID, 988, 200);
+    execute(a, SIDE_BID, 987, 200);
+    read_momentum(52);
+    drain("ignition");
+    expect_momentum("ignition", 2, 0, 4);
+  endtask
+
+  // quotes that only narrow the spread leave the exit side where it was
+  task automatic case_narrowing();
+    pair_t a;
+    close_all();
+    mark();
+    pairs_in_set(53, 1, 0, pairs);
+    a = pairs[0];
+    set_best(a.symbol, 100, 106);
+    drive(a, SIDE_BID, 101);
+    replace(a, SIDE_BID, 101, 100, 102, 100);
+    best_bid[a.symbol] = 102;
+    replace(a, SIDE_BID, 102, 100, 103, 100);
+    best_bid[a.symbol] = 103;
+    execute(a, SIDE_ASK, 106, 200);
+    read_momentum(53);
+    // no exit side best at the opening
+    close_all();
+    ask_valid[a.symbol] = 1'b0;
+    drive(a, SIDE_BID, 104);
+    drive(a, SIDE_BID, 105);
+    drive(a, SIDE_BID, 106);
+    ask_valid[a.symbol] = 1'b1;
+    execute(a, SIDE_ASK, 200, 200);
+    read_momentum(53);
+    drain("narrowing");
+    expect_momentum("narrowing", 0, 0, 0);
+  endtask
+
+  // a drive more than one window after the start changes nothing
+  task automatic case_ramp();
+    pair_t a;
+    close_all();
+    mark();
+    pairs_in_set(54, 1, 0, pairs);
+    a = pairs[0];
+    set_best(a.symbol, 100, 110);
+    drive(a, SIDE_BID, 101);
+    later(WINDOW * 3 / 10);
+    drive(a, SIDE_BID, 103);
+    later(WINDOW / 2);
+    drive(a, SIDE_BID, 106);
+    later(WINDOW * 3 / 10);
+    drive(a, SIDE_BID, 107);
+    read_momentum(54);
+    set_best(a.symbol, 107, 113);
+    later(WINDOW / 10);
+    execute(a, SIDE_ASK, 113, 200);
+    read_momentum(54);
+    // past the deadline the next drive opens afresh
+    later(WINDOW + 1);
+    drive(a, SIDE_BID, 108);
+    read_momentum(54);
+    drive(a, SIDE_BID, 109);
+    drive(a, SIDE_BID, 112);
+    execute(a, SIDE_ASK, 116, 200);
+    drain("ramp");
+    expect_momentum("ramp", 2, 0, 2);
+  endtask
+
+  // drives of five pairs in one set evict a momentum way, never a spoofing one
+  task automatic case_momentum_set();
+    close_all();
+    mark();
+    pairs_in_set(55, 6, 0, pairs);
+    foreach (pairs[i]) set_best(pairs[i].symbol, 1000, 1010);
+    trade(pairs[0], SIDE_ASK, 50);
+    for (int i = 1; i < 5; i++) drive(pairs[i], SIDE_BID, 1001 + i);
+    read_momentum(55);
+    cancel(pairs[0], SIDE_BID, 1000, 500);
+    read_set(55);
+    // back to back into one set
+    for (int i = 1; i < 6; i++) drive(pairs[i], SIDE_ASK, 1009 - i);
+    for (int i = 1; i < 6; i++) replace(pairs[i], SIDE_BID, 1000, 10, 1020, 10);
+    for (int i = 1; i < 6; i++) execute(pairs[i], SIDE_BID, 990, 200);
+    read_momentum(55);
+    drain("momentum set");
+    expect_case("momentum set", 1, 0, 2, 1);
+  endtask
+
+  // a way held open over many scrubber passes with a closed episode beside it
+  task automatic case_held_open();
+    pair_t   a;
+    vq_cfg_t c;
+    close_all();
+    c = base_config();
+    c.ign_ns = 1000;
+    load(c);
+    mark();
+    pairs_in_set(56, 1, 0, pairs);
+    a = pairs[0];
+    for (int round = 0; round < 4; round++) begin
+      close_all();
+      set_best(a.symbol, 100, 110);
+      drive(a, SIDE_ASK, 109 - round);
+      later(500);
+      drive(a, SIDE_BID, 101 + round);
+      // the down episode has closed, the up one stays open
+      later(600);
+      heartbeat();
+      idle(5 * PAT_SETS);
+      read_momentum(56);
+      drive(a, SIDE_ASK, 108 - round);
+      drive(a, SIDE_BID, 102 + round);
+      idle(3 * PAT_SETS);
+      read_momentum(56);
+    end
+    drain("held open");
+    expect_momentum("held open", 0, 0, 0);
+    load(base_config());
+  endtask
+
   // every symbol's generation as the sweep left it
   task automatic case_generations();
     pair_t a;
@@ -1014,7 +1301,7 @@ module tb_pattern;
         c = base_config();
         window = (roll < 996) ? 64'd50_000 : 64'd2_000 + $urandom_range(200_000);
         c.pattern_ns = PAT_WINDOW_W'(window);
-        c.class_enable = ($urandom_range(3) == 0) ? 7'($urandom) : 7'h7F;
+        c.class_enable = ($urandom_range(3) == 0) ? 8'($urandom) : 8'hFF;
         c.spoof_min = $urandom_range(3000);
         c.spoof_num = 16'($urandom_range(8));
         c.spoof_den = 16'($urandom_range(8));
@@ -1054,7 +1341,8 @@ module tb_pattern;
 
       roll = $urandom_range(99);
       if (roll < 10) add(pair, side, price, rest);
-      else if (roll < 35) trade(pair, side, $urandom_range(300, 1));
+      else if (roll < 25) trade(pair, side, $urandom_range(300, 1));
+      else if (roll < 35) execute(pair, side, price, $urandom_range(300, 1));
       else if (roll < 55) cancel(pair, side, price, rest);
       else if (roll < 70) partial(pair, side, price, rest, $urandom_range(32'(rest), 1));
       else if (roll < 85) begin
@@ -1118,6 +1406,11 @@ module tb_pattern;
       case_enables();
       case_layer_ticks();
       case_saturation();
+      case_ignition();
+      case_narrowing();
+      case_ramp();
+      case_momentum_set();
+      case_held_open();
     end else if (test == "random") begin
       random_traffic(slots, RANDOM_SETS);
       random_traffic(slots / 4, 2);
@@ -1144,6 +1437,11 @@ module tb_pattern;
       $fatal(1, "tb_pattern: unknown test %s", test);
     end
 
+    if (drives == 0 || exits == 0 || momentum == 0) begin
+      $error("tb_pattern: momentum was not reached: %0d drives, %0d counted exits, %0d raised",
+             drives, exits, momentum);
+      errors++;
+    end
     if (trades == 0 || pulls == 0 || spoofs == 0 || open_reads == 0) begin
       $error(
           "tb_pattern: a case was not reached: %0d trades, %0d pulls, %0d spoofs, %0d open reads",
@@ -1158,8 +1456,9 @@ module tb_pattern;
     errors += u_check.failures;
     if (errors != 0) $fatal(1, "tb_pattern: %0d errors", errors);
     $display(
-        "PASS tb_pattern %s: %0d trades, %0d counted pulls, %0d spoof, %0d layer, %0d evictions, %0d reads (%0d open)",
-        test, trades, pulls, spoofs, layers, ref_evictions, reads, open_reads);
+        "PASS tb_pattern %s: %0d trades, %0d counted pulls, %0d spoof, %0d layer, %0d evictions, %0d drives, %0d counted exits, %0d momentum, %0d momentum evictions, %0d reads (%0d open)",
+        test, trades, pulls, spoofs, layers, ref_evictions, drives, exits, momentum,
+        ref_momentum_evictions, reads, open_reads);
     $finish;
   end
 
