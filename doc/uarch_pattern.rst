@@ -578,23 +578,27 @@ and the merge leaves an empty slot behind every replace. At most three messages 
 the sweep, and reads may come in any slot. The first slot after the sweep
 arrives in cycle 3.
 
-======  =====  =============================================================  ============  ======
-Task    Depth  Checked                                                        Time          Result
-======  =====  =============================================================  ============  ======
-prove   20     results of the first two slots after the sweep, reads and      4 min 9 s     pass
-               evictions up to the slot after them
-write   15     control words written by the first four slots after the        7 min 26 s    pass
-               sweep, totals written by the first
-cover   22     five back-to-back messages into one set, an eviction, a        2 min 22 s    pass
-               spoof, an open read
-======  =====  =============================================================  ============  ======
+========  =====  ===========================================================  ==========  ======
+Task      Depth  Checked                                                      Time        Result
+========  =====  ===========================================================  ==========  ======
+prove     20     results of the first two slots after the sweep, reads and    7 min 22 s  pass
+                 evictions of both tables up to the slot after them
+write     15     spoofing control words written by the first four slots       8 min 2 s   pass
+                 after the sweep, totals written by the first
+momentum  15     momentum control words written by the first four slots       8 min 2 s   pass
+                 after the sweep, totals written by the first
+cover     22     five back-to-back messages into one set, an eviction in      6 min 6 s   pass
+                 each table, every class, an open read
+========  =====  ===========================================================  ==========  ======
 
-The times were taken with the three tasks running side by side on a shared
-machine, so ``make formal-pattern`` takes about 7.5 minutes. The proof is
-bounded and says nothing about longer traces. Each further slot makes the
-write task about fifteen times harder: the check of the fifth slot after the
-sweep did not finish within four minutes, with every stream-time step and
-window allowed or with steps of 0 and 1 ns and the shorter window alone. Five
-back-to-back events into one set, which take in every forwarding distance
-and a read of a word written by an event, are therefore reached by the cover
-task and checked in simulation, not by the proof.
+The times were taken with two tasks running side by side on a shared
+machine. ``make formal-pattern`` runs the four at once and takes about
+8 minutes. The proof is bounded and says nothing about longer traces. Each
+further slot makes a write task about fifteen times harder: on the spoofing
+table alone, the check of the fifth slot after the sweep did not finish
+within four minutes, with every stream-time step and window allowed or with
+steps of 0 and 1 ns and the shorter window alone, and both tables in one
+task did not finish the fourth slot in ten minutes. Five back-to-back events
+into one set, which take in every forwarding distance and a read of a word
+written by an event, are therefore reached by the cover task and checked in
+simulation, not by the proof.

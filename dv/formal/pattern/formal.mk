@@ -12,11 +12,11 @@ FORMAL_TESTS += formal-pattern
 # back-to-back events into one set, an eviction in each table, every class
 # and an open read. SymbiYosys runs from the repository root, where the file
 # paths start.
-PATTERN_SBY_TASKS := prove write cover
+PATTERN_SBY_TASKS := prove write momentum cover
 
 .PHONY: formal-pattern $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS))
 formal-pattern:
-	@$(MAKE) --no-print-directory -j3 $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS))
+	@$(MAKE) --no-print-directory -j4 $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS))
 
 $(addprefix formal-pattern-,$(PATTERN_SBY_TASKS)): formal-pattern-%:
 	@mkdir -p $(BUILD)/formal

@@ -122,7 +122,7 @@ in the top-level test `smoke` and through reset from unknown values.
 | cover points of the test plan | every point hit or excluded with a reason | 88 of 88 cover properties hit (24 of them the pattern tracker's), 3 points of the plan excluded with their reasons | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
-| pattern tracker's pipelined pair table against one event at a time | proved | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep and a read right after them, 15 steps for the control words written by the first four slots; five back-to-back events into one set reached by the cover task only | `make formal` |
+| pattern tracker's pipelined pair tables, spoofing and momentum, against one event at a time | proved | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep and a read right after them, 15 steps for the control words of each table written by the first four slots; five back-to-back events into one set reached by the cover task only | `make formal` |
 | setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | +54.4 ps worst (`vq_alert`), `vq_pattern` +56.9 ps | `make synth-units`, `make synth-vq_book`, `make synth-vq_pattern` |
 | setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -18.2 ps, on the book's `side` output, which its unit netlist drives with a gate sized for a lone unit and which now fans out to 102 loads | `make synth-top` |
 | layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every block | all 11 unit tops pass, each on the RTL named in `doc/synthesis.rst`; worst setup slack +75.5 ps at WC (`vq_sketch`), worst hold slack +9.5 ps at BC (`vq_order_table`) | `make pnr PNR_TOP=<unit>` |
