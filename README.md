@@ -4,8 +4,9 @@ Voltaic-QSD is an in-line quote-stuffing and order-abuse surveillance engine
 for an exchange's drop-copy network. It takes two 25GbE feeds of 32-byte
 order events in Ethernet/IPv4/UDP frames, keeps the live orders and a
 full-depth book per symbol, counts every participant and participant-symbol
-pair over sliding windows, follows spoofing and layering episodes per
-participant and symbol, and writes alert records to a host DMA stream.
+pair over sliding windows, follows spoofing, layering and momentum-ignition
+episodes per participant and symbol, and writes alert records to a host DMA
+stream.
 
 ```
             MAC clock            |                         core clock, 575 MHz
@@ -42,19 +43,25 @@ participant and symbol, and writes alert records to a host DMA stream.
   trade side in a 4-way pair table of 2,048 sets, two pattern alert classes
   tested by cross-multiplication, and the episode's evidence in the alert
   record.
+- Momentum ignition detection: episodes per participant, symbol and
+  direction in a second 4-way pair table of 2,048 sets, drives measured
+  against the best price before each event, exits against the exit side's
+  own best at the opening, one alert class tested without a divide, and the
+  episode's evidence in the alert record.
 - APB4 registers, shadowed configuration switched at a pane boundary,
   counters for every drop and reject cause, and interrupts.
 
 ## Release
 
-Main holds release 1.0 and the first addition of the later work,
-spoofing and layering detection (`VERSION` 0x00010100). The addition is
-complete in the RTL, the specification, the reference model, the unit and
-top-level tests, the cover points, the planted faults and the synthesis of
-its unit at 575 MHz. Its unit is laid out at reduced size on the present RTL. The
-whole reduced `vq_top` was laid out before the addition and so does not
-contain it, and several units were laid out on their earlier RTL. Both are
-listed under the known issues.
+Main holds release 1.0 and the first two additions of the later work,
+spoofing and layering detection and momentum ignition (`VERSION`
+0x00010200). Momentum ignition is complete in the RTL, the specification,
+the reference model, the unit and top-level tests, the cover points and the
+planted faults. The pattern tracker, the alert engine and the control unit
+meet 575 MHz alone at full size and pass layout alone at reduced size on the
+present RTL. The whole reduced `vq_top` has not been laid out with it, and
+the tracker's bounded proof reaches four slots after the sweep, not five.
+Both are listed under the known issues.
 
 ## Layout
 
