@@ -12,28 +12,18 @@ module vq_priority_encoder #(
     output logic [INDEX_W-1:0] index_o
 );
 
-  localparam int unsigned LEVELS = (WIDTH > 1) ? $clog2(WIDTH) : 0;
-  localparam int unsigned SPAN = 1 << LEVELS;
-  localparam int unsigned NODE_W = (LEVELS > 0) ? LEVELS : 1;
-
-  // Neighbouring pairs merge over log2(WIDTH) levels, each node keeping the
-  // index within its own span. Written as a scan in which each set bit
-  // overrides the last, synthesis builds a chain of WIDTH muxes.
-  logic [SPAN-1:0]             found;
-  logic [SPAN-1:0][NODE_W-1:0] node;
-
+  // the last bit set in scan order wins
   always_comb begin
-    logic upper;
-    found = SPAN'(bits_i);
-    node  = '0;
-    for (int level = 0; level < LEVELS; level++) begin
-      for (int i = 0; i < (SPAN >> (level + 1)); i++) begin
-        upper = HIGHEST ? found[2*i+1] : !found[2*i] && found[2*i+1];
-        node[i] = upper ? node[2*i+1] | NODE_W'(1 << level) : node[2*i];
-        found[i] = found[2*i] | found[2*i+1];
+    index_o = '0;
+    if (HIGHEST) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        if (bits_i[i]) index_o = INDEX_W'(i);
+      end
+    end else begin
+      for (int i = WIDTH - 1; i >= 0; i--) begin
+        if (bits_i[i]) index_o = INDEX_W'(i);
       end
     end
-    index_o = INDEX_W'(node[0]);
   end
 
   assign valid_o = |bits_i;
