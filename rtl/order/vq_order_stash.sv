@@ -173,74 +173,59 @@ module vq_order_stash
   // slot moves the start past the candidate even when the candidate has just
   // left the stash and takes no step. Otherwise entries that are placed and
   // removed ahead of the start could hold a waiting entry back without limit.
-  logic [STASH-1:0] not_issued;
-  logic [OT_STASH_W-1:0] rr_next;
-  logic [STASH-1:0] after_rr;
-  logic [STASH-1:0] after_next;
-  logic [OT_STASH_W:0] keep_after;
-  logic [OT_STASH_W:0] keep_any;
-  logic [OT_STASH_W:0] move_after;
-  logic [OT_STASH_W:0] move_any;
-  logic [OT_STASH_W:0] pick_keep;
-  logic [OT_STASH_W:0] pick_move;
+  //
+  // Every position's first ready entry at or after it comes from a log-depth
+  // scan of the ready bits, which are registers. The candidate and the start
+  // then only select from that scan, so no priority chain sits in the loop
+  // from the candidate back to itself.
+  localparam int unsigned SPAN = 1 << OT_STASH_W;
+
+  logic [SPAN-1:0]                 from_valid;
+  logic [SPAN-1:0][OT_STASH_W-1:0] from_slot;
+  logic [SPAN-1:0]                 next_valid;
+  logic [SPAN-1:0][OT_STASH_W-1:0] next_slot;
+  logic [OT_STASH_W-1:0]           rr_next;
+  logic [OT_STASH_W:0]             pick_keep;
+  logic [OT_STASH_W:0]             pick_move;
 
   assign rr_next = cand_q + 1'b1;
 
   always_comb begin
-    not_issued = ready;
-    not_issued[cand_q] = 1'b0;
-    for (int slot = 0; slot < STASH; slot++) begin
-      after_rr[slot]   = OT_STASH_W'(slot) >= rr_q;
-      after_next[slot] = OT_STASH_W'(slot) >= rr_next;
+    from_valid = SPAN'(ready);
+    for (int slot = 0; slot < SPAN; slot++) begin
+      from_slot[slot] = OT_STASH_W'(slot);
     end
+    for (int span = 1; span < SPAN; span *= 2) begin
+      for (int slot = 0; slot < SPAN - span; slot++) begin
+        if (!from_valid[slot]) begin
+          from_valid[slot] = from_valid[slot+span];
+          from_slot[slot]  = from_slot[slot+span];
+        end
+      end
+    end
+
+    next_valid = from_valid >> 1;
+    next_slot  = from_slot >> OT_STASH_W;
   end
 
-  vq_priority_encoder #(
-      .WIDTH  (STASH),
-      .INDEX_W(OT_STASH_W)
-  ) u_keep_after (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (ready & after_rr),
-      .valid_o(keep_after[OT_STASH_W]),
-      .index_o(keep_after[OT_STASH_W-1:0])
-  );
+  // wrap to the lowest ready entry
+  always_comb begin
+    if (from_valid[rr_q]) begin
+      pick_keep = {1'b1, from_slot[rr_q]};
+    end else if (from_valid[0]) begin
+      pick_keep = {1'b1, from_slot[0]};
+    end else begin
+      pick_keep = '0;
+    end
 
-  vq_priority_encoder #(
-      .WIDTH  (STASH),
-      .INDEX_W(OT_STASH_W)
-  ) u_keep_any (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (ready),
-      .valid_o(keep_any[OT_STASH_W]),
-      .index_o(keep_any[OT_STASH_W-1:0])
-  );
-
-  vq_priority_encoder #(
-      .WIDTH  (STASH),
-      .INDEX_W(OT_STASH_W)
-  ) u_move_after (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (not_issued & after_next),
-      .valid_o(move_after[OT_STASH_W]),
-      .index_o(move_after[OT_STASH_W-1:0])
-  );
-
-  vq_priority_encoder #(
-      .WIDTH  (STASH),
-      .INDEX_W(OT_STASH_W)
-  ) u_move_any (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .bits_i (not_issued),
-      .valid_o(move_any[OT_STASH_W]),
-      .index_o(move_any[OT_STASH_W-1:0])
-  );
-
-  assign pick_keep = keep_after[OT_STASH_W] ? keep_after : keep_any;
-  assign pick_move = move_after[OT_STASH_W] ? move_after : move_any;
+    if (next_valid[cand_q]) begin
+      pick_move = {1'b1, next_slot[cand_q]};
+    end else if (from_valid[0] && from_slot[0] != cand_q) begin
+      pick_move = {1'b1, from_slot[0]};
+    end else begin
+      pick_move = '0;
+    end
+  end
 
   assign reloc_want_o = cand_valid_q;
   assign reloc_valid_o = cand_valid_q && ready[cand_q];
@@ -320,5 +305,10 @@ module vq_order_stash
   `VQ_ASSERT(a_stash_issue_offered, clk_i, rst_ni, !reloc_issue_i || reloc_offer_i)
   `VQ_ASSERT(a_stash_busy_free, clk_i, rst_ni,
              !(write_active && write_i.kind == OP_RELOC) || busy_q[write_i.rslot])
+  `VQ_ASSERT(a_stash_keep_ready, clk_i, rst_ni,
+             pick_keep[OT_STASH_W] ? ready[pick_keep[OT_STASH_W-1:0]] : ready == '0)
+  `VQ_ASSERT(a_stash_move_ready, clk_i, rst_ni,
+             !pick_move[OT_STASH_W] || (ready[pick_move[OT_STASH_W-1:0]]
+                                        && pick_move[OT_STASH_W-1:0] != cand_q))
 
 endmodule
