@@ -178,8 +178,8 @@ every unit whose outputs became registers (``vq_port``, ``vq_front``,
 ``vq_heavy``) were synthesized again alone after their last changes
 (``make synth-<unit>``). The ``vq_top`` row was timed by ``make synth-top``
 from the unit netlists before the output registers and has not been run
-since. The worst paths of all of the order table and the sketch engine start
-at ``slot_i`` under the 30% port budget.
+since. The worst path of all of the sketch engine starts at ``slot_i`` under
+the 30% port budget.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
@@ -189,7 +189,7 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_port``           11,545     3,054      2,347        7       626.8     946.2       431.8   224
 ``vq_front``          20,221     5,593      10,549       32      118.8     118.8       \-      17
 ``vq_sequencer``      44,325     12,518     11,493       16      152.5     152.5       \-      34
-``vq_order_table``    367,626    37,766     1,343,441    5,632   -101.1    11.3        \-      1
+``vq_order_table``    363,223    37,766     1,343,297    5,632   37.7      37.7        \-      5
 ``vq_book``           389,182    25,329     1,271,489    5,328   82.7      86.8        \-      28
 ``vq_window_bank``    24,951     2,873      106,335      448     72.8      72.8        \-      19
 ``vq_pdir``           164,394    22,544     566,606      2,368   131.1     131.1       \-      93

@@ -221,15 +221,19 @@ Relocation
 
 The relocation engine picks a stash entry that is valid, has no step in flight
 and is not parked, starting after the candidate of its last turn, one entry a
-cycle ahead. It sends the entry's key down the pipeline, and several entries
-can have a step in flight at once. At X2 the step does nothing when the key is
-no longer in the stash. A stale entry is dropped. Otherwise the entry moves to
-a free candidate entry and ``relocation_o`` pulses. When all 16 candidates are
-live, the entry displaces the one at a position chosen by a 16-bit LFSR,
-avoiding the way it was itself displaced from, and the displaced order takes
-its stash entry with the chain's kick count plus one. A chain that reaches 12
-kicks is parked. Parked entries are tried again after any entry of a way is
-freed, a scrub step clears an entry, or a symbol resync passes W.
+cycle ahead. The pick comes from a scan of these ready bits that gives, for
+every stash position, the first ready entry at or after it. The scan has log
+depth and starts from registers, so the candidate register and the rotating
+start only select from its result. The engine sends the entry's key down the
+pipeline, and several entries can have a step in flight at once. At X2 the
+step does nothing when the key is no longer in the stash. A stale entry is
+dropped. Otherwise the entry moves to a free candidate entry and
+``relocation_o`` pulses. When all 16 candidates are live, the entry displaces
+the one at a position chosen by a 16-bit LFSR, avoiding the way it was itself
+displaced from, and the displaced order takes its stash entry with the chain's
+kick count plus one. A chain that reaches 12 kicks is parked. Parked entries
+are tried again after any entry of a way is freed, a scrub step clears an
+entry, or a symbol resync passes W.
 
 ``stash_full_o`` pulses when every stash entry becomes valid and live.
 
@@ -281,29 +285,31 @@ file tiles.
 ===============================  ==========================================
 Figure                           Value
 ===============================  ==========================================
-cells                            367,626, of them 37,766 registers
+cells                            363,223, of them 37,766 registers
 RAM macros                       5,632 (4 ways of 8,192 x 648)
-area                             1,343,441, of it 1,291,553 in macros
-worst slack, all paths           -101.1 ps (``slot_i`` to the scrub pointer)
-worst slack, register to         +11.3 ps (X1 view after the write at W),
-register                         then +22.6 ps (stash candidate pick)
-estimate after layout            met by 1 ps
+area                             1,343,297, of it 1,291,553 in macros
+worst slack, all paths           +37.7 ps (X1 view after the write at W)
+worst slack, register to         +37.7 ps (X1 view after the write at W)
+register
+stash candidate pick             not among the 200 worst endpoints, which
+                                 reach +221.5 ps
+estimate after layout            met by 5 ps
 ===============================  ==========================================
 
-The unit meets the core clock between registers before layout. The worst
-path of all starts at ``slot_i`` under the unit's input budget of 30% of the
-period and decides the idle slot that the scrubber takes. In the block that
-input comes from the sequencer's output register. The hash product is carried
-from stage 1 to stage 2 as a sum and a carry word, and the key of stage 1
-does not wait for the relocation issue decision. The estimate after layout
-is the synthesis tool's own, with wires, clock tree and port buffers.
+The unit meets the core clock before layout, input paths included under the
+unit's input budget of 30% of the period. The worst path runs from the write
+record at W to the X1 view and ends in the chain of AND-OR cells of a priority
+encoder. The hash product is carried from stage 1 to stage 2 as a sum and a
+carry word, and the key of stage 1 does not wait for the relocation issue
+decision. The estimate after layout is the synthesis tool's own, with wires,
+clock tree and port buffers.
 
-The lowest and highest picks of the lookup and the stash, and the four picks
-of the relocation candidate, are instances of the library's priority encoder
-(``vq_priority_encoder``). The slack of the relocation candidate pick depends
-on how synthesis maps these encoders. Written as functions inside the two
-modules, the same logic met by 89.6 ps on that path and by 25.5 ps on the X1
-view.
+The lowest and highest picks of the lookup and the stash view are instances
+of the library's priority encoder (``vq_priority_encoder``), which synthesis
+builds as a chain of AND-OR cells. The relocation candidate does not use it,
+because such a chain between the candidate register and its own input missed
+the clock by 39.4 ps. A tree form of the encoder was also synthesized and made
+the X1 view miss by 65.1 ps, so the encoder stays a scan.
 
 Requests that meet
 ------------------
