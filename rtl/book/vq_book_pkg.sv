@@ -143,6 +143,22 @@ package vq_book_pkg;
     logic                       in_window;
   } vq_row_test_t;
 
+  // execute-stage source of the side state: the latest result, the older forwarded one
+  // or the ram bank of the side
+  typedef struct packed {
+    logic     young;
+    logic     older;
+    vq_side_e side;
+  } vq_side_sel_t;
+
+  // execute-stage copy of the operation for one far level
+  typedef struct packed {
+    logic               add;
+    logic [QTY_W-1:0]   qty;
+    logic [PRICE_W-1:0] match_price;
+    logic [PRICE_W-1:0] order_price;
+  } vq_side_lane_t;
+
   typedef struct packed {
     vq_hdr_kind_e        kind;
     logic [SYMBOL_W-1:0] symbol;

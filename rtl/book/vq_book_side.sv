@@ -37,7 +37,6 @@ module vq_book_side
 
   vq_side_res_t res3;
   vq_side_res_t res4;
-  vq_side_res_t res5;
 
   assign read_row   = op_i.kind != SOP_NONE;
   assign read_level = has_level(op_i.kind);
@@ -185,22 +184,54 @@ module vq_book_side
     level_sel1[2] = level_hit1[2] && !level_hit1[1] && !level_hit1[0];
   end
 
+  // The older forwarded result is chosen here, so the execute stage picks only between
+  // the latest result, this one word and the ram.
+  vq_side_row_t older_row1;
+  logic [OCC_BITS-1:0] older_occ1;
+  logic [AGG_W-1:0] older_level1;
+  vq_side_sel_t sel1;
+
+  assign older_row1 = row_sel1[1] ? res3.row : res4.row;
+  assign older_occ1 = row_sel1[1] ? res3.occ : res4.occ;
+  assign older_level1 = level_sel1[1] ? res3.level : res4.level;
+  assign sel1 = '{young: row_sel1[0], older: row_sel1[1] || row_sel1[2], side: op1.side};
+
   // stage 2
+  localparam int unsigned OCC_SLICE_W = 64;
+  localparam int unsigned OCC_SLICES = OCC_BITS / OCC_SLICE_W;
+
   logic [WINDOW_TICKS-1:0] tick_onehot2_q;
   logic [PAGE_W-1:0] page_below2_q;
   logic page_below_ok2_q;
-  logic [PRICE_W-1:0] match_price2_q;
   logic [PRICE_W-1:0] order_price2_q;
-  logic [2:0] row_sel2_q;
-  logic [2:0] level_sel2_q;
+  logic [1:0] level_sel2_q;
+  vq_side_row_t older_row2_q;
+  logic [OCC_BITS-1:0] older_occ2_q;
+  logic [AGG_W-1:0] older_level2_q;
+
+  // The select and the operation's compare values are registered once per far level and
+  // once per occupancy slice, so that no single flop drives the whole row. The copies are
+  // kept apart, because synthesis merges equal registers.
+  (* keep *)
+  vq_side_sel_t [OVERFLOW_LEVELS-1:0] lane_sel2_q;
+  (* keep *)
+  vq_side_lane_t [OVERFLOW_LEVELS-1:0] lane2_q;
+  (* keep *)
+  vq_side_sel_t [OCC_SLICES:0] slice2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_sel2_q   <= '0;
       level_sel2_q <= '0;
+      slice2_q <= '0;
+      lane_sel2_q <= '0;
     end else begin
-      row_sel2_q   <= row_sel1;
-      level_sel2_q <= level_sel1;
+      level_sel2_q <= {level_sel1[1] || level_sel1[2], level_sel1[0]};
+      for (int s = 0; s <= OCC_SLICES; s++) begin
+        slice2_q[s] <= sel1;
+      end
+      for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+        lane_sel2_q[i] <= sel1;
+      end
     end
   end
 
@@ -208,11 +239,22 @@ module vq_book_side
     tick_onehot2_q <= tick_onehot1;
     page_below2_q <= page_below1;
     page_below_ok2_q <= page_below_ok1;
-    match_price2_q <= match_price1;
     order_price2_q <= order_price1;
+    older_row2_q <= older_row1;
+    older_occ2_q <= older_occ1;
+    older_level2_q <= older_level1;
+    for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+      lane2_q[i].add <= op1.kind == SOP_ADD;
+      lane2_q[i].qty <= op1.qty;
+      lane2_q[i].match_price <= match_price1;
+      lane2_q[i].order_price <= order_price1;
+    end
   end
 
   // execute on the state left by every older operation
+  vq_side_row_t [1:0] bank_row;
+  vq_side_row_t ram_row;
+  logic [OCC_BITS-1:0] ram_occ;
   vq_side_row_t row_in;
   vq_side_row_t row_old;
   logic [OCC_BITS-1:0] occ_in;
@@ -220,29 +262,35 @@ module vq_book_side
   logic [AGG_W-1:0] level_in;
   logic [AGG_W-1:0] level_old;
 
+  assign bank_row[0] = vq_side_row_t'(row_rdata[0]);
+  assign bank_row[1] = vq_side_row_t'(row_rdata[1]);
+
   always_comb begin
-    if (row_sel2_q[1]) begin
-      row_old = res4.row;
-      occ_old = res4.occ;
-    end else if (row_sel2_q[2]) begin
-      row_old = res5.row;
-      occ_old = res5.occ;
-    end else begin
-      row_old = vq_side_row_t'(row_rdata[op2.side]);
-      occ_old = occ_rdata[op2.side];
+    vq_side_sel_t top;
+    top = slice2_q[OCC_SLICES];
+    ram_row.anchor = bank_row[top.side].anchor;
+    row_old.anchor = top.older ? older_row2_q.anchor : ram_row.anchor;
+    row_in.anchor = top.young ? res3.row.anchor : row_old.anchor;
+    for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+      vq_side_sel_t sel;
+      sel = lane_sel2_q[i];
+      ram_row.level[i] = bank_row[sel.side].level[i];
+      row_old.level[i] = sel.older ? older_row2_q.level[i] : ram_row.level[i];
+      row_in.level[i] = sel.young ? res3.row.level[i] : row_old.level[i];
     end
-    if (level_sel2_q[1]) begin
-      level_old = res4.level;
-    end else if (level_sel2_q[2]) begin
-      level_old = res5.level;
-    end else begin
-      level_old = level_rdata;
+    for (int s = 0; s < OCC_SLICES; s++) begin
+      vq_side_sel_t sel;
+      sel = slice2_q[s];
+      ram_occ[s*OCC_SLICE_W+:OCC_SLICE_W] = occ_rdata[sel.side][s*OCC_SLICE_W+:OCC_SLICE_W];
+      occ_old[s*OCC_SLICE_W+:OCC_SLICE_W] =
+          sel.older ? older_occ2_q[s*OCC_SLICE_W+:OCC_SLICE_W] : ram_occ[s*OCC_SLICE_W+:OCC_SLICE_W];
+      occ_in[s*OCC_SLICE_W+:OCC_SLICE_W] =
+          sel.young ? res3.occ[s*OCC_SLICE_W+:OCC_SLICE_W] : occ_old[s*OCC_SLICE_W+:OCC_SLICE_W];
     end
   end
 
-  assign row_in   = row_sel2_q[0] ? res3.row : row_old;
-  assign occ_in   = row_sel2_q[0] ? res3.occ : occ_old;
-  assign level_in = level_sel2_q[0] ? res3.level : level_old;
+  assign level_old = level_sel2_q[1] ? older_level2_q : level_rdata;
+  assign level_in  = level_sel2_q[0] ? res3.level : level_old;
 
   // Sums with the operation's quantity are formed on the latest result and on the older
   // state alike, so that the loop through the latest result holds no forwarding select
@@ -267,21 +315,21 @@ module vq_book_side
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       logic [AGG_W-1:0] young;
       logic [AGG_W-1:0] old;
-      if (op2.kind == SOP_ADD) begin
-        young = AGG_W'(add32(res3.row.level[i].agg, op2.qty, 1'b0));
-        old   = AGG_W'(add32(row_old.level[i].agg, op2.qty, 1'b0));
+      if (lane2_q[i].add) begin
+        young = AGG_W'(add32(res3.row.level[i].agg, lane2_q[i].qty, 1'b0));
+        old   = AGG_W'(add32(row_old.level[i].agg, lane2_q[i].qty, 1'b0));
       end else begin
-        young = AGG_W'(sub32(res3.row.level[i].agg, op2.qty));
-        old   = AGG_W'(sub32(row_old.level[i].agg, op2.qty));
+        young = AGG_W'(sub32(res3.row.level[i].agg, lane2_q[i].qty));
+        old   = AGG_W'(sub32(row_old.level[i].agg, lane2_q[i].qty));
       end
-      far_updated[i] = row_sel2_q[0] ? young : old;
+      far_updated[i] = lane_sel2_q[i].young ? young : old;
     end
   end
 
   // The execute stage's tests are made on every candidate state at once, so that the
   // forwarding select comes after them and the loop through the latest result holds no
   // wide compare in series with the select.
-  localparam int unsigned CANDIDATES = 4;
+  localparam int unsigned CANDIDATES = 3;
 
   vq_side_row_t [CANDIDATES-1:0] row_cand;
   logic [CANDIDATES-1:0][OCC_BITS-1:0] occ_cand;
@@ -289,13 +337,11 @@ module vq_book_side
   vq_row_test_t test_in;
 
   assign row_cand[0] = res3.row;
-  assign row_cand[1] = res4.row;
-  assign row_cand[2] = res5.row;
-  assign row_cand[3] = vq_side_row_t'(row_rdata[op2.side]);
+  assign row_cand[1] = older_row2_q;
+  assign row_cand[2] = ram_row;
   assign occ_cand[0] = res3.occ;
-  assign occ_cand[1] = res4.occ;
-  assign occ_cand[2] = res5.occ;
-  assign occ_cand[3] = occ_rdata[op2.side];
+  assign occ_cand[1] = older_occ2_q;
+  assign occ_cand[2] = ram_occ;
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -309,12 +355,12 @@ module vq_book_side
         logic [PRICE_W-1:0] better;
         logic [PRICE_W-1:0] worse;
         level = row_cand[c].level[i];
-        better = (op2.side == SIDE_BID) ? level.price : order_price2_q;
-        worse = (op2.side == SIDE_BID) ? order_price2_q : level.price;
-        test_cand[c].equal[i] = level.valid && (level.price == match_price2_q);
+        better = (lane_sel2_q[i].side == SIDE_BID) ? level.price : lane2_q[i].order_price;
+        worse = (lane_sel2_q[i].side == SIDE_BID) ? lane2_q[i].order_price : level.price;
+        test_cand[c].equal[i] = level.valid && (level.price == lane2_q[i].match_price);
         test_cand[c].ahead[i] = level.valid && gt32(better, worse);
-        test_cand[c].drains[i] = !gt32(level.agg, op2.qty);
-        test_cand[c].carry[i] = gt32(level.agg, ~op2.qty);
+        test_cand[c].drains[i] = !gt32(level.agg, lane2_q[i].qty);
+        test_cand[c].carry[i] = gt32(level.agg, ~lane2_q[i].qty);
       end
       test_cand[c].occupied = |(occ_cand[c] & tick_onehot2_q);
 
@@ -328,14 +374,29 @@ module vq_book_side
   end
 
   always_comb begin
-    if (row_sel2_q[0]) begin
-      test_in = test_cand[0];
-    end else if (row_sel2_q[1]) begin
-      test_in = test_cand[1];
-    end else if (row_sel2_q[2]) begin
-      test_in = test_cand[2];
+    if (slice2_q[OCC_SLICES].young) begin
+      test_in.occupied  = test_cand[0].occupied;
+      test_in.in_window = test_cand[0].in_window;
+    end else if (slice2_q[OCC_SLICES].older) begin
+      test_in.occupied  = test_cand[1].occupied;
+      test_in.in_window = test_cand[1].in_window;
     end else begin
-      test_in = test_cand[3];
+      test_in.occupied  = test_cand[2].occupied;
+      test_in.in_window = test_cand[2].in_window;
+    end
+    for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+      int unsigned c;
+      if (lane_sel2_q[i].young) begin
+        c = 0;
+      end else if (lane_sel2_q[i].older) begin
+        c = 1;
+      end else begin
+        c = 2;
+      end
+      test_in.equal[i]  = test_cand[c].equal[i];
+      test_in.ahead[i]  = test_cand[c].ahead[i];
+      test_in.drains[i] = test_cand[c].drains[i];
+      test_in.carry[i]  = test_cand[c].carry[i];
     end
   end
 
@@ -377,8 +438,7 @@ module vq_book_side
   // results, written at stage 3 and kept for forwarding until the ram returns them
   vq_side_res_t res3_q;
   vq_side_res_t res4_q;
-  vq_side_res_t res5_q;
-  logic [5:3] live_q;
+  logic [4:3] live_q;
   logic agg_overflow3_q;
   logic overflow_full3_q;
   logic [RESP_W-1:0] read_data3_q;
@@ -389,7 +449,7 @@ module vq_book_side
       agg_overflow3_q <= 1'b0;
       overflow_full3_q <= 1'b0;
     end else begin
-      live_q <= {live_q[4:3], op2.kind != SOP_NONE};
+      live_q <= {live_q[3], op2.kind != SOP_NONE};
       agg_overflow3_q <= agg_overflow;
       overflow_full3_q <= overflow_full;
     end
@@ -409,20 +469,17 @@ module vq_book_side
         level: level_out
     };
     res4_q <= res3_q;
-    res5_q <= res4_q;
     read_data3_q <= read_data;
   end
 
   always_comb begin
     res3 = gate(res3_q, live_q[3]);
     res4 = gate(res4_q, live_q[4]);
-    res5 = gate(res5_q, live_q[5]);
   end
 
-  // the two oldest copies only serve as forwarding data
+  // the oldest copy only serves as forwarding data
   logic unused_copies;
-  assign unused_copies = ^{res4.engine, res4.row_we, res4.level_we, res5.kind, res5.engine,
-                           res5.symbol, res5.side, res5.tick, res5.row_we, res5.level_we};
+  assign unused_copies = ^{res4.engine, res4.row_we, res4.level_we};
 
   assign res_o = res3;
   assign agg_overflow_o = agg_overflow3_q;
@@ -434,6 +491,7 @@ module vq_book_side
   logic row_sorted;
   logic row_outside;
   logic occ_level_known;
+  logic sel_copies_agree;
 
   // far levels stay packed, strictly sorted best first, non-empty and outside the window
   always_comb begin
@@ -469,6 +527,20 @@ module vq_book_side
 
   assign occ_level_known = !$isunknown(occ_in) && !$isunknown(row_in);
 
+  always_comb begin
+    sel_copies_agree = 1'b1;
+    for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
+      if (lane_sel2_q[i] != slice2_q[0]) begin
+        sel_copies_agree = 1'b0;
+      end
+    end
+    for (int s = 1; s <= OCC_SLICES; s++) begin
+      if (slice2_q[s] != slice2_q[0]) begin
+        sel_copies_agree = 1'b0;
+      end
+    end
+  end
+
   `VQ_ASSERT(a_row_sorted, clk_i, rst_ni, res3.row_we |-> row_sorted)
   `VQ_ASSERT(a_row_outside, clk_i, rst_ni, res3.row_we |-> row_outside)
   `VQ_ASSERT(a_anchor_range, clk_i, rst_ni, res3.row_we |-> (res3.row.anchor <= MAX_ANCHOR))
@@ -478,7 +550,9 @@ module vq_book_side
              ((op2.kind != SOP_NONE) && (op2.kind != SOP_CLEAR)) |-> occ_level_known)
   `VQ_ASSERT(a_level_known, clk_i, rst_ni,
              (has_level(op2.kind) && |(occ_in & tick_onehot2_q)) |-> !$isunknown(level_in))
-  `VQ_ASSERT(a_sel_onehot, clk_i, rst_ni, $onehot0(row_sel2_q) && $onehot0(level_sel2_q))
+  `VQ_ASSERT(a_sel_onehot, clk_i, rst_ni, !(slice2_q[0].young && slice2_q[0].older))
+  `VQ_ASSERT(a_level_sel_onehot, clk_i, rst_ni, $onehot0(level_sel2_q))
+  `VQ_ASSERT(a_sel_copies, clk_i, rst_ni, sel_copies_agree)
 `endif
 
 endmodule
