@@ -104,19 +104,31 @@ module vq_book_header
   // operation and against that operation itself in case it is the one that crossed.
   // The header written at stage 6 next cycle comes from the operation at stage 5 now, so
   // the merge in front of the difference is chosen a cycle early.
-  logic held_from_write4_q;
+  // The select is registered once per slice of the time, so that no single flop drives
+  // the whole word. The copies are kept apart, because synthesis merges equal registers.
+  localparam int unsigned SINCE_SLICES = 4;
+  localparam int unsigned SINCE_SLICE_W = TIME_W / SINCE_SLICES;
+
+  (* keep *)
+  logic [SINCE_SLICES-1:0] held_from_write4_q;
   logic [TIME_W-1:0] since4;
   logic [TIME_W:0] elapsed_held5_q;
   logic [TIME_W:0] elapsed_prev5_q;
 
-  assign since4 = held_from_write4_q ? new6_q.crossing.since : hdr4_q.crossing.since;
+  always_comb begin
+    for (int s = 0; s < SINCE_SLICES; s++) begin
+      since4[s*SINCE_SLICE_W+:SINCE_SLICE_W] = held_from_write4_q[s] ?
+          new6_q.crossing.since[s*SINCE_SLICE_W+:SINCE_SLICE_W] :
+          hdr4_q.crossing.since[s*SINCE_SLICE_W+:SINCE_SLICE_W];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_from_write4_q <= 1'b0;
+      held_from_write4_q <= '0;
     end else begin
-      held_from_write4_q <= ((op5.kind == HDR_OP) || (op5.kind == HDR_CLEAR)) &&
-          (op5.symbol == op3_q.symbol);
+      held_from_write4_q <= {SINCE_SLICES{((op5.kind == HDR_OP) || (op5.kind == HDR_CLEAR)) &&
+          (op5.symbol == op3_q.symbol)}};
     end
   end
 

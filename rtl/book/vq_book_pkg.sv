@@ -151,10 +151,12 @@ package vq_book_pkg;
     vq_side_e side;
   } vq_side_sel_t;
 
-  // execute-stage copy of the operation for one far level
+  // execute-stage copy of the operation for one far level, with the quantity already
+  // inverted for a subtract
   typedef struct packed {
     logic               add;
     logic [QTY_W-1:0]   qty;
+    logic [QTY_W-1:0]   addend;
     logic [PRICE_W-1:0] match_price;
     logic [PRICE_W-1:0] order_price;
   } vq_side_lane_t;

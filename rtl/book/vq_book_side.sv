@@ -215,6 +215,8 @@ module vq_book_side
   (* keep *)
   vq_side_sel_t [OVERFLOW_LEVELS-1:0] lane_sel2_q;
   (* keep *)
+  vq_side_sel_t [OVERFLOW_LEVELS-1:0] agg_sel2_q;
+  (* keep *)
   vq_side_lane_t [OVERFLOW_LEVELS-1:0] lane2_q;
   (* keep *)
   vq_side_sel_t [OCC_SLICES:0] slice2_q;
@@ -224,6 +226,7 @@ module vq_book_side
       level_sel2_q <= '0;
       slice2_q <= '0;
       lane_sel2_q <= '0;
+      agg_sel2_q <= '0;
     end else begin
       level_sel2_q <= {level_sel1[1] || level_sel1[2], level_sel1[0]};
       for (int s = 0; s <= OCC_SLICES; s++) begin
@@ -231,6 +234,7 @@ module vq_book_side
       end
       for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
         lane_sel2_q[i] <= sel1;
+        agg_sel2_q[i]  <= sel1;
       end
     end
   end
@@ -246,6 +250,7 @@ module vq_book_side
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       lane2_q[i].add <= op1.kind == SOP_ADD;
       lane2_q[i].qty <= op1.qty;
+      lane2_q[i].addend <= (op1.kind == SOP_ADD) ? op1.qty : ~op1.qty;
       lane2_q[i].match_price <= match_price1;
       lane2_q[i].order_price <= order_price1;
     end
@@ -274,8 +279,12 @@ module vq_book_side
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       vq_side_sel_t sel;
       sel = lane_sel2_q[i];
-      ram_row.level[i] = bank_row[sel.side].level[i];
-      row_old.level[i] = sel.older ? older_row2_q.level[i] : ram_row.level[i];
+      ram_row.level[i].valid = bank_row[sel.side].level[i].valid;
+      ram_row.level[i].price = bank_row[sel.side].level[i].price;
+      ram_row.level[i].agg = bank_row[agg_sel2_q[i].side].level[i].agg;
+      row_old.level[i].valid = sel.older ? older_row2_q.level[i].valid : ram_row.level[i].valid;
+      row_old.level[i].price = sel.older ? older_row2_q.level[i].price : ram_row.level[i].price;
+      row_old.level[i].agg = agg_sel2_q[i].older ? older_row2_q.level[i].agg : ram_row.level[i].agg;
       row_in.level[i] = sel.young ? res3.row.level[i] : row_old.level[i];
     end
     for (int s = 0; s < OCC_SLICES; s++) begin
@@ -300,6 +309,15 @@ module vq_book_side
   logic level_drains;
   logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_updated;
 
+  // The far sums on the three candidate states are kept apart, because synthesis
+  // otherwise shares one adder among them and puts the select back in front of it.
+  (* keep *)
+  logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_young;
+  (* keep *)
+  logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_older;
+  (* keep *)
+  logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_ram;
+
   always_comb begin
     logic [  AGG_W:0] sum_young;
     logic [  AGG_W:0] sum_old;
@@ -313,16 +331,16 @@ module vq_book_side
     level_diff = level_sel2_q[0] ? diff_young : diff_old;
     level_drains = level_sel2_q[0] ? !gt32(res3.level, op2.qty) : !gt32(level_old, op2.qty);
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
-      logic [AGG_W-1:0] young;
-      logic [AGG_W-1:0] old;
-      if (lane2_q[i].add) begin
-        young = AGG_W'(add32(res3.row.level[i].agg, lane2_q[i].qty, 1'b0));
-        old   = AGG_W'(add32(row_old.level[i].agg, lane2_q[i].qty, 1'b0));
+      far_young[i] = AGG_W'(add32(res3.row.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
+      far_older[i] = AGG_W'(add32(older_row2_q.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
+      far_ram[i]   = AGG_W'(add32(ram_row.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
+      if (agg_sel2_q[i].young) begin
+        far_updated[i] = far_young[i];
+      end else if (agg_sel2_q[i].older) begin
+        far_updated[i] = far_older[i];
       end else begin
-        young = AGG_W'(sub32(res3.row.level[i].agg, lane2_q[i].qty));
-        old   = AGG_W'(sub32(row_old.level[i].agg, lane2_q[i].qty));
+        far_updated[i] = far_ram[i];
       end
-      far_updated[i] = lane_sel2_q[i].young ? young : old;
     end
   end
 
@@ -530,7 +548,7 @@ module vq_book_side
   always_comb begin
     sel_copies_agree = 1'b1;
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
-      if (lane_sel2_q[i] != slice2_q[0]) begin
+      if ((lane_sel2_q[i] != slice2_q[0]) || (agg_sel2_q[i] != slice2_q[0])) begin
         sel_copies_agree = 1'b0;
       end
     end
