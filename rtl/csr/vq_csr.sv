@@ -202,13 +202,24 @@ module vq_csr
   assign pause_o = ctrl_q[CTRL_PAUSE];
 
   // shadow, pending and active configuration
-  logic                commit;
-  logic [SETTLE_W-1:0] settle_q;
-  logic                settling_q;
-  logic                boot_q;
-  logic                epoch_wait_q;
-  logic                load_q;
-  logic                epoch_apply;
+  localparam int unsigned CFG_BITS = $bits(vq_cfg_t);
+  localparam int unsigned SLICES = 16;
+  localparam int unsigned SLICE_W = (CFG_BITS + SLICES - 1) / SLICES;
+
+  logic                   commit;
+  logic    [SETTLE_W-1:0] settle_q;
+  logic                   settling_q;
+  logic                   boot_q;
+  logic                   epoch_wait_q;
+  logic                   load_q;
+  logic                   epoch_apply;
+  vq_cfg_t                active_read;
+
+  // copies are kept apart, because synthesis merges equal registers
+  (* keep *)
+  logic    [  SLICES-1:0] commit_slice_q;
+  (* keep *)
+  logic    [  SLICES-1:0] busy_slice_q;
 
   assign commit = strobe_q.commit && wdata_q[0];
   assign epoch_apply = epoch_wait_q && end_slot_i.kind != SLOT_EMPTY && end_slot_i.epoch;
@@ -216,9 +227,8 @@ module vq_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shadow_q <= cfg_reset();
-      pending_q <= cfg_reset();
-      active_q <= cfg_reset();
       commit_busy_q <= 1'b0;
+      busy_slice_q <= '0;
       settle_q <= SETTLE_W'(CFG_SETTLE - 1);
       settling_q <= 1'b1;
       boot_q <= 1'b1;
@@ -230,8 +240,8 @@ module vq_csr
         shadow_q <= cfg_write(shadow_q, addr_q[7:0], wdata_q);
       end
       if (commit) begin
-        pending_q <= shadow_q;
         commit_busy_q <= 1'b1;
+        busy_slice_q <= '1;
         settle_q <= SETTLE_W'(CFG_SETTLE - 1);
         settling_q <= 1'b1;
         boot_q <= 1'b0;
@@ -244,8 +254,8 @@ module vq_csr
           // after reset the reset values are loaded the same way
           if (boot_q || !accepted_any_i) begin
             load_q <= 1'b1;
-            active_q <= pending_q;
             commit_busy_q <= 1'b0;
+            busy_slice_q <= '0;
             boot_q <= 1'b0;
           end else begin
             epoch_wait_q <= 1'b1;
@@ -253,10 +263,45 @@ module vq_csr
         end
       end
       if (epoch_apply) begin
-        active_q <= pending_q;
         commit_busy_q <= 1'b0;
-        epoch_wait_q <= 1'b0;
+        busy_slice_q  <= '0;
+        epoch_wait_q  <= 1'b0;
       end
+    end
+  end
+
+  // The wide enables come from one register per slice of the set, to keep
+  // each select a short net. The commit copies are decided in the setup phase.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_slice_q <= '0;
+    end else begin
+      commit_slice_q <= {SLICES{strobe_d.commit && pwdata_i[0]}};
+    end
+  end
+
+  // The active copy equals the pending set whenever no commit is busy, so it
+  // follows the pending set then and is read from it. It loads one cycle after
+  // the commit is applied, and the read selects the pending set in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= cfg_reset();
+      active_q  <= cfg_reset();
+    end else begin
+      for (int i = 0; i < CFG_BITS; i++) begin
+        if (commit_slice_q[i/SLICE_W]) begin
+          pending_q[i] <= shadow_q[i];
+        end
+        if (!busy_slice_q[i/SLICE_W]) begin
+          active_q[i] <= pending_q[i];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < CFG_BITS; i++) begin
+      active_read[i] = busy_slice_q[i/SLICE_W] ? active_q[i] : pending_q[i];
     end
   end
 
@@ -402,7 +447,7 @@ module vq_csr
   end
 
   assign shadow_words = cfg_words(shadow_q);
-  assign active_words = cfg_words(active_q);
+  assign active_words = cfg_words(active_read);
 
   // The read is one AND-OR over every word below 0x600, selected by two
   // one-hot address fields, to keep paddr_i within the setup phase that the
@@ -479,6 +524,8 @@ module vq_csr
       access |-> addr_q == paddr_i && wdata_q == pwdata_i && (strobe_q != '0) == (pwrite_i && !error_q))
   `VQ_ASSERT(a_csr_read_onehot, clk_i, rst_ni, psel_i |-> $onehot0(read_select))
   `VQ_ASSERT(a_csr_pending_stable, clk_i, rst_ni, commit_busy_q && !commit |=> $stable(pending_q))
+  `VQ_ASSERT(a_csr_slice_copies, clk_i, rst_ni,
+             commit_slice_q == {SLICES{commit}} && busy_slice_q == {SLICES{commit_busy_q}})
   `VQ_ASSERT_KNOWN(a_csr_apb_known, clk_i, rst_ni, {
                    psel_i, psel_i ? {penable_i, pwrite_i, paddr_i} : 14'h0})
   `VQ_ASSERT_KNOWN(a_csr_irq_known, clk_i, rst_ni, irq_o)
