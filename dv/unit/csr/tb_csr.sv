@@ -700,6 +700,75 @@ module tb_csr;
     $display("epoch commit: done");
   endtask
 
+  // one read set up a given number of cycles after the epoch slot's cycle
+  task automatic read_after_epoch(input int delay, input logic [11:0] addr,
+                                  output logic [31:0] data);
+    vq_slot_t s;
+    logic     err;
+    int       waits;
+    s = '0;
+    s.kind = SLOT_EVENT;
+    s.epoch = 1'b1;
+    @(negedge clk_i);
+    end_slot_i = s;
+    repeat (delay) begin
+      @(negedge clk_i);
+      end_slot_i = '0;
+    end
+    drive_setup(1'b0, addr, '0);
+    @(negedge clk_i);
+    end_slot_i = '0;
+    complete_access(data, err, waits);
+    release_bus();
+    if (err) fail($sformatf("read %03h after the epoch: error", addr));
+  endtask
+
+  // A read set up in the epoch slot's cycle sees the old set and a busy
+  // commit, and one set up in the next cycle sees the new set and none.
+  task automatic test_epoch_read_cycle();
+    for (int round = 0; round < 4; round++) begin
+      logic [31:0] prior   [logic [7:0]];
+      logic [31:0] data;
+      logic [31:0] want;
+      logic [ 7:0] offset;
+      logic [11:0] addr;
+      bit          changed;
+      int          delay;
+      bit          status;
+      delay = round % 2;
+      status = round >= 2;
+      accepted_any_i = 1'b1;
+      prior = shadow_model;
+      changed = 1'b0;
+      while (!changed) begin
+        write_shadows();
+        foreach (cfg_regs[i]) begin
+          if (!changed && shadow_model[cfg_regs[i].offset] !== prior[cfg_regs[i].offset]) begin
+            offset  = cfg_regs[i].offset;
+            changed = 1'b1;
+          end
+        end
+      end
+      write_reg(12'h010, 32'h1);
+      while (!commit_pending_o) cycles(1);
+      addr = status ? 12'h00C : 12'h200 + 12'(offset);
+      if (status) want = (delay == 0) ? 32'h3 : 32'h1;
+      else want = (delay == 0) ? prior[offset] : shadow_model[offset];
+      read_after_epoch(delay, addr, data);
+      if (data !== want) begin
+        fail($sformatf(
+             "%03h set up %0d cycles after the epoch slot reads %08h, want %08h",
+             addr,
+             delay,
+             data,
+             want
+             ));
+      end
+      check_active("ACTIVE after the epoch");
+    end
+    $display("epoch read cycle: done");
+  endtask
+
   task automatic finish_command(input vq_tbl_resp_t responses[$], input bit expect_done = 1'b1);
     vq_slot_t s;
     // responses arrive while the command travels
@@ -1529,6 +1598,7 @@ module tb_csr;
     test_ctrl_and_ports();
     test_direct_commit();
     test_epoch_commit();
+    test_epoch_read_cycle();
     test_commands();
     test_pattern_epoch();
     test_momentum_epoch();
