@@ -197,7 +197,7 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_heavy``          226,786    40,872     47,738       66      104.2     104.2       \-      41
 ``vq_pattern``        121,224    21,884     269,843      1,096   56.9      56.9        \-      15
 ``vq_alert``          135,808    31,793     403,039      1,664   26.7      26.7        \-      30
-``vq_csr``            22,650     6,257      3,907        0       149.5     149.5       \-      1
+``vq_csr``            22,758     6,289      3,923        0       139.9     139.9       \-      25
 ``vq_top``            1,636,848  229,394    4,361,342    18,008  -18.2     -18.2       177.1   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 

@@ -61,8 +61,8 @@ registered beside the address and ``pwdata_i``. Every APB output therefore
 comes from a register. APB always follows a setup phase with an access phase,
 so a strobe registered in the setup phase is applied at the end of the access
 phase without ``penable_i``. ``penable_i`` reaches only the eight strobe
-registers, and the strobes that enable the shadow, pending and counter
-registers start at flip-flops. The first cycle after reset with an access
+registers, and the strobes that enable the shadow, pending, active and
+counter registers start at flip-flops. The first cycle after reset with an access
 phase held across the reset is treated as a setup phase.
 
 The address, data and read data registers load in every cycle, so no APB
@@ -136,6 +136,29 @@ The sequencer marks the epoch on the next slot that advances the pane number,
 so the commit is applied when the last unit has loaded it. Four cycles after
 the core reset, ``cfg_load_o`` also pulses once so that every unit loads the
 reset values, which the ``ACTIVE_*`` registers show.
+
+A commit is applied at the end of the cycle in which it is decided. A read set
+up in that cycle returns the old ``ACTIVE_*`` value with ``STATUS`` bit 1 set,
+and a read set up in the next cycle returns the new value with the bit clear.
+
+The pending and active sets are 920 bits each, and no decision that ends late
+in a cycle may reach all of them. Their enables therefore come from two banks
+of 16 registers, one register for each slice of 58 bits, and each register
+drives about 60 loads. Synthesis is told to keep the copies, which it would
+otherwise merge.
+
+* The commit copies are loaded in the setup phase of a write of 1 to
+  ``COMMIT``, beside the commit strobe, and enable the pending set in the
+  access phase.
+* The busy copies follow ``STATUS`` bit 1 in every cycle. While no commit is
+  busy the active set equals the pending set, so it then loads from the
+  pending set in every cycle, and it holds while a commit is busy.
+
+The active set therefore takes a new value one cycle after the commit is
+applied. The ``ACTIVE_*`` read takes the pending set whenever the busy copies
+are clear, which covers that cycle, so the value that software reads does
+not move. An assertion checks that each commit copy equals the commit strobe
+and each busy copy equals ``STATUS`` bit 1.
 
 Table commands
 --------------
@@ -268,6 +291,8 @@ write then read of each RW register, back to back          the written value, al
 port enable, then a port register write at once            error and value kept, accepted once the enable clears
 ``COMMIT``, then ``STATUS`` and a second ``COMMIT``        commit pending, second commit refused, a later shadow write
                                                            stays out of the pending set
+an ``ACTIVE_*`` or ``STATUS`` read set up in the epoch     old value and bit 1 set in the epoch cycle, new value and
+slot's cycle or in the next one                            bit 1 clear in the next
 ``TBL_CTRL``, then status reads and a second start         busy, done and ``TBL_RDATA`` cleared, second start refused,
                                                            command fields from the transfers just before
 W1C of ``IRQ_STATUS`` bits, each followed by a read        the cleared bit reads zero, ``irq_o`` low after the last
