@@ -53,9 +53,10 @@ Cycle  Work
        slot; read the level word, both banks of the occupancy and overflow rows,
        and the header
 1      decode the tick, derive the compare prices, select the forwarding sources
-2      execute: test the operation against the RAM word and each earlier result,
-       take the side state and its tests from the RAM or an earlier result, apply
-       the operation to the window level or the overflow row
+       and copy the older forwarded result
+2      execute: test the operation against the RAM word, the latest result and
+       the older forwarded one, take the side state and its tests from one of
+       them, apply the operation to the window level or the overflow row
 3      write the level, occupancy and overflow RAMs; scan the window in groups of
        16 ticks, classify the far levels against the anchor
 4      lowest and highest occupied ticks, best price of the touched side; stream
@@ -69,9 +70,11 @@ Cycle  Work
 
 The side state is a read-modify-write loop that closes in one cycle in the
 execute stage. The next operation on the same side takes the result register
-of the previous one directly, and the two results before that come from
-registers that hold them until the RAM write has landed. Level words forward
-by symbol, side and tick. Header fields are merged from the write stage and
+of the previous one directly. The two results before that are held in
+registers until the RAM write has landed, and the one that applies is known
+at cycle 1, so it is copied there into a single forwarding register. The
+execute stage then chooses only among the latest result, that register and
+the RAM word. Level words forward by symbol, side and tick in the same way. Header fields are merged from the write stage and
 two further registers, and the header of the operation one slot ahead is
 taken at cycle 5, where it is final. The second operation of every pair in
 the table below therefore sees the first one's result.
@@ -97,13 +100,25 @@ unit is written as 8-bit pieces, each formed for both carries in and chosen by
 the piece below, and the magnitude compares of the execute stage are built
 from 8-bit pieces too. The execute stage makes its compares (far prices
 against the operation's prices, far aggregates against its quantity, window
-membership and the occupancy of the tick) on all four candidate states at
-once, and the forwarding select then picks one set of results. Sums with the
-operation's quantity are formed on the latest result and on the older state
-side by side in the same way. The loop through the latest result therefore
+membership and the occupancy of the tick) on all three candidate states at
+once, and the forwarding select then picks one set of results. The far sums
+with the operation's quantity are formed on the three candidates side by side
+in the same way. They are held on kept nets, because synthesis otherwise
+shares one adder among them and puts the select back in front of it. The
+quantity is inverted for a subtract at cycle 1, so that the sums need no
+choice between add and subtract. The loop through the latest result therefore
 holds one set of compares or sums and the edit of the row, but not the select
-in front of them. The header merge in front of the time since the crossing is
-chosen a cycle early, the suspect flag is written a cycle after its test and
+in front of them.
+
+The select and the operation's quantity and compare prices are registered at
+cycle 1 once for every far level, and the select once more for every 64 ticks
+of occupancy and for the anchor. No flop of the execute stage then drives
+more than about a hundred inputs. The copies are kept, because synthesis
+merges equal registers. With a single select flop the layout placed a tree of
+about ten buffers between it and the row, and the execute loop missed the
+period. The header merge in front of the time since the crossing is chosen a
+cycle early, and its select is registered once for every 16 bits of the
+time. The suspect flag is written a cycle after its test and
 forwarded to the next operation on the symbol, and the re-centering search
 compares all bounds of a step in parallel in one stage and picks the step in
 the next. The engine looks only at registered tags of the slots in flight,
@@ -111,26 +126,42 @@ so a slot that enters the book is seen by the engine one cycle later, before
 a step can follow it.
 
 Synthesis of the unit alone at full size (``make synth-vq_book``) gives
-389,182 cells, 25,329 registers and 1,271,489 um2 with 5,328 macros. The
-period is met before layout with 82.7 ps of setup slack at the slow corner and
-no failing endpoint. That path runs from ``slot_i`` under the input budget to
-the header RAM's read enable. The register-to-register paths with the least
-slack are these:
+372,975 cells, 29,672 registers and 1,270,852 um2 with 5,328 macros. The
+period is met before layout with 2.6 ps of setup slack at the slow corner and
+no failing endpoint. The register-to-register paths with the least slack are
+these:
 
 =================================================================  ==========
 Path                                                               Slack (ps)
 =================================================================  ==========
-time since the crossing, from the header written last              86.8
-execute loop, from the result register back to itself             100.9
-execute loop, from the operation register to the result register   123.1
-execute loop, from the row select                                  127.5
+execute loop, from the RAM bank select of the far aggregates       2.6
+time since the crossing, from the operation register at cycle 4    18.8
+execute loop, from the row select                                  21.8
+execute loop, from the operation's copies to the result register   37.2
+suspect flag, from the symbol written last                         54.1
+time since the crossing, from the header written last              71.2
 =================================================================  ==========
 
-The synthesis tool's own estimate after layout meets the period with 28 ps to
-spare. No path of the re-centering engine is among the 200 worst endpoints,
-the last of which has 187.8 ps. With the scan selecting its group straight
+The synthesis tool's own estimate after layout meets the period with 30 ps to
+spare. No path of the re-centering engine or of the loop from the result
+register back to itself is among the 200 worst endpoints, the last of which
+has 71.5 ps. With the scan selecting its group straight
 from the 2,048 flags, the same target missed by 88.0 ps from the walk position
 through the probe decision to the hold register.
+
+Layout of the unit alone at reduced size (``make pnr PNR_TOP=vq_book``) passes
+sign-off at both corners, and its routed netlist is proved equal to the RTL.
+
+=============================  ========  ========
+Result                         WC        BC
+=============================  ========  ========
+setup slack (ps)               110.5     572.2
+hold slack (ps)                32.9      14.5
+=============================  ========  ========
+
+Every net is routed, with no wiring fault, no design rule violation and
+10,491 hold buffers. The worst setup path at WC runs from ``slot_i`` to the
+level RAM's address, and no register-to-register path comes closer.
 
 Operations
 ----------
