@@ -352,9 +352,9 @@ module vq_top_cover
   `VQ_COVER(c_pattern_forward_read, clk_i, core_rst_ni,
             pattern_read && (u_pattern.u_pairs.link || pattern_read_copy_q))
   `VQ_COVER(c_pattern_forward_totals, clk_i, core_rst_ni,
-            u_pattern.u_totals.link10 || u_pattern.u_totals.pre_hit10_q)
+            u_pattern.u_totals.u_totals.link || u_pattern.u_totals.u_totals.pre_hit_q)
   `VQ_COVER(c_pattern_forward_fired, clk_i, core_rst_ni,
-            u_pattern.u_totals.fired_link || u_pattern.u_totals.fired_pre_hit14_q)
+            u_pattern.u_totals.u_fired.link || u_pattern.u_totals.u_fired.pre_hit_q)
 
   // momentum table, the same stages as the spoofing table
   logic                                                        momentum_update;
@@ -483,8 +483,8 @@ module vq_top_cover
   `VQ_COVER(c_momentum_forward_distance_4, clk_i, core_rst_ni, momentum_distance[4])
   `VQ_COVER(c_momentum_forward_distance_5, clk_i, core_rst_ni, momentum_distance[5])
   `VQ_COVER(c_momentum_forward_totals, clk_i, core_rst_ni,
-            u_pattern.u_momentum_totals.link10 || u_pattern.u_momentum_totals.pre_hit10_q)
+            u_pattern.u_momentum_totals.u_totals.link || u_pattern.u_momentum_totals.u_totals.pre_hit_q)
   `VQ_COVER(c_momentum_forward_fired, clk_i, core_rst_ni,
-            u_pattern.u_momentum_totals.fired_link || u_pattern.u_momentum_totals.fired_pre_hit14_q)
+            u_pattern.u_momentum_totals.u_fired.link || u_pattern.u_momentum_totals.u_fired.pre_hit_q)
 
 endmodule

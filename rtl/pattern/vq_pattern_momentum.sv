@@ -61,75 +61,41 @@ module vq_pattern_momentum
   assign id14 = {access_q[FIRE].set, access_q[FIRE].way, access_q[FIRE].side};
 
   // episode totals
-  logic             [MOMENTUM_TOTALS_BITS-1:0] totals_rdata;
-  logic                                        totals_write_q;
-  episode_id_t                                 totals_id_q;
-  momentum_totals_t                            totals_q;
-
-  vq_ram_1r1w #(
-      .WIDTH       (MOMENTUM_TOTALS_BITS),
-      .DEPTH       (PAT_EPISODES),
-      .READ_LATENCY(2)
-  ) u_totals (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (totals_write_q),
-      .waddr_i(totals_id_q),
-      .wdata_i(MOMENTUM_TOTALS_BITS'(totals_q)),
-      .re_i   (access_i.action != ACT_NONE),
-      .raddr_i(id8),
-      .rdata_o(totals_rdata)
-  );
-
-  // stage 9: the newer totals of the two accesses between this one's read
-  // and the one ahead
-  momentum_totals_t [UPDATE+2:UPDATE+1] line_q;
-  logic             [UPDATE+2:UPDATE+1] line_write_q;
-  episode_id_t      [UPDATE+2:UPDATE+1] line_id_q;
-  logic                                 pre_hit10_q;
-  momentum_totals_t                     pre10_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_hit10_q <= 1'b0;
-    end else begin
-      pre_hit10_q <= (line_write_q[UPDATE+1] && (line_id_q[UPDATE+1] == id9)) ||
-                     (line_write_q[UPDATE+2] && (line_id_q[UPDATE+2] == id9));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pre10_q <= (line_write_q[UPDATE+1] && (line_id_q[UPDATE+1] == id9)) ?
-               line_q[UPDATE+1] : line_q[UPDATE+2];
-  end
-
-  // stage 10: open, drive or exit. The exit's price test and its sum run
-  // side by side, and the test only selects.
-  pat_access_t                access10;
-  momentum_event_t            event10;
-  logic                       up10;
-  logic                       link10;
-  momentum_totals_t           base10;
-  momentum_totals_t           totals10;
-  logic                       further10;
-  logic                       beyond10;
-  logic                       counted10;
-  logic             [QTY_W:0] exited_sum10;
+  pat_access_t                          access10;
+  momentum_event_t                      event10;
+  momentum_totals_t                     base10;
+  momentum_totals_t                     totals10;
+  momentum_totals_t [UPDATE+1:UPDATE+1] line_q;
 
   assign access10 = access_q[UPDATE];
   assign event10  = event_q[UPDATE];
-  assign up10     = access10.side == SIDE_BID;
-  assign link10   = line_write_q[UPDATE+1] && (line_id_q[UPDATE+1] == id10);
+
+  vq_pattern_store #(
+      .WIDTH(MOMENTUM_TOTALS_BITS)
+  ) u_totals (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (access_i.action != ACT_NONE),
+      .read_id_i  (id8),
+      .next_id_i  (id9),
+      .update_id_i(id10),
+      .write_i    (writes(access10.action)),
+      .word_i     (MOMENTUM_TOTALS_BITS'(totals10)),
+      .word_o     (base10),
+      .written_o  (line_q[UPDATE+1])
+  );
+
+  // stage 10: open, drive or exit. The exit's price test and its sum run
+  // side by side, and the test only selects.
+  logic           up10;
+  logic           further10;
+  logic           beyond10;
+  logic           counted10;
+  logic [QTY_W:0] exited_sum10;
+
+  assign up10 = access10.side == SIDE_BID;
 
   always_comb begin
-    if (link10) begin
-      base10 = line_q[UPDATE+1];
-    end else if (pre_hit10_q) begin
-      base10 = pre10_q;
-    end else begin
-      base10 = momentum_totals_t'(totals_rdata);
-    end
-
     further10 = up10 ? (event10.price[PRICE_W-1:0] > base10.peak) :
                        (event10.price[PRICE_W-1:0] < base10.peak);
     beyond10 = !event10.price[PRICE_W] && (up10 ?
@@ -162,23 +128,6 @@ module vq_pattern_momentum
       default: ;
     endcase
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_write_q <= '0;
-    end else begin
-      line_write_q <= {line_write_q[UPDATE+1], writes(access10.action)};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    line_q    <= {line_q[UPDATE+1], totals10};
-    line_id_q <= {line_id_q[UPDATE+1], id10};
-  end
-
-  assign totals_write_q = line_write_q[UPDATE+1];
-  assign totals_id_q    = line_id_q[UPDATE+1];
-  assign totals_q       = line_q[UPDATE+1];
 
   // counted exits, carried to the class test
   logic [FIRE:UPDATE+1] counted_q;
@@ -242,77 +191,41 @@ module vq_pattern_momentum
   end
 
   // fired bits, read at stage 12 and resolved at stage 14
-  logic                      fired_rdata;
-  logic        [LAST:FIRE+1] fired_line_q;
-  logic        [LAST:FIRE+1] fired_write_q;
-  episode_id_t [LAST:FIRE+1] fired_id_q;
-  logic                      fired_pre_hit14_q;
-  logic                      fired_pre14_q;
-
-  vq_ram_1r1w #(
-      .WIDTH       (1),
-      .DEPTH       (PAT_EPISODES),
-      .READ_LATENCY(2)
-  ) u_fired (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (fired_write_q[FIRE+1]),
-      .waddr_i(fired_id_q[FIRE+1]),
-      .wdata_i(fired_line_q[FIRE+1]),
-      .re_i   (access_q[FIRE-2].action != ACT_NONE),
-      .raddr_i(id12),
-      .rdata_o(fired_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fired_pre_hit14_q <= 1'b0;
-    end else begin
-      fired_pre_hit14_q <= (fired_write_q[FIRE+1] && (fired_id_q[FIRE+1] == id13)) ||
-                           (fired_write_q[FIRE+2] && (fired_id_q[FIRE+2] == id13));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fired_pre14_q <= (fired_write_q[FIRE+1] && (fired_id_q[FIRE+1] == id13)) ?
-                     fired_line_q[FIRE+1] : fired_line_q[FIRE+2];
-  end
-
-  // stage 14: a counted exit that passes for the first time raises the class
   pat_access_t access14;
-  logic        fired_link;
+  logic        fired_stored;
   logic        fired_before;
   logic        tested;
   logic        raised14;
 
-  assign access14   = access_q[FIRE];
-  assign fired_link = fired_write_q[FIRE+1] && (fired_id_q[FIRE+1] == id14);
+  assign access14 = access_q[FIRE];
 
+  // only the totals read their written word back
+  // verilator lint_off PINCONNECTEMPTY
+  vq_pattern_store #(
+      .WIDTH(1)
+  ) u_fired (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (access_q[FIRE-2].action != ACT_NONE),
+      .read_id_i  (id12),
+      .next_id_i  (id13),
+      .update_id_i(id14),
+      .write_i    ((access14.action == ACT_RESTART) || counted_q[FIRE]),
+      .word_i     (fired_before || tested),
+      .word_o     (fired_stored),
+      .written_o  ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // stage 14: a counted exit that passes for the first time raises the class
   always_comb begin
     if (access14.action == ACT_RESTART) begin
       fired_before = 1'b0;
-    end else if (fired_link) begin
-      fired_before = fired_line_q[FIRE+1];
-    end else if (fired_pre_hit14_q) begin
-      fired_before = fired_pre14_q;
     end else begin
-      fired_before = fired_rdata;
+      fired_before = fired_stored;
     end
     tested   = counted_q[FIRE] && pass14_q && limits_q[FIRE].enable;
     raised14 = tested && !fired_before;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fired_write_q <= '0;
-    end else begin
-      fired_write_q <= {fired_write_q[LAST-1], (access14.action == ACT_RESTART) || counted_q[FIRE]};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fired_line_q <= {fired_line_q[LAST-1], fired_before || tested};
-    fired_id_q   <= {fired_id_q[LAST-1], id14};
   end
 
   // evidence beats and read response

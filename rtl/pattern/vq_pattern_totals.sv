@@ -72,67 +72,30 @@ module vq_pattern_totals
   assign id14 = {access_q[FIRE].set, access_q[FIRE].way, access_q[FIRE].side};
 
   // episode totals
-  logic        [PAT_TOTALS_BITS-1:0] totals_rdata;
-  logic                              totals_write_q;
-  episode_id_t                       totals_id_q;
-  pat_totals_t                       totals_q;
-
-  vq_ram_1r1w #(
-      .WIDTH       (PAT_TOTALS_BITS),
-      .DEPTH       (PAT_EPISODES),
-      .READ_LATENCY(2)
-  ) u_totals (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (totals_write_q),
-      .waddr_i(totals_id_q),
-      .wdata_i(PAT_TOTALS_BITS'(totals_q)),
-      .re_i   (access_i.action != ACT_NONE),
-      .raddr_i(id8),
-      .rdata_o(totals_rdata)
-  );
-
-  // stage 9: the newer totals of the two accesses after this one's read
-  // and before the one ahead, which is taken at stage 10
-  pat_totals_t [UPDATE+2:UPDATE+1] line_q;
-  logic        [UPDATE+2:UPDATE+1] line_write_q;
-  episode_id_t [UPDATE+2:UPDATE+1] line_id_q;
-  logic                            pre_hit10_q;
-  pat_totals_t                     pre10_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pre_hit10_q <= 1'b0;
-    end else begin
-      pre_hit10_q <= (line_write_q[UPDATE+1] &&
-                      (line_id_q[UPDATE+1] == id9)) ||
-                     (line_write_q[UPDATE+2] &&
-                      (line_id_q[UPDATE+2] == id9));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pre10_q <= (line_write_q[UPDATE+1] && (line_id_q[UPDATE+1] == id9)) ?
-               line_q[UPDATE+1] : line_q[UPDATE+2];
-  end
-
-  // stage 10: accumulate
-  pat_access_t access10;
-  logic        link10;
-  pat_totals_t base10;
-  pat_totals_t totals10;
+  pat_access_t                     access10;
+  pat_totals_t                     base10;
+  pat_totals_t                     totals10;
+  pat_totals_t [UPDATE+1:UPDATE+1] line_q;
 
   assign access10 = access_q[UPDATE];
-  assign link10   = line_write_q[UPDATE+1] && (line_id_q[UPDATE+1] == id10);
 
+  vq_pattern_store #(
+      .WIDTH(PAT_TOTALS_BITS)
+  ) u_totals (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (access_i.action != ACT_NONE),
+      .read_id_i  (id8),
+      .next_id_i  (id9),
+      .update_id_i(id10),
+      .write_i    (writes(access10.action)),
+      .word_i     (PAT_TOTALS_BITS'(totals10)),
+      .word_o     (base10),
+      .written_o  (line_q[UPDATE+1])
+  );
+
+  // stage 10: accumulate
   always_comb begin
-    if (link10) begin
-      base10 = line_q[UPDATE+1];
-    end else if (pre_hit10_q) begin
-      base10 = pre10_q;
-    end else begin
-      base10 = pat_totals_t'(totals_rdata);
-    end
     totals10 = base10;
     unique case (access10.action)
       ACT_RESTART: begin
@@ -148,23 +111,6 @@ module vq_pattern_totals
       default: ;
     endcase
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      line_write_q <= '0;
-    end else begin
-      line_write_q <= {line_write_q[UPDATE+1], writes(access10.action)};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    line_q    <= {line_q[UPDATE+1], totals10};
-    line_id_q <= {line_id_q[UPDATE+1], id10};
-  end
-
-  assign totals_write_q = line_write_q[UPDATE+1];
-  assign totals_id_q    = line_id_q[UPDATE+1];
-  assign totals_q       = line_q[UPDATE+1];
 
   // stage 11: the spoof margin in carry-save form, the level count and the
   // quantity floors. The margin is Q x DEN plus the inverted rows of X x NUM,
@@ -280,84 +226,43 @@ module vq_pattern_totals
   end
 
   // fired bits, read at stage 12 and resolved at stage 14
-  logic        [SPOOF_CLASSES-1:0]                    fired_rdata;
-  logic        [      LAST:FIRE+1][SPOOF_CLASSES-1:0] fired_line_q;
-  logic        [      LAST:FIRE+1]                    fired_write_q;
-  episode_id_t [      LAST:FIRE+1]                    fired_id_q;
-  logic                                               fired_pre_hit14_q;
-  logic        [SPOOF_CLASSES-1:0]                    fired_pre14_q;
-
-  vq_ram_1r1w #(
-      .WIDTH       (SPOOF_CLASSES),
-      .DEPTH       (PAT_EPISODES),
-      .READ_LATENCY(2)
-  ) u_fired (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (fired_write_q[FIRE+1]),
-      .waddr_i(fired_id_q[FIRE+1]),
-      .wdata_i(fired_line_q[FIRE+1]),
-      .re_i   (access_q[FIRE-2].action != ACT_NONE),
-      .raddr_i(id12),
-      .rdata_o(fired_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fired_pre_hit14_q <= 1'b0;
-    end else begin
-      fired_pre_hit14_q <= (fired_write_q[FIRE+1] &&
-                            (fired_id_q[FIRE+1] == id13)) ||
-                           (fired_write_q[FIRE+2] &&
-                            (fired_id_q[FIRE+2] == id13));
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fired_pre14_q <= (fired_write_q[FIRE+1] &&
-                      (fired_id_q[FIRE+1] == id13)) ?
-                     fired_line_q[FIRE+1] : fired_line_q[FIRE+2];
-  end
-
-  // stage 14: a class passing for the first time in its episode is raised
   pat_access_t                     access14;
+  logic        [SPOOF_CLASSES-1:0] fired_stored;
   logic        [SPOOF_CLASSES-1:0] fired_before;
   logic        [SPOOF_CLASSES-1:0] tested;
   logic        [SPOOF_CLASSES-1:0] raised14;
   logic        [SPOOF_CLASSES-1:0] fired_after;
-  logic                            fired_link;
 
-  assign access14   = access_q[FIRE];
-  assign fired_link = fired_write_q[FIRE+1] && (fired_id_q[FIRE+1] == id14);
+  assign access14 = access_q[FIRE];
 
+  // only the totals read their written word back
+  // verilator lint_off PINCONNECTEMPTY
+  vq_pattern_store #(
+      .WIDTH(SPOOF_CLASSES)
+  ) u_fired (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .read_i     (access_q[FIRE-2].action != ACT_NONE),
+      .read_id_i  (id12),
+      .next_id_i  (id13),
+      .update_id_i(id14),
+      .write_i    ((access14.action == ACT_RESTART) || (access14.action == ACT_PULL)),
+      .word_i     (fired_after),
+      .word_o     (fired_stored),
+      .written_o  ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // stage 14: a class passing for the first time in its episode is raised
   always_comb begin
     if (access14.action == ACT_RESTART) begin
       fired_before = '0;
-    end else if (fired_link) begin
-      fired_before = fired_line_q[FIRE+1];
-    end else if (fired_pre_hit14_q) begin
-      fired_before = fired_pre14_q;
     end else begin
-      fired_before = fired_rdata;
+      fired_before = fired_stored;
     end
     tested = (access14.action == ACT_PULL) ? (pass14_q & limits_q[FIRE].enable) : '0;
     raised14 = tested & ~fired_before;
     fired_after = fired_before | tested;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fired_write_q <= '0;
-    end else begin
-      fired_write_q <= {
-        fired_write_q[LAST-1], (access14.action == ACT_RESTART) || (access14.action == ACT_PULL)
-      };
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fired_line_q <= {fired_line_q[LAST-1], fired_after};
-    fired_id_q   <= {fired_id_q[LAST-1], id14};
   end
 
   // evidence beats and read response
