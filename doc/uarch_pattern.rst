@@ -17,8 +17,10 @@ counts into it. The control pipeline (``vq_pattern_pairs``) is therefore
 instantiated once for each table. It holds each way's tag and the times of
 its two episodes, decides which way an event takes and whether an episode
 is open, extended or restarted. Each table has its own totals pipeline,
-which holds the episode totals and fired bits and makes the class tests
+which updates the episode totals and fired bits and makes the class tests
 (``vq_pattern_totals`` for spoofing, ``vq_pattern_momentum`` for momentum).
+Both keep their totals and fired bits in the same episode store
+(``vq_pattern_store``), instantiated once for each kind of word.
 The top (``vq_pattern``) classifies the slot, forms the set, the withdrawn
 quantity, the exit limit and the clock step, keeps the symbol generations,
 runs the initialization sweep and the scrubber, and forms the result.
@@ -257,6 +259,26 @@ control word keeps the loop of stage 7 short, and the loops of stages 10 and
 14 are one 32-bit add and one OR. In the momentum totals the exit's sum
 ``E + q``, the peak compare and the exit's price test run side by side in
 stage 10, and the price test only selects the sum.
+
+The RAM, this forwarding and the write register form the episode store
+(``vq_pattern_store``). It holds one word of ``WIDTH`` bits per episode,
+and the caller casts its totals or fired bits to and from that width. Its
+stages are counted from its read, which is stage 8 for the totals and stage
+12 for the fired bits. Each of the four instances (``u_totals`` and
+``u_fired`` in both totals pipelines) contains its RAM as ``u_ram``.
+
+=================  ===  ==============================================================
+Port               Dir  Description
+=================  ===  ==============================================================
+``read_i``         in   read enable, in the read stage
+``read_id_i``      in   episode ``{set, way, side}`` in the read stage
+``next_id_i``      in   episode of the same access one stage later
+``update_id_i``    in   episode of the same access two stages after its read
+``write_i``        in   the update writes its word back
+``word_i``         in   the word after the update
+``word_o``         out  the word before the update, with every write ahead of it
+``written_o``      out  the word being written, one stage after the update
+=================  ===  ==============================================================
 
 Update
 ------
