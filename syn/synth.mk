@@ -18,8 +18,6 @@ PNR_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef $(PLATFORM_DIR)/lef/asa
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_DEFINES := VQ_RAM_MACROS
 SYN_SDC := syn/vq_top.sdc syn/unplaced.sdc
-# a unit alone is synthesized against the load of its neighbours on its slot
-SYN_UNIT_SDC := $(SYN_SDC) syn/unit.sdc
 
 # unit tops, each synthesized alone at full size once its source is there
 SYN_UNIT_TOPS := vq_port vq_front vq_sequencer vq_order_table vq_book vq_window_bank vq_pdir \
@@ -48,7 +46,7 @@ synth-$(1):
 	@mkdir -p $(SYN_BUILD)
 	@$(call unit_filelist,$(1),full) > $(SYN_BUILD)/$(1).f
 	@echo "synthesis: $(1)"
-	@$$(call synth_run,$(1),$(SYN_BUILD)/$(1).f,$(SYN_BUILD)/$(1),$(SYN_UNIT_SDC),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS))
+	@$$(call synth_run,$(1),$(SYN_BUILD)/$(1).f,$(SYN_BUILD)/$(1),$(SYN_SDC),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS))
 endef
 $(foreach top,$(SYN_FOUND),$(eval $(call synth_unit,$(top))))
 
