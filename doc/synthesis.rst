@@ -171,15 +171,10 @@ budgets above, so a slack that starts at an input of a unit is 30% of the
 period tighter than it will be behind a register of its neighbour. The
 register-to-register column leaves such paths out. The estimate column is the
 synthesis tool's own estimate of the worst slack after layout. Every figure
-below was measured by ``make synth-units``, which synthesizes every unit
-top in turn, except that ``vq_pattern``, ``vq_window_bank``, ``vq_pdir`` and
-every unit whose outputs became registers (``vq_port``, ``vq_front``,
-``vq_sequencer``, ``vq_order_table``, ``vq_book``, ``vq_sketch`` and
-``vq_heavy``) were synthesized again alone after their last changes
-(``make synth-<unit>``). The ``vq_top`` row was timed by ``make synth-top``
-from the unit netlists before the output registers and has not been run
-since. The worst path of all of the sketch engine starts at ``slot_i`` under
-the 30% port budget.
+below is of the present RTL, each unit synthesized alone by ``make
+synth-<unit>`` (``make synth-units`` runs them all), and the ``vq_top`` row
+was timed by ``make synth-top`` from those netlists. The worst path of all
+of the sketch engine starts at ``slot_i`` under the 30% port budget.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
@@ -188,40 +183,57 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 ``vq_port``           11,545     3,054      2,347        7       626.8     946.2       431.8   224
 ``vq_front``          20,221     5,593      10,549       32      118.8     118.8       \-      17
-``vq_sequencer``      44,325     12,518     11,493       16      152.5     152.5       \-      34
+``vq_sequencer``      44,689     12,518     11,516       16      135.9     135.9       \-      27
 ``vq_order_table``    363,223    37,766     1,343,297    5,632   37.7      37.7        \-      5
-``vq_book``           389,182    25,329     1,271,489    5,328   82.7      86.8        \-      28
+``vq_book``           372,975    29,672     1,270,852    5,328   2.6       2.6         \-      30
 ``vq_window_bank``    24,951     2,873      106,335      448     72.8      72.8        \-      19
-``vq_pdir``           164,394    22,544     566,606      2,368   131.1     131.1       \-      93
-``vq_sketch``         124,371    20,332     429,216      1,792   -64.6     144.5       \-      41
-``vq_heavy``          226,786    40,872     47,738       66      104.2     104.2       \-      41
-``vq_pattern``        121,224    21,884     269,843      1,096   56.9      56.9        \-      15
+``vq_pdir``           163,845    22,544     566,577      2,368   191.2     191.2       \-      98
+``vq_sketch``         124,749    20,332     429,267      1,792   -60.5     120.9       \-      15
+``vq_heavy``          228,223    40,872     47,816       66      110.0     110.0       \-      54
+``vq_pattern``        225,528    36,575     564,692      2,316   98.4      98.4        \-      -35
 ``vq_alert``          135,808    31,793     403,039      1,664   26.7      26.7        \-      30
 ``vq_csr``            22,758     6,289      3,923        0       139.9     139.9       \-      25
-``vq_top``            1,636,848  229,394    4,361,342    18,008  -18.2     -18.2       177.1   \-
+``vq_top``            1,726,170  250,068    4,656,371    19,228  -7.1      -7.1        244.8   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
 words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 ``vq_sketch`` starts at its slot input, which comes from a register in
-``vq_top``. The worst path of ``vq_top``, with the wire estimate of the
-whole die, missed by 18.2 ps. It ran from the book's slot register through
-the gate that formed the book's ``side`` output to the participant
-directory's away test and the pattern tracker's first stage. In the book's
-own netlist that gate was a ``NOR2x1``, sized for the 2 fF load of a lone
-unit's output, and in ``vq_top`` it drove 102 loads, because the tracker
-reads the book's slot beside the participant directory. The whole
-design is timed as written, so nothing buffers that net, which layout would
-do. Every output of the ingest port, front end, sequencer, order table, book,
-participant directory, sketch engine and heavy-hitter tracker that goes to
-another unit now comes straight from a register, apart from the front end's
-``cmd_ready_o`` (see its chapter). Synthesis builds those registers from flip-flops
-with an inverted output, so each unit netlist still has an inverter, sized
-for the lone unit's load, between the register and the port. The same cause made the tracker's configuration select miss by 156.4 ps
-before it was registered (see the pattern tracker chapter). The MAC column of ``vq_top`` is the worse of
-the two MAC clocks, which are alike. The whole design has no estimate after
-layout, because it is timed as written rather than synthesized.
+``vq_top``. The MAC column of ``vq_top`` is the worse of the two MAC clocks,
+which are alike. The whole design has no estimate after layout, because it
+is timed as written rather than synthesized.
+
+Every output of a unit that goes to another unit comes straight from a
+register, apart from the exceptions that the units' chapters list (the
+front end's ``cmd_ready_o``). Inside the whole design every path of a unit
+meets the clock, and the worst paths between units are these, from
+``build/synth/vq_top/boundary_core.txt``, which keeps the worst path between
+each pair of units among the 20,000 worst register endpoints:
+
+========================  =============================================  ==========
+From                      To                                             Slack (ps)
+========================  =============================================  ==========
+book, slot register       participant directory, away test (stage 1)     -7.1
+book, slot register       pattern tracker, stage 1                       74.0
+control unit, pending     heavy-hitter tracker                           129.4
+configuration
+participant directory,    sketch engine, hash products                   251.8
+slot register
+control unit, pending     sketch engine, hash products                   254.6
+configuration
+========================  =============================================  ==========
+
+The one miss is a bit of the book's slot that 136 inputs of the participant
+directory and the pattern tracker read. The book's netlist drives it
+through an ``INVx1`` on the register's inverted output, sized for the lone
+unit's 2 fF load, which takes 741 ps into 113 fF with the wire estimate of
+the whole die, and its slow edge slows the directory's own buffer. Before
+the outputs became registers the same net missed by 18.2 ps through a
+``NOR2x1``. Synthesizing each unit against a 120 fF load on its slot sizes
+that driver, but it made the book's stage 2 miss by 120.3 ps alone, so the
+units are synthesized against the block's 2 fF load. The whole design is
+timed as written, so nothing buffers the net, which layout would do.
 
 Layout
 ------

@@ -481,79 +481,26 @@ build, and ``smoke_full``, ``line_rate_full`` and ``throughput_full`` on the
 full build. The latency figures count core cycles from the last byte of a
 message at the MAC interface to the first beat of its alert record. Alerts
 that wait behind more than the specified burst of queued alerts are not held
-to the limit, and the checker says how many there were. The rows with a
-latency figure, and ``throughput``, were run again after the unit outputs
-became registers, which adds a core cycle to every message in the ingest
-port. The other rows are from before that change.
+to the limit, and the checker says how many there were. Every figure is
+from one run of ``make test`` on the present RTL.
 
-Test                   Result  Measured
-=====================  ======  ==============================================================
-``registers``          pass
-``smoke``              pass    alert latency 61 cycles
-``clean``              pass    42 alerts, worst latency 72 cycles
-``errors``             pass    55 alerts, worst latency 71 cycles
-``dual_loss``          pass    gaps and duplicates on both ports counted as the model does
-``silence``            pass    37 alerts, worst latency 71 cycles
-``port_reset``         pass    23 alerts, worst latency 68 cycles
-``core_reset``         pass    worst latency 72 cycles
-``core_reset_frame``   pass    13 alerts, worst latency 62 cycles
-``line_rate``          pass    121 alerts, worst latency 63 cycles, no message lost
-``backpressure``       pass    49 alert, 32 pane and 1,007 heavy-hitter records checked,
-                               worst latency 81 cycles over 41 alerts
-``reconfig``           pass    51 alerts, worst latency 79 cycles
-``seed_switch``        pass    48 alerts, worst latency 85 cycles over the 30 held to the
-                               limit
-``crossed``            pass    no alert record, every counter and read as the model gives
-``replace_window``     pass    5 alerts, ``OVERFLOW_FULL`` and the overflow reads as the
-                               model gives
-``stash``              pass    9 adds refused by the bounds, the one free add accepted,
-                               ``STASH_FULL`` set twice, one ``STALE_ORDER``
-``pane_expiry``        pass
-``throughput``         pass    12,886 messages, none lost or reordered, no ``TABLE_FULL``,
-                               904 relocations for the 4,600 adds after the preload (19.7%)
-``smoke_full``         pass    alert latency 61 cycles
-``line_rate_full``     pass    119 alerts, worst latency 63 cycles, no message lost
-``suspect``            pass    19 alerts, worst latency 79 cycles over the 16 held to the
-                               limit
-``resync_replay``      pass    2 alerts, every counter as the model gives
-``resync_loss``        pass    1 alert, every counter as the model gives
-``throughput_full``    pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
-                               518 relocations for the 4,600 adds after the preload (11.3%)
-``resync_inflight``    pass    10 alerts, worst latency 67 cycles, late copies counted as
-                               duplicates
-``apb_stress``         pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live
-                               reads as the model gives
-``pattern_spoof``      pass    4 alerts, one for each class and trade side, evidence beats as
-                               the model gives, worst latency 61 cycles
-``pattern_requote``    pass    nothing raised by 20 requotes, 1 alert for the replace out of
-                               the distance
-``pattern_steady``     pass    2 alerts, the second an hour of stream time after the first
-``pattern_sets``       pass    1 alert, 3 evictions and every pattern table read as the model
-                               gives
-``pattern_resync``     pass    2 alerts after the resynchronizations, none while excluded
-``pattern_silence``    pass    1 alert, for the silence just below the window
-``pattern_limits``     pass    11 alerts, suppressed and dropped pattern alerts counted and
-                               not raised again
-``pattern_line_rate``  pass    48 pattern alerts, worst latency 63 cycles, no message lost
-=====================  ======  ==============================================================
-=======
 ========================  ======  ==============================================================
 Test                      Result  Measured
 ========================  ======  ==============================================================
 ``registers``             pass
-``smoke``                 pass    alert latency 60 cycles
-``clean``                 pass    42 alerts, worst latency 68 cycles
-``errors``                pass    55 alerts, worst latency 67 cycles
+``smoke``                 pass    alert latency 61 cycles
+``clean``                 pass    42 alerts, worst latency 72 cycles
+``errors``                pass    55 alerts, worst latency 71 cycles
 ``dual_loss``             pass    gaps and duplicates on both ports counted as the model does
-``silence``               pass    37 alerts, worst latency 67 cycles
-``port_reset``            pass    23 alerts, worst latency 65 cycles
-``core_reset``            pass    worst latency 69 cycles
+``silence``               pass    37 alerts, worst latency 71 cycles
+``port_reset``            pass    23 alerts, worst latency 68 cycles
+``core_reset``            pass    worst latency 72 cycles
 ``core_reset_frame``      pass    13 alerts, worst latency 62 cycles
-``line_rate``             pass    121 alerts, worst latency 62 cycles, no message lost
+``line_rate``             pass    121 alerts, worst latency 63 cycles, no message lost
 ``backpressure``          pass    49 alert, 32 pane and 1,007 heavy-hitter records checked,
-                                  worst latency 75 cycles over 41 alerts
-``reconfig``              pass    51 alerts, worst latency 71 cycles
-``seed_switch``           pass    48 alerts, worst latency 79 cycles over the 36 held to the
+                                  worst latency 81 cycles over 41 alerts
+``reconfig``              pass    51 alerts, worst latency 79 cycles
+``seed_switch``           pass    48 alerts, worst latency 85 cycles over the 30 held to the
                                   limit
 ``crossed``               pass    no alert record, every counter and read as the model gives
 ``replace_window``        pass    5 alerts, ``OVERFLOW_FULL`` and the overflow reads as the
@@ -562,21 +509,21 @@ Test                      Result  Measured
                                   ``STASH_FULL`` set twice, one ``STALE_ORDER``
 ``pane_expiry``           pass
 ``throughput``            pass    12,886 messages, none lost or reordered, no ``TABLE_FULL``,
-                                  917 relocations for the 4,600 adds after the preload (19.9%)
-``smoke_full``            pass    alert latency 60 cycles
-``line_rate_full``        pass    119 alerts, worst latency 62 cycles, no message lost
-``suspect``               pass    19 alerts, worst latency 72 cycles over the 17 held to the
+                                  904 relocations for the 4,600 adds after the preload (19.7%)
+``smoke_full``            pass    alert latency 61 cycles
+``line_rate_full``        pass    119 alerts, worst latency 63 cycles, no message lost
+``suspect``               pass    19 alerts, worst latency 79 cycles over the 16 held to the
                                   limit
 ``resync_replay``         pass    2 alerts, every counter as the model gives
 ``resync_loss``           pass    1 alert, every counter as the model gives
 ``throughput_full``       pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
                                   518 relocations for the 4,600 adds after the preload (11.3%)
-``resync_inflight``       pass    10 alerts, worst latency 64 cycles, late copies counted as
+``resync_inflight``       pass    10 alerts, worst latency 68 cycles, late copies counted as
                                   duplicates
 ``apb_stress``            pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live
                                   reads as the model gives
 ``pattern_spoof``         pass    4 alerts, one for each class and trade side, evidence beats as
-                                  the model gives, worst latency 60 cycles
+                                  the model gives, worst latency 61 cycles
 ``pattern_requote``       pass    nothing raised by 20 requotes, 1 alert for the replace out of
                                   the distance
 ``pattern_steady``        pass    2 alerts, the second an hour of stream time after the first
@@ -586,7 +533,7 @@ Test                      Result  Measured
 ``pattern_silence``       pass    1 alert, for the silence just below the window
 ``pattern_limits``        pass    11 alerts, suppressed and dropped pattern alerts counted and
                                   not raised again
-``pattern_line_rate``     pass    48 pattern alerts, worst latency 62 cycles, no message lost
+``pattern_line_rate``     pass    48 pattern alerts, worst latency 63 cycles, no message lost
 ``momentum_ramp``         pass    4 alerts, one per episode and direction, evidence beats and
                                   table 11 as the model gives
 ``momentum_narrow``       pass    nothing raised by the narrowing quotes or without an ask, 1
@@ -606,7 +553,7 @@ Test                      Result  Measured
 ``momentum_alerts``       pass    10 alert records, suppressed and dropped momentum alerts
                                   counted and not raised again
 ``momentum_meet``         pass    2 spoof and 4 momentum alerts, 2 momentum evictions
-``momentum_line_rate``    pass    12 momentum and 40 pattern alerts, worst momentum latency 66
+``momentum_line_rate``    pass    12 momentum and 40 pattern alerts, worst momentum latency 67
                                   cycles, no message lost
 ========================  ======  ==============================================================
 
