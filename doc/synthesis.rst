@@ -331,73 +331,69 @@ from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
 Results
 ~~~~~~~
 
-Every unit top of the design passed ``make pnr PNR_TOP=<top>``, on the
-RTL and flow that the paragraph below the table names. Slacks, unrouted nets and violations are from
-its ``make pnr-check``, and the proof from its ``make pnr-equiv``. Cells and
-tiles are those of synthesis, before the buffers of layout. Every port of
-these units has a minimum and a maximum delay in the final SDC. The window
-bank is laid out within the participant directory and the sketch engine,
-which hold its instances.
-
-The ingest port, the front end, the sequencer, the book and the sketch
-engine were laid out again with a port clock latency for each corner, and
-the pattern tracker was laid out with it on the present RTL. The rows marked
-\* are from the earlier flow, with one port clock latency for both corners.
-The order table and the heavy-hitter tracker have not been laid out again.
-Several rows are of earlier RTL: the book's and the sketch engine's were
-laid out before the book's flag scan and the window bank's prefix adder
-changed, and the order table's, the participant directory's, the alert
-engine's and the control unit's before their present changes. The ingest
-port, front end, sequencer and heavy-hitter tracker are unchanged since
-their layouts.
+Every unit top of the design passed ``make pnr PNR_TOP=<top>`` on the
+present RTL, with a port clock latency for each corner. Slacks, unrouted
+nets and violations are from its ``make pnr-check``, and the proof from its
+``make pnr-equiv``. Cells and tiles are those of synthesis, before the
+buffers of layout. Every port of these units has a minimum and a maximum
+delay in the final SDC. The window bank is laid out within the participant
+directory and the sketch engine, which hold its instances.
 
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hold     Unrouted  Violations  Routed
                                                   WC (ps)  WC (ps)  BC (ps)  BC (ps)  nets                  netlist
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
-``vq_port``            10,716   7      86 x 86    804.9    54.0     899.1    17.5     0         0           equal
-``vq_front``           19,356   2      105 x 105  170.0    52.7     478.9    14.8     0         0           equal
-``vq_sequencer``       47,654   0      158 x 158  262.6    48.9     853.7    21.1     0         0           equal
-``vq_order_table`` \*  115,382  160    409 x 409  179.3    35.2     582.8    9.5      0         0           equal
-``vq_book``            140,870  333    530 x 530  117.0    34.6     629.0    17.8     0         0           equal
-``vq_sketch``          69,617   112    328 x 328  75.5     47.1     644.0    19.1     0         0           equal
-``vq_heavy`` \*        140,427  0      248 x 248  298.1    45.5     694.0    20.4     0         0           equal
-``vq_pattern``         68,895   34     234 x 234  241.8    45.5     812.7    17.6     0         0           equal
-``vq_pdir`` \*         77,842   148    368 x 368  121.2    38.3     580.1    19.5     0         0           equal
-``vq_alert`` \*        80,972   16     227 x 227  107.1    33.3     352.2    18.7     0         0           equal
-``vq_csr`` \*          19,916   0      103 x 103  175.2    33.6     409.4    20.2     0         0           equal
+``vq_port``            11,545   7      88 x 88    819.3    56.3     1032.6   15.1     0         0           equal
+``vq_front``           19,521   2      105 x 105  219.9    51.0     475.6    18.0     0         0           equal
+``vq_sequencer``       47,763   0      158 x 158  288.8    50.9     855.4    20.5     0         0           equal
+``vq_order_table``     115,326  160    409 x 409  170.4    30.6     669.2    17.0     0         0           equal
+``vq_book``            130,795  333    530 x 530  110.5    32.9     572.2    14.5     0         0           equal
+``vq_sketch``          72,507   112    330 x 330  59.2     36.0     638.7    18.6     0         0           equal
+``vq_heavy``           141,443  0      248 x 248  323.7    43.1     834.3    17.7     0         0           equal
+``vq_pattern``         121,393  72     324 x 324  156.3    37.6     753.1    17.5     0         0           equal
+``vq_pdir``            81,359   148    370 x 370  294.5    33.4     799.8    17.2     0         0           equal
+``vq_alert``           90,234   16     237 x 237  284.5    34.5     777.1    18.7     0         0           equal
+``vq_csr``             22,780   0      110 x 110  354.2    69.1     814.6    18.4     0         0           equal
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 
 At reduced size the heavy-hitter tracker's pane RAMs are below the macro size
 and are built from registers, so it has no tiles.
 
 Hold buffers are the instances that hold repair added, counted in the routed
-design by ``make pnr-check``. The port clock latencies are the earliest and
+design by ``make pnr-check``. The earlier column is of the layouts of the
+earlier RTL with one port clock latency for both corners, the pattern
+tracker having had none. The port clock latencies are the earliest and
 latest arrival of the core clock at the unit's registers in the routed
 design, which the virtual clock ``core_ports`` takes at that corner. Layout
-time is that of the flow on the shared 8-core machine from the netlist of
-synthesis to GDS. Synthesis took under a minute for each unit, ``make
-pnr-check`` 1 to 7 minutes and ``make pnr-equiv`` 1 to 13 minutes.
+time is that of the flow from the netlist of synthesis to GDS, on the 8-core
+machine shared with other layouts and simulations. ``make pnr-check`` took
+1 to 7 minutes and ``make pnr-equiv`` 1 to 13 minutes. The ingest port has
+more hold buffers than in its earlier layout with a latency per corner
+(2,612 against 1,161), since its output register was added. The cause was
+not examined.
 
 ==================  =============  =============  ===================  ===================  ======
 Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port clock latency,  Layout
-                    one latency    per corner     WC (ps)              BC (ps)              (min)
+                    earlier RTL,   present RTL,   WC (ps)              BC (ps)              (min)
+                    one latency    per corner
 ==================  =============  =============  ===================  ===================  ======
-``vq_port``         1,984          1,161          139 to 153           74 to 84             4
-``vq_front``        10,133         4,781          167 to 189           97 to 114            4
-``vq_sequencer``    15,160         6,343          218 to 246           126 to 143           3
-``vq_order_table``  23,109         \-             \-                   \-                   \-
-``vq_book``         34,186         13,520         418 to 496           250 to 304           30
-``vq_sketch``       25,022         10,556         336 to 396           194 to 239           7
-``vq_heavy``        3,522          \-             \-                   \-                   \-
-``vq_pattern``      \-             3,304          246 to 287           143 to 171           12
-``vq_pdir``         27,832         \-             \-                   \-                   \-
-``vq_alert``        21,152         \-             \-                   \-                   \-
-``vq_csr``          9,968          \-             \-                   \-                   \-
+``vq_port``         1,984          2,612          114 to 126           64 to 74             2
+``vq_front``        10,133         4,637          164 to 189           88 to 108            3
+``vq_sequencer``    15,160         5,903          210 to 235           118 to 136           4
+``vq_order_table``  23,109         10,981         368 to 478           221 to 297           16
+``vq_book``         34,186         10,491         457 to 530           274 to 326           19
+``vq_sketch``       25,022         11,002         354 to 413           200 to 245           10
+``vq_heavy``        3,522          1,426          361 to 393           210 to 231           8
+``vq_pattern``      \-             3,779          324 to 376           184 to 227           13
+``vq_pdir``         27,832         12,844         383 to 450           221 to 275           9
+``vq_alert``        21,152         8,951          292 to 332           169 to 197           5
+``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
 ==================  =============  =============  ===================  ===================  ======
 
-The whole reduced ``vq_top`` was laid out again with a port clock latency
-for each corner (``make pnr``), at 25% utilization and a placement density of
+The whole reduced ``vq_top`` was last laid out on the RTL before the pattern
+tracker, so without spoofing, layering and momentum detection and before
+the unit outputs became registers. It has not been laid out with them. That
+layout had a port clock latency for each corner (``make pnr``), at 25% utilization and a placement density of
 0.45, which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of 1,074 x
 1,074 um the flow took 74 minutes on the shared 8-core machine, with a peak
 of 16 GB in global routing, after 10 minutes of synthesis. Detailed routing

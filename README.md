@@ -112,67 +112,83 @@ in the top-level test `smoke` and through reset from unknown values.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
-| alert latency, last byte at the MAC to first DMA beat, packed frames at line rate on both ports | 120 core cycles | 63 worst (full and reduced) | `make test-top-line_rate`, `make test-top-line_rate_full` |
+| alert latency, last byte at the MAC to first DMA beat, packed frames at line rate on both ports | 120 core cycles | 63 worst reduced, 62 full | `make test-top-line_rate`, `make test-top-line_rate_full` |
 | latency of spoofing and layering alerts in line-rate traffic | 120 core cycles | 63 worst, 48 pattern alerts | `make test-top-pattern_line_rate` |
+| latency of momentum alerts in line-rate traffic with spoofing and layering mixed in | 120 core cycles | 67 worst, 12 momentum alerts among 52 | `make test-top-momentum_line_rate` |
 | alert latency with DMA backpressure and statistics records | 120 core cycles | 81 worst | `make test-top-backpressure` |
-| events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 19.7% of adds relocating | `make test-top-throughput` |
-| the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.3% of adds relocating (518 of 4,600) | `make test-top-throughput_full` |
+| events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 19.7% of adds relocating (904 of 4,600) | `make test-top-throughput` |
+| the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.3% of adds relocating (521 of 4,600) | `make test-top-throughput_full` |
 | wait of a stash entry for its relocation step, and steps of one relocation | at most 128 idle slots and 13 steps (specification) | 2 idle slots and 9 steps (reduced), 2 and 6 (full) | `make test-top-throughput`, `make test-top-throughput_full` |
 | adds rejected for a full table at 90% load with random keys | none | none in 117,964 (full) and 3,686 (reduced) | `make test-order` |
 | sketch estimates below the exact windowed count | none | none | every top-level test, `make test-sketch` |
 | pairs within (e/width) of the window total at pane boundaries | 99% | 100% | `make test-top-line_rate_full`, `make test-top-clean` |
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
-| spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
+| spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass, unchanged with momentum ignition | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
+| momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
-| planted faults caught by their unit test | every row, at most two waived | 53 of 57 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
-| cover points of the test plan | every point hit or excluded with a reason | 88 of 88 cover properties hit (24 of them the pattern tracker's), 3 points of the plan excluded with their reasons | `make coverage` |
+| planted faults caught by their unit test | every row, at most two waived | 64 of 68 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | @COV@ | `make coverage` |
+| cover points of the test plan | every point hit | @COVP@ | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
-| pattern tracker's pipelined pair tables, spoofing and momentum, against one event at a time | proved | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep and a read right after them, 15 steps for the control words of each table written by the first four slots; five back-to-back events into one set reached by the cover task only | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | +54.4 ps worst (`vq_alert`), `vq_pattern` +56.9 ps | `make synth-units`, `make synth-vq_book`, `make synth-vq_pattern` |
-| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -18.2 ps before the unit outputs became registers, on the book's `side` output, which its unit netlist drove with a gate sized for a lone unit and which fans out to 102 loads; not run since | `make synth-top` |
-| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every block | all 11 unit tops pass, each on the RTL named in `doc/synthesis.rst`; worst setup slack +75.5 ps at WC (`vq_sketch`), worst hold slack +9.5 ps at BC (`vq_order_table`) | `make pnr PNR_TOP=<unit>` |
-| hold buffers of a unit laid out alone, one port clock latency for both corners against one per corner | fewer | `vq_book` 34,186 to 13,520, `vq_sketch` 25,022 to 10,556, `vq_front` 10,133 to 4,781 | `make pnr PNR_TOP=<unit>` |
-| whole reduced `vq_top` (without the pattern tracker): routing, setup and hold at WC and BC | every net routed, no violation, no negative slack | 0 unrouted, 0 violations, setup +92.5 / +668.3 ps, hold +31.5 / +11.7 ps at WC / BC | `make pnr`, `make pnr-check` |
+| pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets: +2.6 ps worst (`vq_book`), `vq_pattern` +98.4 ps, `vq_alert` +26.7 ps, `vq_csr` +139.9 ps | `make synth-units`, `make synth-<unit>` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, the only path that misses; every path inside a unit meets (two attempts, see the known issues) | `make synth-top` |
+| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the present RTL with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
+| whole reduced `vq_top` (before the pattern tracker): routing, setup and hold at WC and BC | every net routed, no violation, no negative slack | 0 unrouted, 0 violations, setup +92.5 / +668.3 ps, hold +31.5 / +11.7 ps at WC / BC | `make pnr`, `make pnr-check` |
 | synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, before the pattern tracker | `make pnr-gates` |
 | synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, before the pattern tracker | `make pnr-reset` |
 
 ## Known issues
 
-- The whole reduced `vq_top` was laid out and passed `make pnr-check` on the
-  RTL before the pattern tracker was added, and its routed netlist has not
-  been proved equal to the RTL: `make pnr-equiv` was stopped after 6 of its
-  60 minutes to free memory for the check. The netlist tests `make
-  pnr-gates` and `make pnr-reset` were not rerun with the tracker in the
-  design.
-- Layouts on earlier RTL: `vq_book` and `vq_sketch` were laid out with a
-  port clock latency per corner before their present timing changes (the
-  book's flag scan, the window bank's prefix adder). `vq_order_table`,
-  `vq_heavy`, `vq_pdir`, `vq_alert` and `vq_csr` still carry layouts of the
-  earlier flow with one port clock latency for both corners, and
-  `vq_order_table`, `vq_pdir`, `vq_alert` and `vq_csr` on their earlier RTL.
-  Their synthesis figures are of the present RTL.
-- The whole `vq_top` at full size, timed from the unit netlists, missed
-  575 MHz by 18.2 ps (`make synth-top`, one attempt). The path ended in the
-  participant directory and the pattern tracker, from a gate of the book's
-  `side` output that its unit netlist sized for a lone unit's 2 fF load and
-  that drives 102 loads. The outputs of the book and the other units of the
-  slot pipeline now come straight from registers, and `make synth-top` has
-  not been run since. Each unit netlist still drives its ports through the
-  inverter of a flip-flop's inverted output, sized for the unit's own load.
-- The pattern tracker meets 575 MHz at full size by 56.9 ps before layout,
-  and the synthesis tool's own estimate after layout leaves 15 ps
-  (`make synth-vq_pattern`).
-- The pattern tracker's proof is bounded at 20 steps, which covers only the
-  first two events after the initialization sweep. A third event did not
-  finish in 15 minutes. Longer sequences are checked in simulation against
-  the unit reference (`make test-pattern`).
-- The specification gives no bound on the pattern scrubber's pass. The unit
-  test holds its own: resync ready must return within 16 times the number
-  of sets in idle slots.
-- A clean-clone CI run has not been timed on an idle machine. With a
-  layout and synthesis running beside it, `.ci/run` took 27.5 minutes.
+- The whole reduced `vq_top` has not been laid out with the pattern tracker
+  and momentum ignition. Its last layout, on the RTL before the tracker,
+  passed `make pnr-check`, but its routed netlist was never proved equal to
+  the RTL (`make pnr-equiv` was stopped after 6 of its 60 minutes to free
+  memory). The netlist tests `make pnr-gates` and `make pnr-reset` were not
+  run with the tracker in the design. Every unit, the tracker included, is
+  laid out alone on the present RTL.
+- The whole `vq_top` at full size, timed from the unit netlists, misses
+  575 MHz by 7.1 ps on one path between units (`make synth-top`, two
+  attempts). A bit of the book's slot, which 136 inputs of the participant
+  directory and the pattern tracker read, leaves the book's netlist through
+  an `INVx1` on its register's inverted output, sized for a lone unit's
+  2 fF load. With every unit output now a register the miss fell from
+  18.2 ps to 7.1 ps. Synthesizing each unit against a 120 fF load on its
+  slot sized the driver but made the book's stage 2 miss by 120.3 ps alone,
+  so that constraint was taken back. Every path inside a unit meets, and the
+  other paths between units have 74.0 ps or more.
+- The book meets 575 MHz alone at full size by 2.6 ps (`make
+  synth-vq_book`), in its stage 2 from the far-level bank select to the
+  execute result. Synthesized against a 120 fF load on its slot output, the
+  same RTL missed by 120.3 ps on that path, so the whole design is timed
+  with the unit netlists synthesized against the block's 2 fF load.
+- The pattern tracker meets 575 MHz at full size by 98.4 ps before layout,
+  but the synthesis tool's own estimate after layout misses by 35 ps, on
+  the `D - C` subtracts of the pair tables' views (`make synth-vq_pattern`).
+  Its reduced layout meets both corners.
+- The pattern tracker's proof does not reach five back-to-back events into
+  one set. After two attempts (24 steps with six events, and narrowed
+  clock steps) the deepest that finishes checks every word that the first
+  four slots after the sweep write, three of them events, for each table in
+  a task of its own (15 steps), and the results of the first two slots
+  (20 steps). Five back-to-back events into one set are reached only by the
+  cover task and checked in simulation against the unit reference
+  (`make formal`, `make test-pattern`). The four tasks take about 8 minutes
+  each on a loaded machine.
+- The momentum scrubber case (`make test-top-momentum_scrub`) holds a way
+  open across scrubber passes and reopens the closed direction beside it,
+  but cannot reach the tracker clock's wrap at 2^48 ns, and at the ports a
+  symbol resynchronization waits for the order table's longer scrubber pass,
+  so the tracker's own bound of one pass in 64 idle slots (reduced) is
+  checked only by the assertion of the unit test (`make test-pattern`).
+- `rtl/pattern/vq_pattern.sv` holds 644 lines of logic, past the split
+  guide of about 600.
+- The momentum totals word is 145 bits, three tile columns of 64, so 47
+  bits of each of its rows are unused.
+- The sketch engine's hash products and the alert engine's window total
+  still use the carry-save function of the window package, which repeats
+  the library's reducer.
 - The session protocol model with two sessions took 595 s under a load of
   35 to 45, over the five-minute limit; it took 216 s on a quiet machine
   (`make model`).
@@ -191,10 +207,6 @@ in the top-level test `smoke` and through reset from unknown values.
   stash or a relocation. Those are reached only from a fixed filled start,
   where the 13-step relocation bound lies beyond the proof's depth
   (`make formal`).
-- Three cover points of the test plan are not measured, because nothing in
-  the design marks them: padding after a short payload, a frame with no
-  message, and an alert at each of the 46 positions of a frame. Some cover
-  points reach unit internals by name.
 - The stash test runs on the reduced build only. At full size no two keys
   share all four buckets, so a closed group of 80 orders cannot be built.
 - Where the specification leaves an add free to be refused, the checker
