@@ -238,7 +238,7 @@ timed as written, so nothing buffers the net, which layout would do.
 Layout
 ------
 
-The reduced ``vq_top`` is 686,372 cells and 785 tiles after synthesis
+The reduced ``vq_top`` is 812,580 cells and 857 tiles after synthesis
 (``make pnr-synth``), far past the 40,000 cells above which the specification
 allows a block to be laid out unit by unit, and it is laid out unit by unit.
 ``make pnr PNR_TOP=<unit>`` synthesizes one unit top with its own file list
@@ -422,9 +422,9 @@ apart from ``vq_front``, so it cannot be proved unit by unit as it stands.
 An earlier attempt, at 35% utilization with an older RTL and ports timed from
 the ideal edge, was stopped in global routing with 14,509 tracks of overflow.
 
-The synthesized netlist of the whole reduced ``vq_top`` (686,372 cells,
-168,816 of them registers, and 785 tiles, ``make pnr-synth``) passed both
-netlist tests with the present RTL:
+The synthesized netlist of the whole reduced ``vq_top`` on the present RTL
+(812,580 cells, 211,042 of them registers, and 857 tiles, ``make
+pnr-synth``) passed both netlist tests:
 
 ============================================  ==========================  ==========================
 Figure                                        Value                       Measured by

@@ -59,8 +59,10 @@ spoofing and layering detection and momentum ignition (`VERSION`
 the reference model, the unit and top-level tests, the cover points and the
 planted faults. The pattern tracker, the alert engine and the control unit
 meet 575 MHz alone at full size and pass layout alone at reduced size on the
-present RTL. The whole reduced `vq_top` has not been laid out with it, and
-the tracker's bounded proof reaches four slots after the sweep, not five.
+present RTL, and the synthesized netlist of the whole reduced `vq_top`
+passes its netlist tests. The whole reduced `vq_top` has not been laid out
+with it, and the tracker's bounded proof reaches four slots after the
+sweep, not five.
 Both are listed under the known issues.
 
 ## Layout
@@ -136,8 +138,8 @@ in the top-level test `smoke` and through reset from unknown values.
 | setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, the only path that misses; every path inside a unit meets (two attempts, see the known issues) | `make synth-top` |
 | layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the present RTL with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
 | whole reduced `vq_top` (before the pattern tracker): routing, setup and hold at WC and BC | every net routed, no violation, no negative slack | 0 unrouted, 0 violations, setup +92.5 / +668.3 ps, hold +31.5 / +11.7 ps at WC / BC | `make pnr`, `make pnr-check` |
-| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, before the pattern tracker | `make pnr-gates` |
-| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, before the pattern tracker | `make pnr-reset` |
+| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, on the present RTL (812,580 cells) | `make pnr-gates` |
+| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, on the present RTL | `make pnr-reset` |
 
 ## Known issues
 
@@ -145,9 +147,9 @@ in the top-level test `smoke` and through reset from unknown values.
   and momentum ignition. Its last layout, on the RTL before the tracker,
   passed `make pnr-check`, but its routed netlist was never proved equal to
   the RTL (`make pnr-equiv` was stopped after 6 of its 60 minutes to free
-  memory). The netlist tests `make pnr-gates` and `make pnr-reset` were not
-  run with the tracker in the design. Every unit, the tracker included, is
-  laid out alone on the present RTL.
+  memory). Every unit, the tracker included, is laid out alone on the
+  present RTL, and the synthesized netlist of the whole reduced `vq_top`
+  passes `make pnr-gates` and `make pnr-reset` on it.
 - The whole `vq_top` at full size, timed from the unit netlists, misses
   575 MHz by 7.1 ps on one path between units (`make synth-top`, two
   attempts). A bit of the book's slot, which 136 inputs of the participant
