@@ -63,7 +63,7 @@ elab:
 	done
 
 # the longest tests start first, so that none of them runs alone at the end
-TEST_FIRST := test-top-throughput_full test-top-line_rate_full test-top-throughput
+TEST_FIRST := test-top-throughput_full test-top-line_rate_full test-top-throughput test-top-momentum_drives
 TEST_ORDER := $(filter $(TEST_FIRST),$(TOP_TESTS)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS) $(TOP_TESTS))
 
 # every unit and top-level test; known failures are reported but do not fail the run

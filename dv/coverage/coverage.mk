@@ -16,10 +16,11 @@ COVERAGE_TESTS := $(COVERAGE_UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
 # Every model is built ahead, half as many at a time as there are jobs: the
 # top-level testbench first, then the order table's five, the longest chain
-# of one test, whose runs also start first. A build that fails here fails
-# again in the run that needs it.
+# of one test, whose runs also start first, as does the 65,540 drives of
+# momentum_drives. A build that fails here fails again in the run that
+# needs it.
 COVERAGE_PREBUILDS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
-COVERAGE_FIRST := test-order
+COVERAGE_FIRST := test-order test-top-momentum_drives
 COVERAGE_PREBUILD_ORDER := coverage-testbench $(filter $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS)) \
   $(filter-out $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS))
 
