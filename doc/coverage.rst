@@ -101,7 +101,8 @@ counts are of use.
 Results
 -------
 
-The figures below were measured with ``make coverage``.
+The figures below were measured with ``make coverage`` in one run of
+``.ci/run`` on a clean clone.
 
 .. list-table::
    :header-rows: 1
@@ -112,51 +113,51 @@ The figures below were measured with ``make coverage``.
      - Branches
    * - ``alert``
      - 486 of 486 (100%)
-     - 146 of 146 (100%)
+     - 152 of 152 (100%)
    * - ``book``
-     - 545 of 547 (99.6%)
-     - 229 of 236 (97.0%)
+     - 588 of 590 (99.7%)
+     - 253 of 260 (97.3%)
    * - ``csr``
-     - 140 of 142 (98.6%)
-     - 72 of 72 (100%)
+     - 150 of 152 (98.7%)
+     - 82 of 82 (100%)
    * - ``front``
-     - 68 of 68 (100%)
-     - 48 of 48 (100%)
+     - 71 of 71 (100%)
+     - 52 of 52 (100%)
    * - ``ingest``
-     - 148 of 149 (99.3%)
-     - 151 of 152 (99.3%)
+     - 152 of 153 (99.3%)
+     - 155 of 156 (99.4%)
    * - ``lib``
-     - 12 of 12 (100%)
-     - 20 of 20 (100%)
+     - 41 of 41 (100%)
+     - 21 of 22 (95.5%)
    * - ``order``
-     - 434 of 434 (100%)
-     - 193 of 196 (98.5%)
+     - 449 of 449 (100%)
+     - 191 of 194 (98.5%)
    * - ``pattern``
-     - 416 of 416 (100%)
-     - 132 of 132 (100%)
+     - 491 of 491 (100%)
+     - 170 of 170 (100%)
    * - ``seq``
-     - 127 of 127 (100%)
+     - 128 of 128 (100%)
      - 78 of 78 (100%)
    * - ``sketch``
-     - 295 of 304 (97.0%)
-     - 158 of 158 (100%)
+     - 297 of 306 (97.1%)
+     - 160 of 160 (100%)
    * - ``top``
      - 5 of 5 (100%)
      - none
    * - ``window``
-     - 198 of 198 (100%)
+     - 191 of 191 (100%)
      - 106 of 106 (100%)
    * - Total
-     - 2,874 of 2,888 (99.5%)
-     - 1,333 of 1,344 (99.2%)
+     - 3,049 of 3,063 (99.5%)
+     - 1,420 of 1,432 (99.2%)
 
-Every one of the 88 cover properties of ``vq_top_cover`` was hit, 24 of them
-the pattern tracker's. The three points that the testbench counts were added
-after that run and measured over the tests that hit them, as the test plan
-states.
-The whole CI run on a clean clone, ``make coverage`` included, took 27.5
-minutes on 8 cores shared with synthesis and layout jobs. It was not timed
-on an idle machine.
+Every one of the 117 cover properties was hit: the 114 of ``vq_top_cover``,
+51 of them the pattern tracker's, and the testbench's ``c_frame_padding``,
+``c_frame_empty_payload`` and ``c_alert_frame_position``, whose cross of two
+ports by 46 message positions had all 92 bins hit. The whole run, ``make
+coverage`` included, took 63 minutes on 8 cores shared with synthesis and
+layout jobs, and ``test-top-momentum_drives`` alone took about 16 minutes
+under coverage. It was not timed on an idle machine.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the

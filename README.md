@@ -129,8 +129,8 @@ in the top-level test `smoke` and through reset from unknown values.
 | momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 64 of 68 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | @COV@ | `make coverage` |
-| cover points of the test plan | every point hit | @COVP@ | `make coverage` |
+| line and branch coverage of the RTL | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
+| cover points of the test plan | every point hit | 117 of 117 cover properties hit (51 of them the pattern tracker's), and the alert position cross of the testbench with all 92 bins | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
@@ -191,6 +191,10 @@ in the top-level test `smoke` and through reset from unknown values.
 - The sketch engine's hash products and the alert engine's window total
   still use the carry-save function of the window package, which repeats
   the library's reducer.
+- CI on a clean clone with an empty HOME (`.ci/run`) took 63 minutes with
+  synthesis and layouts running beside it, over the half-hour aim. It was
+  not timed on an idle machine. Under coverage the drive-count saturation
+  test alone runs about 16 minutes.
 - The session protocol model with two sessions took 595 s under a load of
   35 to 45, over the five-minute limit; it took 216 s on a quiet machine
   (`make model`).
