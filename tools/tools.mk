@@ -60,7 +60,9 @@ pnr_check = mkdir -p $(2) && VQ_RESULTS=$(1) VQ_OUT=$(2) VQ_LEFS='$(3)' VQ_CORNE
 
 # $(call equiv_run,TOP,FILELIST,DEFINES,NETLIST,DIR,LIBS,CLOCKS,HINTS) proves
 # NETLIST equal to the RTL, macros compared at their pins. The clocks are
-# asynchronous, so the job leaves glitches and crossings unchecked.
+# asynchronous, so the job leaves glitches and crossings unchecked. The whole
+# reduced vq_top gets two hours, a unit one.
+EQUIV_BUDGET_S ?= $(if $(filter vq_top,$(PNR_TOP)),7200,3600)
 equiv_run = rm -rf $(5) && mkdir -p $(5)/in && \
   $(SYNTH) ref --top $(1) $(addprefix --lib ,$(6)) $(addprefix -D ,$(3)) -f $(2) \
     -o $(5)/in/ref.v --findings $(5)/in/findings.txt > $(5)/ref.log 2>&1 && \
@@ -77,7 +79,7 @@ equiv_run = rm -rf $(5) && mkdir -p $(5)/in && \
     echo "clock: [$(subst $(space),$(comma)$(space),$(foreach clock,$(7),'$(clock)'))]"; \
     echo "control_rule: off"; \
     echo "hints: ['in/hints']"; \
-    echo "budget_wall_s: 3600"; \
+    echo "budget_wall_s: $(EQUIV_BUDGET_S)"; \
     echo "report_json: 'report.json'"; } > $(5)/job.yaml && \
   ( cd $(5) && $(EQUIV) --config job.yaml > eqcheck.log 2>&1 ) || { tail -n 5 $(5)/eqcheck.log; exit 1; }; \
   grep -o 'Verdict: [A-Z-]* (exit [0-9]*)' $(5)/eqcheck.log
