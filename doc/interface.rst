@@ -64,7 +64,7 @@ Port                   Dir    Width      Description
 ``pwrite_i``           in     1          APB write
 ``paddr_i``            in     12         APB byte address
 ``pwdata_i``           in     32         APB write data
-``pstrb_i``            in     4          APB write strobes; a write with any strobe low is an error
+``pstrb_i``            in     4          APB write strobes
 ``pprot_i``            in     3          APB protection, ignored
 ``prdata_o``           out    32         APB read data
 ``pready_o``           out    1          APB ready
@@ -115,7 +115,7 @@ Code   Type            Fields used
 2      cancel          session, sequence, participant, symbol, side, order ID, timestamp
 3      partial cancel  as cancel, and quantity (the amount removed)
 4      replace         as cancel, and price and quantity (the order's new price and quantity)
-5      execute         as cancel, and quantity (the amount executed); price is ignored
+5      execute         as cancel, and quantity (the amount executed), price ignored
 6      heartbeat       session, sequence, timestamp
 =====  ==============  =====================================================================
 
@@ -428,8 +428,9 @@ A symbol becomes suspect when any of these happens on it:
   or ``TABLE_FULL`` (``UNKNOWN_ORDER`` and ``STALE_ORDER`` do not, because the
   book is unchanged and a lost add already shows as a gap)
 * a level that cannot be placed (counted under ``OVERFLOW_FULL``)
-* a level aggregate above 2^32 - 1 (counted under ``AGG_OVERFLOW``); the add
-  is accepted and its order stored, but the level is left unchanged
+* a level aggregate above 2^32 - 1 (counted under ``AGG_OVERFLOW``), in which
+  case the add is accepted and its order stored but the level is left
+  unchanged
 * an accepted event that finds the symbol crossed (best bid at or above best
   ask, after the event's own operation) when it has been crossed since a
   stream time more than the configured cross grace before the event's stream
@@ -739,9 +740,8 @@ momentum   ``V >= IGN_DRIVES``, ``E >= IGN_MIN``, and ``K - R >= IGN_TICKS`` up
 =========  ===================================================================
 
 A pass raises the class at the event and sets the fired bit, whether or not
-the alert engine then queues a record, as for the spoof and layer classes. A
-disabled class is not tested and its fired bit stays as it is. Episodes are
-kept whether or not the class is enabled.
+the alert engine then queues a record, as for the spoof and layer classes.
+Episodes are kept whether or not the class is enabled.
 
 ``IGN_NS`` is meant to be at most 1 s. Any larger value that the field holds,
 up to 2^30 - 1 ns, is used as written. An episode then lasts at most
@@ -751,13 +751,10 @@ open episode.
 Momentum pair table. The episodes are held in a table of their own, with the
 sets, ways and set function of the spoofing pair table and its own tags. A
 way holds one pair and its two episodes, one per direction, and is free when
-both are closed. Only a drive allocates, by the rule of the spoofing table:
-the pair's way, else the lowest free way of the set, else the way whose
-deadline is earliest, the deadline of a way being the later of its open
-episodes' deadlines, and the lowest such way on a tie. The episodes of the
-way taken are discarded, which is counted under ``MOMENTUM_EVICTIONS`` when
-any of them was open. The new pair's other episode starts closed. An exit of
-a pair without a way changes nothing. No drive takes a way of the spoofing
+both are closed. Only a drive allocates. It takes a way by the rules of the
+spoofing table, with the drive in place of the trade and
+``MOMENTUM_EVICTIONS`` in place of ``PATTERN_EVICTIONS``. An exit of a pair
+without a way changes nothing. No drive takes a way of the spoofing
 table, so every spoofing outcome is what it would be without this class. The
 initialization sweep after a core reset clears both tables.
 
@@ -773,7 +770,9 @@ has sets (2,048 full, 64 reduced) after it starts. A symbol
 resynchronization waits, as described under Order table, until the scrubber
 has made one whole pass over both tables after the previous symbol
 resynchronization, so that a generation cannot come round to an old episode.
-The wait lasts at most two passes (4,096 idle slots full, 128 reduced).
+The tracker's part of that wait lasts at most two passes (4,096 idle slots
+full, 128 reduced), and the order table's scrubber can make the whole wait
+longer.
 
 Alerts
 ~~~~~~
@@ -930,7 +929,7 @@ Address     Name                 Type  Description
 0x008       ``CTRL``             RW    0 port 0 enable, 1 port 1 enable, 2 pane statistics
                                        enable, 3 heavy-hitter statistics enable, 4 merge pause
 0x00C       ``STATUS``           RO    0 initialization done, 1 commit pending, 2 command busy
-0x010       ``COMMIT``           WO    writing 1 to bit 0 commits the shadow configuration; an
+0x010       ``COMMIT``           WO    writing 1 to bit 0 commits the shadow configuration, an
                                        error while a commit is pending
 0x014       ``IRQ_STATUS``       W1C   interrupt status, bits as below
 0x018       ``IRQ_ENABLE``       RW    interrupt enables
@@ -975,7 +974,7 @@ Address     Name                 Type  Description
 0x18C       ``IGN_DRIVES``       RW    15:0 fewest drives of an ignition
 0x190       ``IGN_MIN``          RW    smallest exit quantity of an ignition
 0x200-290   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
-0x300       ``TBL_CTRL``         RW    2:0 operation, 7:4 table; a write starts the command;
+0x300       ``TBL_CTRL``         RW    2:0 operation, 7:4 table, a write starts the command,
                                        an error while a command is busy
 0x304       ``TBL_INDEX``        RW    command index
 0x310-31C   ``TBL_WDATA0-3``     RW    command data, bits 31:0 at 0x310
@@ -1039,7 +1038,8 @@ Counters are 32 bits and wrap. ``COUNTER_CLEAR`` and a core reset clear them.
 Address    Counter
 =========  =================================================
 0x400      ``ACCEPTED``
-0x404 +    one per reject cause, at 0x400 + 4 x code, codes as in the cause table:
+0x404 +    one per reject cause, at 0x400 + 4 x code, with these codes, which are
+           not the order of the checks:
            1 ``CRC``, 2 ``UNKNOWN_TYPE``, 3 ``SESSION_RANGE``, 4 ``SYMBOL_RANGE``,
            5 ``PARTICIPANT_RANGE``, 6 ``PRICE_RANGE``, 7 ``QTY_RANGE``, 8 ``TIME_SKEW``,
            9 ``DUPLICATE``, 10 ``REPLAY``, 11 ``DUP_ORDER``, 12 ``UNKNOWN_ORDER``,
@@ -1084,7 +1084,7 @@ Operation  Name                   Index and data
 =========  =====================  ==========================================================
 1          session resync         index session, data 31:0 start number and 32 start
                                   flag, other data bits ignored
-2          symbol resync          index: symbol
+2          symbol resync          index symbol
 3          table read             index and data by table, below
 4          table write            limits table only: index symbol, data 31:0 minimum
                                   price, 63:32 maximum price, 95:64 maximum quantity
@@ -1179,14 +1179,14 @@ an event and the expiry of its counter's pane in one     the expiry is applied f
 slot
 an event and a relocation, re-centering or scrubbing     the event's result is as if the background
 step on the same state                                   step had run in the slot before it
-an APB write of a shadow register and an epoch           the epoch loads the last committed set; a
-                                                         write after the commit waits for the next
+an APB write of a shadow register and an epoch           the epoch loads the last committed set, and
+                                                         a write after the commit waits for the next
                                                          commit
 an APB command and messages                              the command sits in the pipeline between the
                                                          messages that the merge put before and after
                                                          it, in an order that is free
-both ports holding a message in one cycle                round-robin; the order is free and visible
-                                                         on the merge output
+both ports holding a message in one cycle                round-robin, in an order that is free and
+                                                         visible on the merge output
 an APB read of a counter and its increment               the read returns the value before or after,
                                                          free
 a trade and a pull of one pair, or events of two pairs   the second sees the first's result,
