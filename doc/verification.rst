@@ -84,7 +84,7 @@ over by the match are messages that never reached the merge. An alert record
 is matched to the earliest merged message with its session and sequence
 number, and its latency is the cycle at which its first beat appears on the
 stream less the message's end cycle. No latency is written for a message that
-ended before the sink was last fully stalled (``DMABP 100``), because no bound
+ended before the sink was last fully stalled (``DMABP`` at 100%), because no bound
 applies to it.
 
 Checks and limits
@@ -227,7 +227,7 @@ Tests
      - a frame of a session in sequence is lost and the session is resynchronized before its next message, so its symbols stay quarantined until their own resynchronization
      - session rules
    * - ``resync_inflight``
-     - one session on both ports with the second port a few frames behind, resynchronized with the start flag at its next number while copies of applied messages are still on their way, then live traffic on both ports; a session on both ports that loses a frame on both, goes gap-open and is resynchronized with the start flag above its next number; and a flag-clear resynchronization after an order read that left data bit 32 set
+     - one session on both ports with the second port a few frames behind, resynchronized with the start flag at its next number while copies of applied messages are still on their way, then live traffic on both ports. A session on both ports that loses a frame on both, goes gap-open and is resynchronized with the start flag above its next number, and a flag-clear resynchronization after an order read that left data bit 32 set
      - session rules, start number
    * - ``throughput_full``
      - ``throughput`` at full size (117,964 orders)
@@ -272,7 +272,7 @@ Tests
      - a drive past one window from the start that changes nothing and an exit after it that fires, a drive after the deadline that opens a fresh episode, expiry, and drives and an exit at exactly one window and at the deadline
      - review M3
    * - ``momentum_scrub``
-     - a way kept busy for about 21 s of stream time by up episodes opened one nanosecond past each deadline, with idle slots between the drives, while its down episode stays closed, then reopens fresh and fires; three symbol resynchronizations, the first and third timed by live reads
+     - a way kept busy for about 21 s of stream time by up episodes opened one nanosecond past each deadline, with idle slots between the drives, while its down episode stays closed, then reopens fresh and fires, and three symbol resynchronizations, the first and third timed by live reads
      - review M4, scrubber bound
    * - ``momentum_resync``
      - ramps across a gap that quarantines one symbol and a duplicate add that makes another suspect, no change while excluded, and fresh episodes after the resynchronizations
@@ -438,6 +438,41 @@ cause.
        ``c_pattern_forward_totals``, ``c_pattern_forward_fired``
      - the ``pattern_`` tests
      - 327, 1,434, 708, 679, 701, 1,472, 30, 387, 149
+   * - the spoofing table's forwarding distance: the nearest access to the
+       same set one, two, three, four and five slots ahead
+     - ``c_pattern_forward_distance_1`` to ``_5``
+     - the ``pattern_`` tests
+     - hit, count not recorded
+   * - momentum episode steps: open, extend, drive past one window from the
+       start, counted exit, exit without an open episode, exit without an
+       exit reference, exit short of the distance, momentum raised, counted
+       exit on an episode that has fired
+     - ``c_momentum_open``, ``c_momentum_extend``,
+       ``c_momentum_late_drive``, ``c_momentum_exit_counted``,
+       ``c_momentum_exit_no_episode``, ``c_momentum_exit_no_reference``,
+       ``c_momentum_exit_short``, ``c_momentum_fired``,
+       ``c_momentum_fired_blocks``
+     - the ``momentum_`` tests
+     - hit, counts not recorded
+   * - saturation of the drive count and of the exit quantity
+     - ``c_momentum_drives_saturate``, ``c_momentum_exited_saturates``
+     - ``momentum_drives``, ``momentum_limits``
+     - hit, counts not recorded
+   * - momentum allocation: own way, lowest free way, eviction, eviction tie
+     - ``c_momentum_own_way``, ``c_momentum_lowest_free``,
+       ``c_momentum_eviction``, ``c_momentum_eviction_tie``
+     - ``momentum_sets``, ``momentum_meet``
+     - hit, counts not recorded
+   * - the momentum table's forwarding: distance of one to five slots on the
+       same set, in the totals and in the fired bits
+     - ``c_momentum_forward_distance_1`` to ``_5``,
+       ``c_momentum_forward_totals``, ``c_momentum_forward_fired``
+     - ``momentum_meet``, ``momentum_line_rate``
+     - hit, counts not recorded
+
+The run of ``make coverage`` that the code coverage chapter reports hit
+every property of the last five rows, but their counts were not copied into
+this table.
 
 The frame drop causes are covered by cause. Their variants (EtherType,
 version, IHL and protocol, fragment by flag and by offset, filter by MAC,
