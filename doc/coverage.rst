@@ -16,7 +16,8 @@ folder, ``build/coverage``, so every run keeps the file list, top module,
 seed, parameters and plusargs that its make target gives it. A top-level
 test still generates its stimulus and must pass the model check. How a test
 target takes the simulator, and what a new test must do to be measured, is
-described in ``dv/README.rst``.
+described in *Top-level test harness*, sections Test targets and the
+simulator and Adding a test.
 
 Every unit test target is run except those listed in ``COVERAGE_SKIP`` of
 ``dv/coverage/coverage.mk``, and so is every top-level test except those
@@ -151,10 +152,11 @@ The figures below were measured with ``make coverage`` in one run of
      - 3,049 of 3,063 (99.5%)
      - 1,420 of 1,432 (99.2%)
 
-Every one of the 117 cover properties was hit: the 114 of ``vq_top_cover``,
-51 of them the pattern tracker's, and the testbench's ``c_frame_padding``,
-``c_frame_empty_payload`` and ``c_alert_frame_position``, whose cross of two
-ports by 46 message positions had all 92 bins hit. The whole run, ``make
+Every one of the 117 cover properties was hit, the 115 of ``vq_top_cover``
+(51 of them the pattern tracker's) and the testbench's ``c_frame_padding``
+and ``c_frame_empty_payload``. The testbench's cross
+``c_alert_frame_position``, two ports by 46 message positions, had all 92
+bins hit. The whole run, ``make
 coverage`` included, took 63 minutes on 8 cores shared with synthesis and
 layout jobs, and ``test-top-momentum_drives`` alone took about 16 minutes
 under coverage. It was not timed on an idle machine.
