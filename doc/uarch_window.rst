@@ -47,15 +47,15 @@ A participant word is 20 + 6 x 16 x 24 = 2,324 bits and a sketch row word
 Parameters and ports
 --------------------
 
-=============  ===============  ==================================================
-Parameter      Default          Meaning
-=============  ===============  ==================================================
-``KEYS``       4,096            words
-``LANES``      1                counter lanes in a word
-``TAG_W``      ``PANE_TAG_W``   tag bits
-``COUNT_W``    ``PANE_COUNT_W`` pane counter bits
-``SUM_W``      ``TOTAL_W``      running total bits
-=============  ===============  ==================================================
+=============  ================  ==================================================
+Parameter      Default           Meaning
+=============  ================  ==================================================
+``KEYS``       4,096             words
+``LANES``      1                 counter lanes in a word
+``TAG_W``      ``PANE_TAG_W``    tag bits
+``COUNT_W``    ``PANE_COUNT_W``  pane counter bits
+``SUM_W``      ``TOTAL_W``       running total bits
+=============  ================  ==================================================
 
 Cycles are counted from the cycle in which a request is on the ``req_*``
 inputs (cycle 0).
@@ -314,23 +314,9 @@ Synthesis
 
 Both units were synthesized alone at full size at the slow corner with the
 project's constraints (``make synth-vq_window_bank`` and
-``make synth-vq_pdir``). The bank is timed at its default parameters, one
-lane of 4,096 words. The estimate is synthesis's own estimate of the worst
-slack after layout.
-
-====================  =======  =========  ===========  ======  ==============  ===============  ==========
-Unit                  Cells    Registers  Area (um2)   Macros  Slack, all      Slack, between   Estimate
-                                                               paths (ps)      registers (ps)   (ps)
-====================  =======  =========  ===========  ======  ==============  ===============  ==========
-window bank, 1 lane   24,951   2,873      106,335      448     72.8            72.8             19
-participant dir.      164,394  22,544     566,606      2,368   131.1           131.1            93
-====================  =======  =========  ===========  ======  ==============  ===============  ==========
-
-Both units meet the clock. In both netlists the worst path is the sum of the
-running totals in cycle 5. In the directory the next worst path between
-registers, the pre-restart sum, has 277.4 ps to spare, and the worst path of
-the estimate runs from the current-pane decode of cycle 3 through the base
-select to the base plus one. The layout of the participant directory at
-reduced size in the chapter Synthesis and layout was made on the RTL before
-the prefix adder and the 3:2 counters of both sources, and it has not been
-rerun.
+``make synth-vq_pdir``), the bank at its default parameters, one lane of
+4,096 words. Both meet the clock, and synthesis's own estimate after layout
+meets it too. The chapter Synthesis and layout gives their figures on the
+present RTL. The participant directory, with its window banks, is also laid
+out alone at reduced size (``make pnr PNR_TOP=vq_pdir``), and that chapter
+gives the results.
