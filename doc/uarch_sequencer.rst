@@ -277,11 +277,11 @@ reset                     a reset with slots in flight, then a slot in the first
 All three runs pass. Each run takes under a second in the simulator, and
 the testbench also runs under Verilator.
 
-Synthesis of ``vq_sequencer`` at full size (``make synth-vq_sequencer``)
-gives 44,325 cells, 12,518 of them registers, and 16 register-file macros for
-the map. It meets the 1,739 ps clock at the slow corner with 152.5 ps of slack
-before layout, on all paths and between registers alike, on a path from the
-stage 2 slot register into the pane stage's distance to the pane end. The low halves of the skew
+Synthesis of ``vq_sequencer`` alone at full size (``make synth-vq_sequencer``)
+meets the 1,739 ps clock at the slow corner before layout, on all paths and
+between registers alike, with 16 register-file macros for the map. The
+chapter Synthesis and layout gives its figures on the present RTL. The low
+halves of the skew
 limit are added in quarters because a single 32-bit add missed the clock by
 11 ps, and the differences to the pane end are carry-select subtractions
 because a plain 66-bit subtraction missed it by 130 ps.
