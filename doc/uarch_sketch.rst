@@ -166,14 +166,13 @@ Synthesis
 ---------
 
 The unit was synthesized alone at full size on the slow corner with the
-project's constraints (``make synth-vq_sketch``): 124,371 cells, 20,332
-registers, 1,792 macros and 429,216 um2. Every register-to-register path meets
-the clock, the worst with 144.5 ps to spare on the sum of a bank's running
-total. The first hash stage takes the key and the seeds straight from
-``slot_i`` and ``cfg_pending_i``, so with the unit's input budget of 30% of
-the period that path misses by 64.6 ps. Both ports are driven by registers
-in the block (the participant directory's slot register and the pending
-configuration set), where the same path is register to register. Synthesis's
-own estimate of the layout meets the clock with 41 ps to spare. The layout
-of the unit at reduced size in the chapter Synthesis and layout was made
-before the window bank's prefix adder and has not been rerun.
+project's constraints (``make synth-vq_sketch``), and the chapter Synthesis
+and layout gives its figures on the present RTL. Every register-to-register
+path meets the clock, and so does synthesis's own estimate after layout. The
+first hash stage takes the key and the seeds straight from ``slot_i`` and
+``cfg_pending_i``, so under the unit's input budget of 30% of the period
+that path misses. Both ports are driven by registers in the block (the
+participant directory's slot register and the pending configuration set),
+where the same path is register to register. The unit is also laid out
+alone at reduced size (``make pnr PNR_TOP=vq_sketch``), with the results in
+that chapter.
