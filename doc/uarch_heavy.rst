@@ -267,10 +267,10 @@ A slot keeps 32 bits of key, 32 of rank, 24 of current-pane count, 5 of age
 and the occupied bit in registers, and a record round keeps a copy of every
 key and age. The pane RAMs hold 16 x 56 bits a slot and the estimate RAM 32.
 Synthesized alone at full size on the slow corner (``make synth-vq_heavy``),
-the tracker has 226,786 cells, 40,872 of them registers, 66 macros and
-47,738 um2, macros included. Every path meets the clock, the worst with
-104.2 ps to spare between two levels of the comparison tree, and synthesis's
-own estimate of the layout meets it with 41 ps to spare. Layout of the unit has not been run.
+the tracker meets the clock on every path, and so does synthesis's own
+estimate after layout. The chapter Synthesis and layout gives its cells,
+registers, macros and area on the present RTL, and the results of its
+layout alone at reduced size (``make pnr PNR_TOP=vq_heavy``).
 
 At the reduced size each pane RAM is 1,792 bits, below the size at which
 the RAM wrapper uses macros, so the 16 RAMs are built from 28,672 registers.
