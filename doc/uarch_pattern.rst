@@ -480,22 +480,9 @@ next clock, and the set compare selects after the subtracts. With the
 compare ahead of them, its fan-out and a subtract made the longest path of
 the tracker with both tables (56.1 ps).
 
-The reduced build of the unit alone was laid out by ``make pnr
-PNR_TOP=vq_pattern`` on the RTL before the momentum table was added, with the
-layout configuration and constraints of the synthesis chapter and a port
-clock latency for each corner. The layout has not been run with both tables.
-
-==============================  ==========================================
-Figure                          Reduced size, routed
-==============================  ==========================================
-cells after synthesis           68,895, with 18,589 registers and 34 macros
-die                             234 x 234 um
-setup slack, WC and BC          241.8 ps and 812.7 ps
-hold slack, WC and BC           45.5 ps and 17.6 ps
-hold buffers                    3,304
-unrouted nets, DRC violations   0 and 0
-routed netlist against the RTL  equivalent
-==============================  ==========================================
+The reduced build of the unit alone, with both tables, passes ``make pnr
+PNR_TOP=vq_pattern`` at both corners with the layout configuration and
+constraints of the chapter Synthesis and layout, which gives the results.
 
 Assertions
 ----------
