@@ -278,11 +278,11 @@ core flush      core reset with a full FIFO
 both resets     both resets at once, then line rate
 ==============  ==========================================================================
 
-=========================================  =========================================
-Result                                     Value
-=========================================  =========================================
-message latency, core cycles, maximum      10.9 (at most 12 required)
-messages lost at line rate                 0
-synthesis, cells and registers             11,545 and 3,054, with 7 RAM macros
-slack at the slow corner, core and MAC     627 ps and 432 ps
-=========================================  =========================================
+=========================================  =========================================  ==========================
+Result                                     Value                                      Make target
+=========================================  =========================================  ==========================
+message latency, core cycles, maximum      10.9 (at most 12 required)                 ``make test-ingest``
+messages lost at line rate                 0                                          ``make test-ingest``
+synthesis, cells and registers             11,545 and 3,054, with 7 RAM macros        ``make synth-vq_port``
+slack at the slow corner, core and MAC     627 ps and 432 ps                          ``make synth-vq_port``
+=========================================  =========================================  ==========================
