@@ -295,6 +295,15 @@ Tests
    * - ``momentum_line_rate``
      - ``pattern_line_rate`` traffic with twelve ignitions on symbols of their own, every alert against the model and the latency of every momentum alert measured
      - latency target for momentum alerts
+   * - ``momentum_edges``
+     - a down ramp with exit bids one tick short of ``Rx - IGN_TICKS`` and exactly at it, a fired episode driven further and exited again, a drive between a fallen-back best and the peak that counts without moving ``K``, adds at the best before and inside an episode, and replaces of the only bid of its side
+     - exit distance downward, drive rules, fired bit
+   * - ``momentum_reuse``
+     - three pairs of one momentum set, two of whose episodes expire unscrubbed, after which the second pair takes the lowest free way and not its old one, and ignites from it
+     - allocation of a free way
+   * - ``momentum_pending``
+     - ``IGN_NS`` and ``IGN_TICKS`` committed but pending while drives and an exit use the active values, a drive that is the epoch slot and takes the new window, ``IGN_TICKS`` missed by one and met after the epoch, and an exit that is the epoch slot of a second commit
+     - ignition settings at the epoch
 
 Cover points
 ------------

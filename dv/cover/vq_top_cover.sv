@@ -361,6 +361,9 @@ module vq_top_cover
   vq_pattern_pkg::pat_event_t                                  momentum_event;
   logic                        [vq_pattern_pkg::PAT_WAY_W-1:0] momentum_way;
   logic                                                        momentum_tie;
+  logic                                                        momentum_unscrubbed;
+  logic                                                        momentum_expired;
+  logic                                                        momentum_stale_gen;
   logic                                                        momentum_drive;
   logic                                                        momentum_exit;
   vq_pattern_pkg::pat_action_e                                 momentum_action;
@@ -385,6 +388,23 @@ module vq_top_cover
         momentum_tie = 1'b1;
       end
     end
+    momentum_unscrubbed = u_pattern.u_momentum_pairs.in_word.data[momentum_way].episode[0].opened ||
+                          u_pattern.u_momentum_pairs.in_word.data[momentum_way].episode[1].opened;
+    momentum_expired = 1'b0;
+    momentum_stale_gen = 1'b0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (u_pattern.u_momentum_pairs.partial6_q[w][e].live &&
+            !u_pattern.u_momentum_pairs.view6[w].episode[e].open) begin
+          momentum_expired = 1'b1;
+        end
+        if (u_pattern.u_momentum_pairs.ram_set[w].episode[e].opened &&
+            u_pattern.u_momentum_pairs.ram_set[w].episode[e].gen !=
+            u_pattern.u_momentum_pairs.way_gen[w]) begin
+          momentum_stale_gen = 1'b1;
+        end
+      end
+    end
   end
 
   // episode steps
@@ -403,6 +423,10 @@ module vq_top_cover
   `VQ_COVER(
       c_momentum_exit_short, clk_i, core_rst_ni,
       (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_PULL) && u_pattern.u_momentum_totals.base10.exit_valid && !u_pattern.u_momentum_totals.beyond10)
+  `VQ_COVER(c_momentum_expiry, clk_i, core_rst_ni,
+            u_pattern.u_momentum_pairs.req_q[6] && momentum_expired)
+  `VQ_COVER(c_momentum_closed_by_generation, clk_i, core_rst_ni,
+            u_pattern.u_momentum_pairs.req_q[5] && momentum_stale_gen)
   `VQ_COVER(c_momentum_fired, clk_i, core_rst_ni, u_pattern.result_o.raised[2])
   `VQ_COVER(c_momentum_fired_blocks, clk_i, core_rst_ni,
             u_pattern.u_momentum_totals.tested && u_pattern.u_momentum_totals.fired_before)
@@ -419,6 +443,9 @@ module vq_top_cover
   `VQ_COVER(
       c_momentum_lowest_free, clk_i, core_rst_ni,
       momentum_drive && u_pattern.u_momentum_pairs.allocate && !u_pattern.u_momentum_pairs.evict)
+  `VQ_COVER(
+      c_momentum_free_unscrubbed, clk_i, core_rst_ni,
+      momentum_drive && u_pattern.u_momentum_pairs.allocate && !u_pattern.u_momentum_pairs.evict && momentum_unscrubbed)
   `VQ_COVER(c_momentum_eviction, clk_i, core_rst_ni,
             momentum_drive && u_pattern.u_momentum_pairs.evict)
   `VQ_COVER(c_momentum_eviction_tie, clk_i, core_rst_ni,

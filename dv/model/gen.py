@@ -3397,6 +3397,207 @@ def test_momentum_line_rate(g, frames=60):
     g.notes.append("target momentum_alerts 12")
 
 
+@test
+def test_momentum_edges(g):
+    momentum_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    session = feed.session(52, range(40, 45), (110, 111, 112, 113, 114, MAKER))
+    pairs = [(110, 40), (111, 41), (112, 42), (113, 43), (114, 44)]
+    mid = {symbol: Feed.mid(symbol) for symbol in range(40, 45)}
+
+    # exit bids of a down ramp one tick short of Rx - IGN_TICKS and exactly at it
+    book = quotes(feed, session, 40)
+    short = feed.add(session, 110, 40, BID, mid[40] - 7, 100)
+    exact = feed.add(session, 110, 40, BID, mid[40] - 8, 100)
+    ramp = drives(feed, session, 110, 40, DOWN, (4, 3, 2))
+    port.frame(stamped(book + [short, exact] + ramp, clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+    port.frame(stamped([feed.execute(session, short.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+    port.frame(stamped([feed.execute(session, exact.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+
+    # a fired episode driven further, then exited again
+    book = quotes(feed, session, 41)
+    sell = feed.add(session, 111, 41, ASK, mid[41] + 9, 300)
+    ramp = drives(feed, session, 111, 41, UP, (-4, -3, -2))
+    port.frame(stamped(book + [sell] + ramp + [feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[1:2])
+    further = drives(feed, session, 111, 41, UP, (-1,))
+    port.frame(stamped(further + [feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[1:2])
+
+    # a drive between the fallen-back best and the peak counts without moving K
+    book = quotes(feed, session, 42)
+    sell = feed.add(session, 112, 42, ASK, mid[42] + 9, 150)
+    lead = drives(feed, session, 112, 42, UP, (-4, -2))
+    back = [feed.cancel(session, lead[1].order_id)] + drives(feed, session, 112, 42, UP, (-3,))
+    port.frame(stamped(book + [sell] + lead + back, clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[2:3])
+    port.frame(stamped([feed.execute(session, sell.order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[2:3])
+
+    # adds at the best are no drives, before and inside an episode
+    book = quotes(feed, session, 43)
+    sell = feed.add(session, 113, 43, ASK, mid[43] + 9, 300)
+    level = [feed.add(session, 113, 43, BID, mid[43] - 5, 100)]
+    port.frame(stamped(book + [sell] + level, clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[3:4])
+    inside = drives(feed, session, 113, 43, UP, (-4, -3, -3))
+    port.frame(stamped(inside + [feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[3:4])
+    port.frame(stamped(drives(feed, session, 113, 43, UP, (-2,))
+                       + [feed.execute(session, sell.order_id, 100)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[3:4])
+
+    # replaces of the only bid, which is the best before each replace
+    book = quotes(feed, session, 44, bid=None)
+    own = feed.add(session, 114, 44, BID, mid[44] - 6, 100)
+    sell = feed.add(session, 114, 44, ASK, mid[44] + 9, 150)
+    port.frame(stamped(book + [own, sell], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[4:])
+    steps = [feed.replace(session, own.order_id, mid[44] + offset, 100) for offset in (-4, -3, -2)]
+    port.frame(stamped(steps[:1], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[4:])
+    port.frame(stamped(steps[1:] + [feed.execute(session, sell.order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[4:])
+    g.read_state(sessions=(52,), symbols=range(40, 45), participants=(110, 111, 112, 113, 114), orders=8,
+                 levels=False)
+    expect_momentum(g, 5, [(110, 40, DOWN, 1), (111, 41, UP, 1), (112, 42, UP, 1), (113, 43, UP, 1),
+                           (114, 44, UP, 1)])
+
+
+@test
+def test_momentum_reuse(g):
+    momentum_setup(g)
+    clock = Clock()
+    feed = g.feed
+    port = g.ports[0]
+    number, pairs = momentum_partners(g, 3)
+    first, second, third = pairs
+    session = feed.session(54, sorted(pair[1] for pair in pairs), sorted(pair[0] for pair in pairs) + [MAKER])
+    sells = {}
+    book = []
+    for pair in pairs:
+        book += quotes(feed, session, pair[1])
+        sells[pair] = feed.add(session, pair[0], pair[1], ASK, Feed.mid(pair[1]) + 9, 150)
+        book.append(sells[pair])
+    port.frame(stamped(book, clock), gap=60)
+
+    # first and second take ways 0 and 1, then both episodes expire
+    opening = [drives(feed, session, pair[0], pair[1], UP, (-4,))[0] for pair in (first, second)]
+    port.frame(stamped(opening, clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+
+    # after the expiry the second takes way 0, the lowest free way, not its old one
+    clock.tick(5_000_000)
+    port.frame(stamped(drives(feed, session, second[0], second[1], UP, (-3,)), clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+    later = [drives(feed, session, pair[0], pair[1], UP, (-3,))[0] for pair in (first, third)]
+    port.frame(stamped(later, clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+
+    # the second ignites from its new way
+    port.frame(stamped(drives(feed, session, second[0], second[1], UP, (-2, -1))
+                       + [feed.execute(session, sells[second].order_id, 150)], clock), gap=60)
+    g.drain()
+    read_momentum_sets(g, pairs[:1])
+    g.script.read(MOMENTUM_EVICTIONS)
+    g.read_state(sessions=(54,), participants=[pair[0] for pair in pairs], orders=0, levels=False)
+    g.notes.append(f"momentum set {number}: " + " ".join(f"{p},{s}" for p, s in pairs))
+    expect_momentum(g, 1, [(second[0], second[1], UP, 1)])
+
+
+@test
+def test_momentum_pending(g):
+    momentum_setup(g, PANE_NS=62_500_000, SKEW_NS=2_000_000_000, IGN_NS=1_000_000)
+    feed = g.feed
+    port = g.ports[0]
+    session = feed.session(56, range(46, 50), (116, 117, 118, 119, MAKER))
+    mid = {symbol: Feed.mid(symbol) for symbol in range(46, 50)}
+    start = T0 + 1_000_000
+    boundary = start + 62_500_000
+    book = quotes(feed, session, 46) + quotes(feed, session, 47) + quotes(feed, session, 48)
+    sell = feed.add(session, 116, 46, ASK, mid[46] + 9, 300)
+    short = feed.add(session, 117, 47, ASK, mid[47] + 12, 100)
+    exact = feed.add(session, 117, 47, ASK, mid[47] + 13, 100)
+    late = feed.add(session, 118, 48, ASK, mid[48] + 13, 100)
+    msgs = book + [sell, short, exact, late] + drives(feed, session, 116, 46, UP, (-4,))
+    port.frame(at(msgs, start, 1000), gap=60)
+    g.drain()
+
+    # IGN_NS and IGN_TICKS committed but pending until the next pane, so the
+    # drives and the exit of this pane still use the active values
+    g.configure(IGN_NS=100_000, IGN_TICKS=8)
+    g.script.write(COMMIT, 1)
+    port.frame(at(drives(feed, session, 116, 46, UP, (-3, -2)), start + 20_000, 10_000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(116, 46)])
+    port.frame(at([feed.execute(session, sell.order_id, 100)], start + 500_000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(116, 46)])
+    g.script.read(STATUS)
+
+    # a drive is the epoch slot, and its deadline takes the new window
+    ramp = drives(feed, session, 118, 48, UP, (-4, 0, 3))
+    for msg, stamp in zip(ramp, (boundary - 50_000, boundary - 40_000, boundary + 10_000)):
+        msg.timestamp = stamp
+    port.frame(ramp, gap=60)
+    g.drain()
+    g.script.applied()
+    read_momentum_sets(g, [(118, 48)])
+    port.frame(at([feed.execute(session, late.order_id, 100)], boundary + 500_000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(118, 48)])
+    g.read_active()
+
+    # eight ticks beyond Rx, missed by one and met, in the new 100 us window
+    begin = start + 64_000_000
+    port.frame(at(drives(feed, session, 117, 47, UP, (-4, 0, 3)), begin, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(117, 47)])
+    fills = [feed.execute(session, order.order_id, 100) for order in (short, exact)]
+    port.frame(at(fills, begin + 50_000, 1000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(117, 47)])
+
+    # an exit is the epoch slot of IGN_TICKS back at 3
+    begin = boundary + 62_500_000 - 100_000
+    g.configure(IGN_TICKS=3)
+    g.script.write(COMMIT, 1)
+    msgs = quotes(feed, session, 49)
+    held = feed.add(session, 119, 49, ASK, mid[49] + 10, 100)
+    msgs += [held] + drives(feed, session, 119, 49, UP, (-4, -3, -2))
+    port.frame(at(msgs, begin, 10_000), gap=60)
+    g.drain()
+    read_momentum_sets(g, [(119, 49)])
+    port.frame(at([feed.execute(session, held.order_id, 100)], boundary + 62_500_000 + 10_000), gap=60)
+    g.drain()
+    g.script.applied()
+    read_momentum_sets(g, [(119, 49)])
+    g.read_active()
+    g.read_state(sessions=(56,), symbols=range(46, 50), participants=(116, 117, 118, 119), orders=8,
+                 levels=False)
+    expect_momentum(g, 3, [(116, 46, UP, 1), (117, 47, UP, 1), (118, 48, UP, 0), (119, 49, UP, 1)])
+
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 
