@@ -327,6 +327,6 @@
 #define VQ_ALERT_EXIT_QTY(beat10)    ((unsigned)(beat10))
 #define VQ_ALERT_DRIVES(beat11)      ((unsigned)((beat11) >> 48) & 0xFFFFu)
 #define VQ_ALERT_DIRECTION(beat11)   ((unsigned)((beat11) >> 40) & 0x1u)
-#define VQ_ALERT_SINCE_START(beat11) ((unsigned)(beat11) & 0x7FFFFFFFu)
+#define VQ_ALERT_SINCE_START(beat11) ((unsigned)(beat11))
 
 #endif
