@@ -182,6 +182,8 @@ The test targets below are not run by ``make coverage``.
      - Reason
    * - ``test-model``
      - self-test of the reference model, no RTL
+   * - ``test-regs``
+     - check of the C register header, no RTL
    * - ``test-ram``
      - compiles the simulation models of the register-file macros, which are
        not design

@@ -302,3 +302,11 @@ reset with a command and a commit in flight                ``pready_o`` low, out
 reads and writes set up before, in and after a reset       one wait state when the access phase is held across the
                                                            reset and none otherwise, correct data, writes take effect
 =========================================================  ====================================================================
+
+The register header that software includes is checked by ``make test-regs``.
+A C program compiled with the system compiler (C99, every warning an error)
+prints each value that the header defines, and the record and table field
+macros applied to each single-bit value and to four patterns. A script compares them with the
+testbench's register map and reference model, and with the tables of the
+interface specification where those hold no value. A macro that the script
+does not know fails the test.

@@ -1,11 +1,12 @@
 COVERAGE_BUILD := $(BUILD)/coverage
 
-# The reference model's self-test runs no RTL, and the RAM wrappers' test
-# compiles the simulation models of the macros, which are not design.
+# The reference model's self-test and the register header's test run no RTL,
+# and the RAM wrappers' test compiles the simulation models of the macros,
+# which are not design.
 # The full-size top-level tests cover the same source lines as their reduced
 # twins, and the full build of the testbench is the slowest model to compile.
 # The remaining top-level tests are left out to keep CI within its time.
-COVERAGE_SKIP := test-model test-ram \
+COVERAGE_SKIP := test-model test-regs test-ram \
   test-top-registers test-top-clean test-top-throughput test-top-smoke_full test-top-line_rate_full \
   test-top-suspect test-top-resync_replay test-top-resync_loss test-top-resync_inflight \
   test-top-throughput_full test-top-apb_stress

@@ -1,0 +1,405 @@
+#include "vq_regs.h"
+#include "vq_regs.h"
+
+#include <stddef.h>
+#include <stdint.h>
+#include <stdio.h>
+
+/* Every macro argument is passed with a trailing "| 0u" and no parentheses,
+   so a macro that does not parenthesize its argument prints a wrong value. */
+#define ARG(x) x | 0u
+
+#define COUNT(array) (sizeof(array) / sizeof((array)[0]))
+
+#define SHOW(name) show(#name, (name))
+
+#define SHOW_BEAT(accessor)                                         \
+  for (index = 0; index < 64 + COUNT(beat_patterns); index++)       \
+    show_one(#accessor, beat_value(index), accessor(ARG(beat_value(index))))
+
+#define SHOW_WORD(accessor)                                         \
+  for (index = 0; index < 32 + COUNT(word_patterns); index++)       \
+    show_one(#accessor, word_value(index), accessor(ARG(word_value(index))))
+
+static const uint64_t beat_patterns[] = {
+  0x0000000000000000ull, 0xFFFFFFFFFFFFFFFFull, 0x0123456789ABCDEFull, 0xFEDCBA9876543210ull
+};
+
+static const uint32_t word_patterns[] = {0x00000000u, 0xFFFFFFFFu, 0x01234567u, 0xFEDCBA98u};
+
+static const unsigned shadows[] = {
+  VQ_REG_PANE_NS, VQ_REG_SKEW_NS, VQ_REG_FLEETING_NS, VQ_REG_AWAY_TICKS,
+  VQ_REG_CROSS_GRACE_NS, VQ_REG_CLASS_ENABLE, VQ_REG_KEY_MODE,
+  VQ_REG_SEED(0), VQ_REG_SEED(1), VQ_REG_SEED(2), VQ_REG_SEED(3),
+  VQ_REG_RATE_ON, VQ_REG_RATE_OFF, VQ_REG_CANCEL_NUM, VQ_REG_CANCEL_DEN,
+  VQ_REG_CANCEL_MIN, VQ_REG_ORDER_NUM, VQ_REG_ORDER_DEN, VQ_REG_ORDER_MIN,
+  VQ_REG_FLEET_ON, VQ_REG_FLEET_OFF, VQ_REG_PAIR_ON, VQ_REG_PAIR_OFF,
+  VQ_REG_TOKEN_NS, VQ_REG_TOKEN_DEPTH, VQ_REG_SPOOF_MIN, VQ_REG_SPOOF_NUM,
+  VQ_REG_SPOOF_DEN, VQ_REG_LAYER_LEVELS, VQ_REG_LAYER_MIN, VQ_REG_LAYER_TICKS,
+  VQ_REG_PATTERN_NS, VQ_REG_IGN_NS, VQ_REG_IGN_TICKS, VQ_REG_IGN_DRIVES,
+  VQ_REG_IGN_MIN
+};
+
+static const unsigned port_offsets[] = {VQ_PORT_MAC_HI, VQ_PORT_MAC_LO, VQ_PORT_IP, VQ_PORT_UDP};
+
+static uint64_t beat_value(size_t index)
+{
+  return index < 64 ? (uint64_t)1 << index : beat_patterns[index - 64];
+}
+
+static uint32_t word_value(size_t index)
+{
+  return index < 32 ? (uint32_t)1 << index : word_patterns[index - 32];
+}
+
+static void show(const char *name, unsigned long long value)
+{
+  printf("%s 0x%llx\n", name, value);
+}
+
+static void show_one(const char *name, unsigned long long argument, unsigned long long value)
+{
+  printf("%s(0x%llx) 0x%llx\n", name, argument, value);
+}
+
+static void show_two(const char *name, unsigned long long first, unsigned long long second,
+                     unsigned long long value)
+{
+  printf("%s(0x%llx,0x%llx) 0x%llx\n", name, first, second, value);
+}
+
+int main(void)
+{
+  size_t index;
+  unsigned first;
+  unsigned second;
+
+  /* identification */
+  SHOW(VQ_ID_VALUE);
+  SHOW(VQ_VERSION_VALUE);
+
+  /* block control */
+  SHOW(VQ_REG_ID);
+  SHOW(VQ_REG_VERSION);
+  SHOW(VQ_REG_CTRL);
+  SHOW(VQ_REG_STATUS);
+  SHOW(VQ_REG_COMMIT);
+  SHOW(VQ_REG_IRQ_STATUS);
+  SHOW(VQ_REG_IRQ_ENABLE);
+  SHOW(VQ_REG_COUNTER_CLEAR);
+
+  SHOW(VQ_CTRL_PORT0_ENABLE);
+  SHOW(VQ_CTRL_PORT1_ENABLE);
+  SHOW(VQ_CTRL_PANE_STATS);
+  SHOW(VQ_CTRL_HEAVY_STATS);
+  SHOW(VQ_CTRL_PAUSE);
+
+  SHOW(VQ_STATUS_INIT_DONE);
+  SHOW(VQ_STATUS_COMMIT_PENDING);
+  SHOW(VQ_STATUS_CMD_BUSY);
+
+  SHOW(VQ_COMMIT_GO);
+  SHOW(VQ_COUNTER_CLEAR_GO);
+
+  /* interrupts */
+  SHOW(VQ_IRQ_SUSPECT);
+  SHOW(VQ_IRQ_GAP);
+  SHOW(VQ_IRQ_RECORD_DROPPED);
+  SHOW(VQ_IRQ_STASH_FULL);
+  SHOW(VQ_IRQ_FIFO_OVERFLOW);
+  SHOW(VQ_IRQ_INIT_DONE);
+  SHOW(VQ_IRQ_CMD_DONE);
+  SHOW(VQ_IRQ_ALL);
+
+  /* port registers */
+  for (first = 0; first < 2; first++)
+    for (index = 0; index < COUNT(port_offsets); index++)
+      show_two("VQ_REG_PORT", first, port_offsets[index],
+               VQ_REG_PORT(ARG(first), ARG(port_offsets[index])));
+  SHOW(VQ_PORT_MAC_HI);
+  SHOW(VQ_PORT_MAC_LO);
+  SHOW(VQ_PORT_IP);
+  SHOW(VQ_PORT_UDP);
+
+  SHOW(VQ_REG_P0_MAC_HI);
+  SHOW(VQ_REG_P0_MAC_LO);
+  SHOW(VQ_REG_P0_IP);
+  SHOW(VQ_REG_P0_UDP);
+  SHOW(VQ_REG_P1_MAC_HI);
+  SHOW(VQ_REG_P1_MAC_LO);
+  SHOW(VQ_REG_P1_IP);
+  SHOW(VQ_REG_P1_UDP);
+
+  SHOW(VQ_MAC_HI_ADDR_MASK);
+  SHOW(VQ_MAC_HI_ADDR_SHIFT);
+  SHOW(VQ_MAC_HI_FILTER_MASK);
+  SHOW(VQ_MAC_HI_FILTER_SHIFT);
+  SHOW(VQ_UDP_PORT_MASK);
+
+  /* shadow configuration */
+  SHOW(VQ_REG_PANE_NS);
+  SHOW(VQ_REG_SKEW_NS);
+  SHOW(VQ_REG_FLEETING_NS);
+  SHOW(VQ_REG_AWAY_TICKS);
+  SHOW(VQ_REG_CROSS_GRACE_NS);
+  SHOW(VQ_REG_CLASS_ENABLE);
+  SHOW(VQ_REG_KEY_MODE);
+  for (first = 0; first < VQ_SEED_ROWS; first++)
+    show_one("VQ_REG_SEED", first, VQ_REG_SEED(ARG(first)));
+  SHOW(VQ_REG_RATE_ON);
+  SHOW(VQ_REG_RATE_OFF);
+  SHOW(VQ_REG_CANCEL_NUM);
+  SHOW(VQ_REG_CANCEL_DEN);
+  SHOW(VQ_REG_CANCEL_MIN);
+  SHOW(VQ_REG_ORDER_NUM);
+  SHOW(VQ_REG_ORDER_DEN);
+  SHOW(VQ_REG_ORDER_MIN);
+  SHOW(VQ_REG_FLEET_ON);
+  SHOW(VQ_REG_FLEET_OFF);
+  SHOW(VQ_REG_PAIR_ON);
+  SHOW(VQ_REG_PAIR_OFF);
+  SHOW(VQ_REG_TOKEN_NS);
+  SHOW(VQ_REG_TOKEN_DEPTH);
+  SHOW(VQ_REG_SPOOF_MIN);
+  SHOW(VQ_REG_SPOOF_NUM);
+  SHOW(VQ_REG_SPOOF_DEN);
+  SHOW(VQ_REG_LAYER_LEVELS);
+  SHOW(VQ_REG_LAYER_MIN);
+  SHOW(VQ_REG_LAYER_TICKS);
+  SHOW(VQ_REG_PATTERN_NS);
+  SHOW(VQ_REG_IGN_NS);
+  SHOW(VQ_REG_IGN_TICKS);
+  SHOW(VQ_REG_IGN_DRIVES);
+  SHOW(VQ_REG_IGN_MIN);
+
+  for (index = 0; index < COUNT(shadows); index++)
+    show_one("VQ_REG_ACTIVE", shadows[index], VQ_REG_ACTIVE(ARG(shadows[index])));
+
+  SHOW(VQ_SEED_ROWS);
+
+  SHOW(VQ_CLASS_RATE);
+  SHOW(VQ_CLASS_CANCEL);
+  SHOW(VQ_CLASS_ORDER);
+  SHOW(VQ_CLASS_FLEETING);
+  SHOW(VQ_CLASS_PAIR);
+  SHOW(VQ_CLASS_SPOOF);
+  SHOW(VQ_CLASS_LAYER);
+  SHOW(VQ_CLASS_MOMENTUM);
+  SHOW(VQ_CLASS_ALL);
+
+  SHOW(VQ_KEY_MODE_SYMBOL);
+  SHOW(VQ_KEY_MODE_SESSION);
+
+  SHOW(VQ_NUM_ON_MASK);
+  SHOW(VQ_NUM_ON_SHIFT);
+  SHOW(VQ_NUM_OFF_MASK);
+  SHOW(VQ_NUM_OFF_SHIFT);
+  SHOW(VQ_DEN_MASK);
+  SHOW(VQ_TOKEN_DEPTH_MASK);
+
+  /* pattern and ignition registers */
+  SHOW(VQ_SPOOF_NUM_MASK);
+  SHOW(VQ_LAYER_LEVELS_MASK);
+  SHOW(VQ_LAYER_TICKS_MASK);
+  SHOW(VQ_PATTERN_NS_MASK);
+
+  SHOW(VQ_SPOOF_MIN_RESET);
+  SHOW(VQ_SPOOF_NUM_RESET);
+  SHOW(VQ_SPOOF_DEN_RESET);
+  SHOW(VQ_LAYER_LEVELS_RESET);
+  SHOW(VQ_LAYER_MIN_RESET);
+  SHOW(VQ_LAYER_TICKS_RESET);
+  SHOW(VQ_PATTERN_NS_RESET);
+
+  SHOW(VQ_IGN_NS_MASK);
+  SHOW(VQ_IGN_TICKS_MASK);
+  SHOW(VQ_IGN_DRIVES_MASK);
+
+  SHOW(VQ_IGN_NS_RESET);
+  SHOW(VQ_IGN_TICKS_RESET);
+  SHOW(VQ_IGN_DRIVES_RESET);
+  SHOW(VQ_IGN_MIN_RESET);
+
+  /* table commands */
+  SHOW(VQ_REG_TBL_CTRL);
+  SHOW(VQ_REG_TBL_INDEX);
+  for (first = 0; first < VQ_TBL_WDATA_WORDS; first++)
+    show_one("VQ_REG_TBL_WDATA", first, VQ_REG_TBL_WDATA(ARG(first)));
+  SHOW(VQ_REG_TBL_STATUS);
+  for (first = 0; first < VQ_TBL_RDATA_WORDS; first++)
+    show_one("VQ_REG_TBL_RDATA", first, VQ_REG_TBL_RDATA(ARG(first)));
+
+  SHOW(VQ_TBL_WDATA_WORDS);
+  SHOW(VQ_TBL_RDATA_WORDS);
+
+  SHOW(VQ_TBL_CTRL_OP_MASK);
+  SHOW(VQ_TBL_CTRL_OP_SHIFT);
+  SHOW(VQ_TBL_CTRL_TABLE_MASK);
+  SHOW(VQ_TBL_CTRL_TABLE_SHIFT);
+  for (first = 0; first < 8; first++)
+    for (second = 0; second < 16; second++)
+      show_two("VQ_TBL_CTRL", first, second, VQ_TBL_CTRL(ARG(first), ARG(second)));
+
+  SHOW(VQ_TBL_STATUS_BUSY);
+  SHOW(VQ_TBL_STATUS_DONE);
+
+  SHOW(VQ_OP_SESSION_RESYNC);
+  SHOW(VQ_OP_SYMBOL_RESYNC);
+  SHOW(VQ_OP_TABLE_READ);
+  SHOW(VQ_OP_TABLE_WRITE);
+
+  SHOW(VQ_RESYNC_START_WORD);
+  SHOW(VQ_RESYNC_START_FLAG);
+
+  SHOW(VQ_TABLE_LIMITS);
+  SHOW(VQ_TABLE_SESSION);
+  SHOW(VQ_TABLE_SYMBOL);
+  SHOW(VQ_TABLE_ORDER);
+  SHOW(VQ_TABLE_LEVEL);
+  SHOW(VQ_TABLE_PARTICIPANT);
+  SHOW(VQ_TABLE_SKETCH);
+  SHOW(VQ_TABLE_HEAVY);
+  SHOW(VQ_TABLE_ALERT);
+  SHOW(VQ_TABLE_OVERFLOW);
+  SHOW(VQ_TABLE_PATTERN);
+  SHOW(VQ_TABLE_MOMENTUM);
+
+  /* alert state read */
+  SHOW(VQ_ALERT_STATE_CLASS_MASK);
+  SHOW(VQ_ALERT_STATE_TIME_LO_WORD);
+  SHOW(VQ_ALERT_STATE_TIME_HI_WORD);
+
+  /* pattern read */
+  SHOW(VQ_PATTERN_WAY_MASK);
+  SHOW(VQ_PATTERN_SIDE_ASK);
+  SHOW(VQ_PATTERN_OPEN);
+  SHOW(VQ_PATTERN_SPOOF_FIRED);
+  SHOW(VQ_PATTERN_LAYER_FIRED);
+  SHOW_WORD(VQ_PATTERN_GENERATION);
+  SHOW_WORD(VQ_PATTERN_PARTICIPANT);
+  SHOW_WORD(VQ_PATTERN_SYMBOL);
+  SHOW(VQ_PATTERN_TRADED_WORD);
+  SHOW(VQ_PATTERN_PULLED_WORD);
+  SHOW_WORD(VQ_PATTERN_ORDERS);
+  SHOW(VQ_PATTERN_LEVEL_MAP_WORD);
+  SHOW(VQ_PATTERN_SINCE_START_WORD);
+  SHOW(VQ_PATTERN_TO_DEADLINE_WORD);
+
+  /* momentum read */
+  SHOW(VQ_MOMENTUM_WAY_MASK);
+  SHOW(VQ_MOMENTUM_DOWN);
+  SHOW(VQ_MOMENTUM_OPEN);
+  SHOW(VQ_MOMENTUM_FIRED);
+  SHOW(VQ_MOMENTUM_EXIT_VALID);
+  SHOW_WORD(VQ_MOMENTUM_GENERATION);
+  SHOW_WORD(VQ_MOMENTUM_PARTICIPANT);
+  SHOW_WORD(VQ_MOMENTUM_SYMBOL);
+  SHOW_WORD(VQ_MOMENTUM_DRIVES);
+  SHOW(VQ_MOMENTUM_DRIVE_REF_WORD);
+  SHOW(VQ_MOMENTUM_EXIT_REF_WORD);
+  SHOW(VQ_MOMENTUM_PEAK_WORD);
+  SHOW(VQ_MOMENTUM_EXIT_QTY_WORD);
+  SHOW(VQ_MOMENTUM_SINCE_START_WORD);
+  SHOW(VQ_MOMENTUM_TO_DEADLINE_WORD);
+
+  /* counters */
+  for (first = 0; first < VQ_CAUSES; first++)
+    show_one("VQ_CNT_MSG", first, VQ_CNT_MSG(ARG(first)));
+  for (first = 0; first < VQ_EVENT_COUNTERS; first++)
+    show_one("VQ_CNT_EVENT", first, VQ_CNT_EVENT(ARG(first)));
+  for (first = 0; first < 2; first++)
+    for (second = 0; second < VQ_PORT_COUNTERS; second++)
+      show_two("VQ_CNT_PORT", first, second, VQ_CNT_PORT(ARG(first), ARG(second)));
+
+  SHOW(VQ_CAUSE_NONE);
+  SHOW(VQ_CAUSE_CRC);
+  SHOW(VQ_CAUSE_UNKNOWN_TYPE);
+  SHOW(VQ_CAUSE_SESSION_RANGE);
+  SHOW(VQ_CAUSE_SYMBOL_RANGE);
+  SHOW(VQ_CAUSE_PARTICIPANT_RANGE);
+  SHOW(VQ_CAUSE_PRICE_RANGE);
+  SHOW(VQ_CAUSE_QTY_RANGE);
+  SHOW(VQ_CAUSE_TIME_SKEW);
+  SHOW(VQ_CAUSE_DUPLICATE);
+  SHOW(VQ_CAUSE_REPLAY);
+  SHOW(VQ_CAUSE_DUP_ORDER);
+  SHOW(VQ_CAUSE_UNKNOWN_ORDER);
+  SHOW(VQ_CAUSE_FIELD_MISMATCH);
+  SHOW(VQ_CAUSE_STALE_ORDER);
+  SHOW(VQ_CAUSE_TABLE_FULL);
+  SHOW(VQ_CAUSE_OVER_RESTING);
+  SHOW(VQ_CAUSES);
+
+  SHOW(VQ_CNT_ACCEPTED);
+
+  SHOW(VQ_EVENT_GAPS);
+  SHOW(VQ_EVENT_ALERTS);
+  SHOW(VQ_EVENT_SUPPRESSED_SYMBOL);
+  SHOW(VQ_EVENT_SUPPRESSED_RATE);
+  SHOW(VQ_EVENT_ALERT_DROPPED);
+  SHOW(VQ_EVENT_STATS_DROPPED);
+  SHOW(VQ_EVENT_OVERFLOW_FULL);
+  SHOW(VQ_EVENT_AGG_OVERFLOW);
+  SHOW(VQ_EVENT_CROSSED);
+  SHOW(VQ_EVENT_SUSPECT_SYMBOLS);
+  SHOW(VQ_EVENT_RELOCATIONS);
+  SHOW(VQ_EVENT_PATTERN_EVICTIONS);
+  SHOW(VQ_EVENT_MOMENTUM_EVICTIONS);
+  SHOW(VQ_EVENT_COUNTERS);
+
+  SHOW(VQ_PORT_CNT_MESSAGES);
+  SHOW(VQ_PORT_CNT_FRAMES);
+  SHOW(VQ_PORT_CNT_NOT_IP_UDP);
+  SHOW(VQ_PORT_CNT_FILTERED);
+  SHOW(VQ_PORT_CNT_FRAGMENT);
+  SHOW(VQ_PORT_CNT_OVERSIZE);
+  SHOW(VQ_PORT_CNT_IP_CHECKSUM);
+  SHOW(VQ_PORT_CNT_RUNT);
+  SHOW(VQ_PORT_CNT_NOT_READY);
+  SHOW(VQ_PORT_CNT_DISABLED);
+  SHOW(VQ_PORT_CNT_UDP_CHECKSUM);
+  SHOW(VQ_PORT_CNT_FRAME_ERROR);
+  SHOW(VQ_PORT_CNT_LENGTH);
+  SHOW(VQ_PORT_CNT_PARTIAL);
+  SHOW(VQ_PORT_CNT_FIFO_FULL);
+  SHOW(VQ_PORT_CNT_PORT_RESET);
+  SHOW(VQ_PORT_COUNTERS);
+
+  /* records */
+  SHOW_BEAT(VQ_REC_TYPE);
+  SHOW_BEAT(VQ_REC_LENGTH);
+
+  SHOW(VQ_REC_ALERT);
+  SHOW(VQ_REC_PANE);
+  SHOW(VQ_REC_HEAVY);
+
+  SHOW(VQ_REC_ALERT_BEATS);
+  SHOW(VQ_REC_PANE_BEATS);
+  SHOW(VQ_REC_HEAVY_BEATS);
+
+  SHOW_BEAT(VQ_ALERT_MASK);
+  SHOW_BEAT(VQ_ALERT_PARTICIPANT);
+  SHOW_BEAT(VQ_ALERT_SYMBOL);
+  SHOW_BEAT(VQ_ALERT_SESSION);
+  SHOW_BEAT(VQ_ALERT_MSG_TYPE);
+  SHOW_BEAT(VQ_HEAVY_SLOT);
+
+  /* spoof and layer evidence */
+  SHOW_BEAT(VQ_ALERT_TRADED);
+  SHOW_BEAT(VQ_ALERT_PULLED);
+  SHOW_BEAT(VQ_ALERT_ORDERS);
+  SHOW_BEAT(VQ_ALERT_TRADE_SIDE);
+  SHOW_BEAT(VQ_ALERT_LEVELS);
+  SHOW_BEAT(VQ_ALERT_LEVEL_MAP);
+
+  /* momentum evidence */
+  SHOW_BEAT(VQ_ALERT_DRIVE_REF);
+  SHOW_BEAT(VQ_ALERT_EXIT_REF);
+  SHOW_BEAT(VQ_ALERT_PEAK);
+  SHOW_BEAT(VQ_ALERT_EXIT_QTY);
+  SHOW_BEAT(VQ_ALERT_DRIVES);
+  SHOW_BEAT(VQ_ALERT_DIRECTION);
+  SHOW_BEAT(VQ_ALERT_SINCE_START);
+
+  return 0;
+}
