@@ -9,8 +9,21 @@ EQUIV := eqcheck
 # $(call sim_run,FILELIST,TOP,SEED,EXTRA) runs one test with assertions on
 # $(call sim_run_random,FILELIST,TOP,SEED,MODULE,EXTRA) starts MODULE's state from random values
 ifeq ($(SIM),poppy)
-sim_run = poppy sim -f $(1) --top $(2) --seed $(3) $(4)
-sim_run_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)
+sim_run = $(sim_open) -f $(1) --top $(2) --seed $(3) $(4)$(sim_close)
+sim_run_random = $(sim_open) -f $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4) $(5)$(sim_close)
+
+# With SIM_RECORD=FILE, as in a planted-fault run, a run stops at its first
+# error, takes a model that an earlier run compiled from the same sources out
+# of FILE.cache, and appends to FILE how it ended: passed, failed (an error or
+# fatal of the test's own checks, assertions and watchdog included), refused
+# (the sources did not compile) or other (a fault of the simulator, or no status).
+sim_open = $(if $(SIM_RECORD),{ rm -f $(SIM_RECORD).status; poppy sim --cache $(SIM_RECORD).cache \
+  --stop-after-errors 1 --status $(SIM_RECORD).status --status-ended,poppy sim)
+sim_close = $(if $(SIM_RECORD),; code=$$?; $(sim_verdict) >> $(SIM_RECORD); (exit $$code); })
+sim_verdict = { test -f $(SIM_RECORD).status && awk 'NR == 1 { first = $$1; count = $$2 } NR == 2 { end = $$1 } \
+  END { if (first == "refused") print "refused"; else if (end == "errors" || end == "fatal") print "failed"; \
+  else if (first == "ran" && count == "0" && end == "finish") print "passed"; else print "other" }' \
+  $(SIM_RECORD).status || echo other; }
 
 # Under Verilator the model of a file list, top and parameter set is built
 # once and reused, and every run writes its own coverage data under the
