@@ -88,6 +88,7 @@ formal:
 
 model: $(MODEL_TARGETS)
 
-# planted faults of the mutant table, each run on a copy against its own test
+# planted faults of the mutant table, each run on a copy against its own test,
+# JOBS rows at a time
 mutants:
-	python3 dv/mutants/mutants.py run
+	python3 dv/mutants/mutants.py run --jobs $(JOBS)

@@ -3,7 +3,11 @@
 
 draw: picks lines with shuf from a fixed random source, half of them control
 logic, and gives each the first operator of OPERATORS that applies. New rows
-are appended to the table; rows already in it are kept.
+are appended to the table; rows already in it are kept. A new row takes the
+number after the largest in the table, the retired list or the table's
+committed history.
+retire: moves a row whose line is gone or that does not build out of the
+table and into the retired list, so that its number is never drawn again.
 run: applies each selected mutant to a copy of the repository and runs the
 test named in its row. A mutant is killed only when that test fails in
 simulation; a build error is reported as such and is never a kill.
@@ -16,14 +20,31 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+RETIRED = os.path.join(ROOT, "dv", "mutants", "retired.tsv")
 # wall-clock limit of one test run; a time-out is never a kill
 RUN_TIMEOUT = 1800
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "status"]
+RETIRED_FIELDS = ["id", "reason"]
+RETIRE_REASONS = ("line gone", "no build")
+
+# A row starts only while this much memory stays free for other work on the
+# machine, counting every running row at the peak of the largest unit test
+# (under 1 GB).
+MEMORY_FLOOR = 3 << 30
+RUN_MEMORY = 1 << 30
+
+# Rows of the longest tests start first, so that none runs alone at the end.
+# A waived or equivalent row runs its whole test, and goes first among them.
+TEST_ORDER = ["test-pattern", "test-order", "test-book", "test-window", "test-heavy",
+              "test-sketch", "test-pdir", "test-csr", "test-alert"]
 
 # rtl directory -> unit test that must catch its mutants; files whose path
 # starts with a key of PREFIX_TESTS have a test of their own
@@ -170,18 +191,68 @@ def shuf(lines, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
-def read_table():
-    if not os.path.exists(TABLE):
+def read_tsv(path, fields):
+    if not os.path.exists(path):
         return []
-    with open(TABLE) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+    with open(path) as handle:
+        reader = csv.DictReader(handle, delimiter="\t")
+        if reader.fieldnames != fields:
+            sys.exit(f"{os.path.relpath(path, ROOT)}: columns {reader.fieldnames}, expected {fields}")
+        return list(reader)
+
+
+def write_tsv(path, fields, rows):
+    with open(path, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def read_table():
+    rows = read_tsv(TABLE, FIELDS)
+    check_numbers(rows, read_tsv(RETIRED, RETIRED_FIELDS))
+    return rows
 
 
 def write_table(rows):
-    with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_tsv(TABLE, FIELDS, rows)
+
+
+def check_numbers(rows, retired):
+    # Every number up to the largest is either a row or retired, exactly once,
+    # so a row that left without its number being retired is caught here.
+    problems = []
+    seen = {}
+    for source, entries in (("table", rows), ("retired list", retired)):
+        for entry in entries:
+            number = entry["id"]
+            if not number.isdigit() or number.startswith("0"):
+                problems.append(f"{source}: id {number!r} is not a plain number")
+            elif number in seen:
+                problems.append(f"{source}: id {number} is already in the {seen[number]}")
+            else:
+                seen[number] = source
+    for entry in retired:
+        if not entry["reason"].startswith(RETIRE_REASONS):
+            problems.append(f"retired list: id {entry['id']} has no reason of {RETIRE_REASONS}")
+    numbers = [int(number) for number in seen if number.isdigit()]
+    missing = sorted(set(range(1, max(numbers, default=0) + 1)) - set(numbers))
+    if missing:
+        problems.append(f"ids neither in the table nor retired: {' '.join(map(str, missing))}")
+    if problems:
+        sys.exit("mutant table refused:\n  " + "\n  ".join(problems))
+
+
+def next_number(rows):
+    # The committed history of the table also counts, because a last row taken
+    # out by hand leaves no gap that check_numbers could find.
+    retired = read_tsv(RETIRED, RETIRED_FIELDS)
+    history = subprocess.run(["git", "log", "-p", "--format=", "--", os.path.relpath(TABLE, ROOT)],
+                             cwd=ROOT, capture_output=True, text=True)
+    if history.returncode != 0:
+        sys.exit(f"a draw needs the history of the table: {history.stderr.strip()}")
+    used = [int(number) for number in re.findall(r"^[-+ ](\d+)\t", history.stdout, re.M)]
+    return max([int(entry["id"]) for entry in rows + retired] + used + [0]) + 1
 
 
 def draw(args):
@@ -202,7 +273,7 @@ def draw(args):
     picks = [(entry, "control") for entry in shuf(control, half, args.seed)] if half else []
     if args.count > half:
         picks += [(entry, "data") for entry in shuf(data, args.count - half, args.seed)]
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    next_id = next_number(rows)
     for entry, kind in picks:
         path, number = entry.split(":")
         old = line_text(entry)
@@ -213,6 +284,22 @@ def draw(args):
         next_id += 1
     write_table(rows)
     print(f"{len(picks)} mutants drawn, {len(rows)} in the table")
+    return 0
+
+
+def retire(args):
+    rows = read_table()
+    if not args.reason.startswith(RETIRE_REASONS):
+        print(f"a row leaves only with a reason starting with {' or '.join(RETIRE_REASONS)}")
+        return 1
+    if not any(row["id"] == args.id for row in rows):
+        print(f"no row {args.id} in the table")
+        return 1
+    retired = read_tsv(RETIRED, RETIRED_FIELDS)
+    retired.append({"id": args.id, "reason": args.reason})
+    write_tsv(RETIRED, RETIRED_FIELDS, sorted(retired, key=lambda entry: int(entry["id"])))
+    write_table([row for row in rows if row["id"] != args.id])
+    print(f"row {args.id} retired")
     return 0
 
 
@@ -247,7 +334,45 @@ def apply_row(path, row):
     return lines, index
 
 
+# process groups of the commands still running, ended when the run is stopped
+LIVE_GROUPS = set()
+GROUPS_LOCK = threading.Lock()
+STOPPING = threading.Event()
+
+
+def call(command, cwd, log, timeout=None):
+    # returns the exit code, or None after a time-out, and the CPU seconds of
+    # the command and everything it waited for
+    with GROUPS_LOCK, open(log, "a") as handle:
+        if STOPPING.is_set():
+            raise RuntimeError("mutant run stopped")
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        LIVE_GROUPS.add(process.pid)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    with GROUPS_LOCK:
+        LIVE_GROUPS.discard(process.pid)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    seconds = usage.ru_utime + usage.ru_stime
+    return (None if expired.is_set() else process.returncode), seconds
+
+
 def run_one(row, workdir):
+    # the outcome, the number of simulations that ran and the CPU seconds
     copy = os.path.join(workdir, f"m{row['id']}")
     if os.path.exists(copy):
         shutil.rmtree(copy)
@@ -255,47 +380,111 @@ def run_one(row, workdir):
     target = os.path.join(copy, row["file"])
     applied = apply_row(target, row)
     if applied is None:
-        return "line gone"
+        return "line gone", 0, 0.0
     lines, _ = applied
     with open(target, "w") as handle:
         handle.writelines(lines)
+    log = os.path.join(copy, "mutant.log")
+
     # A mutant builds when lint and the elaboration check accept the reduced
     # build. Both builds compile the same unit sources, so the full build is
     # not linted again. The elaboration check refuses a loop that never ends,
     # as synthesis would.
-    for step in (["lint-slang", "BUILDS=reduced"], ["elab", "BUILDS=reduced"]):
-        build = subprocess.run(["make", "-s"] + step, cwd=copy, capture_output=True, text=True)
-        if build.returncode != 0:
-            return "no build"
-    try:
-        test = subprocess.run(["make", "-s", row["test"]], cwd=copy, capture_output=True, text=True,
+    code, seconds = call(["make", "-s", "lint-slang", "elab", "BUILDS=reduced"], copy, log)
+    if code != 0:
+        return "no build", 0, seconds
+
+    # The record holds one word a simulation: passed, failed (the test's own
+    # checks), refused (a build error) or other. Each simulation stops at its
+    # first error, and the make target at its first failed simulation.
+    record = os.path.join(copy, "build", "mutant", "record")
+    os.makedirs(os.path.dirname(record))
+    code, test_seconds = call(["make", "-s", row["test"], f"SIM_RECORD={record}"], copy, log,
                               timeout=RUN_TIMEOUT)
-    except subprocess.TimeoutExpired:
-        return "timed out"
-    with open(os.path.join(copy, "mutant.log"), "w") as handle:
-        handle.write(test.stdout + test.stderr)
-    return "killed" if test.returncode != 0 else "survived"
+    seconds += test_seconds
+    words = open(record).read().split() if os.path.exists(record) else []
+    shutil.rmtree(record + ".cache", ignore_errors=True)
+    if code is None:
+        return "timed out", len(words), seconds
+    if "refused" in words:
+        return "no build", len(words), seconds
+    if code == 0 and words and all(word == "passed" for word in words):
+        return "survived", len(words), seconds
+    if code != 0 and words and words[-1] == "failed":
+        return "killed", len(words), seconds
+    return "no verdict", len(words), seconds
+
+
+def memory_available():
+    with open("/proc/meminfo") as handle:
+        for text in handle:
+            if text.startswith("MemAvailable:"):
+                return int(text.split()[1]) * 1024
+    raise RuntimeError("no MemAvailable in /proc/meminfo")
+
+
+def run_order(row):
+    test = row["test"]
+    rank = TEST_ORDER.index(test) if test in TEST_ORDER else len(TEST_ORDER)
+    whole = row["status"].startswith(("waived", "equivalent"))
+    return rank, not whole
 
 
 def run(args):
     rows = read_table()
     units = set(args.units.split(",")) if args.units else None
+    ids = set(args.ids.split(",")) if args.ids else None
     workdir = os.path.join(ROOT, "build", "mutants")
     os.makedirs(workdir, exist_ok=True)
-    selected = [row for row in rows if units is None or row["unit"] in units]
+    selected = [row for row in rows if (units is None or row["unit"] in units)
+                and (ids is None or row["id"] in ids)]
     if not selected:
         print("no mutants selected")
         return 1
     waived = {row["id"] for row in rows if row["status"].startswith(("waived", "equivalent"))}
+
+    # longest first, each start held back while memory is short
+    start = time.monotonic()
+    pending = sorted(selected, key=run_order)
+    running = {}
+    results = {}
+    signal.signal(signal.SIGTERM, lambda number, frame: sys.exit("mutant run stopped"))
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs)
+    try:
+        while pending or running:
+            while pending and len(running) < args.jobs and (
+                    not running or memory_available() >= MEMORY_FLOOR + RUN_MEMORY * (len(running) + 1)):
+                row = pending.pop(0)
+                running[pool.submit(run_one, row, workdir)] = row
+            done, _ = concurrent.futures.wait(running, timeout=2,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                results[running.pop(future)["id"]] = future.result()
+    finally:
+        # the simulations run in sessions of their own, which an interrupt does not reach
+        with GROUPS_LOCK:
+            STOPPING.set()
+            for group in LIVE_GROUPS:
+                try:
+                    os.killpg(group, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
+        pool.shutdown(wait=True, cancel_futures=True)
+    wall = time.monotonic() - start
+
     failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, workdir), selected))
-    for row, result in zip(selected, results):
-        verdict = "ok" if result == "killed" or row["id"] in waived else "FAIL"
-        if verdict == "FAIL":
-            failures += 1
-        print(f"mutant {row['id']} {row['file']}:{row['line']} {result} by {row['test']} {verdict}")
+    with open(os.path.join(workdir, "times.tsv"), "w") as times:
+        times.write("id\ttest\tresult\truns\tcpu_seconds\n")
+        for row in selected:
+            result, runs, seconds = results[row["id"]]
+            verdict = "ok" if result == "killed" or row["id"] in waived else "FAIL"
+            if verdict == "FAIL":
+                failures += 1
+            print(f"mutant {row['id']} {row['file']}:{row['line']} {result} by {row['test']} {verdict}")
+            times.write(f"{row['id']}\t{row['test']}\t{result}\t{runs}\t{seconds:.1f}\n")
+    cpu = sum(seconds for _, _, seconds in results.values())
     print(f"{len(selected) - failures} passed, {failures} failed")
+    print(f"{cpu:.0f} s of CPU time in {wall:.0f} s, {args.jobs} at a time")
     return 1 if failures else 0
 
 
@@ -357,7 +546,11 @@ def main():
     draw_parser.add_argument("--changed", default="")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    retire_parser = sub.add_parser("retire")
+    retire_parser.add_argument("id")
+    retire_parser.add_argument("reason")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("id")
     args = parser.parse_args()
@@ -365,6 +558,8 @@ def main():
         return prove(args)
     if args.command == "draw":
         return draw(args)
+    if args.command == "retire":
+        return retire(args)
     return run(args)
 
 
