@@ -48,4 +48,5 @@ vq_pattern.sv rtl/pattern/vq_pattern.sv
 vq_pattern_ref_pkg.sv dv/formal/pattern/vq_pattern_ref_pkg.sv
 vq_pattern_ref.sv dv/formal/pattern/vq_pattern_ref.sv
 vq_pattern_check.sv dv/formal/pattern/vq_pattern_check.sv
+vq_pattern_harness.svh dv/formal/pattern/vq_pattern_harness.svh
 vq_pattern_formal.sv dv/formal/pattern/vq_pattern_formal.sv

@@ -279,23 +279,62 @@ module vq_pattern_check
     end
   end
 
+  // momentum words as the RAMs hold them, without L - S
+  typedef struct packed {
+    logic               opened;
+    logic [GEN_W-1:0]   gen;
+    logic [CLOCK_W-1:0] start;
+    logic [CLOCK_W-1:0] deadline;
+  } momentum_episode_word_t;
+
+  typedef struct packed {
+    logic [PARTICIPANT_W-1:0]     participant;
+    logic [SYMBOL_W-1:0]          symbol;
+    momentum_episode_word_t [1:0] episode;
+  } momentum_way_word_t;
+
+  typedef momentum_way_word_t [PAT_WAYS-1:0] momentum_set_word_t;
+
+  function automatic pat_set_t momentum_word(input momentum_set_word_t word);
+    pat_set_t result;
+    result = '0;
+    for (int w = 0; w < PAT_WAYS; w++) begin
+      result[w].participant = word[w].participant;
+      result[w].symbol = word[w].symbol;
+      for (int e = 0; e < 2; e++) begin
+        result[w].episode[e].opened = word[w].episode[e].opened;
+        result[w].episode[e].gen = word[w].episode[e].gen;
+        result[w].episode[e].start = word[w].episode[e].start;
+        result[w].episode[e].deadline = word[w].episode[e].deadline;
+      end
+    end
+    return result;
+  endfunction
+
+  // An episode reads open by its stored fields when it is opened, of its
+  // symbol's generation and due within 2^31 ns.
+  function automatic logic stored_open(input pat_episode_t got, input logic [GEN_W-1:0] generation,
+                                       input ref_time_t now);
+    logic [CLOCK_W-1:0] remaining;
+    remaining = got.deadline - CLOCK_W'(now);
+    return got.opened && (got.gen == generation) && (remaining[CLOCK_W-1:SPAN_W] == '0);
+  endfunction
+
   // An episode that the reference holds open is written exactly. One that it
   // holds closed must read closed by the stored fields, so the scrubber may
   // leave it or clear it.
-  function automatic logic control_matches(input pat_set_t word, input ref_set_t expected,
+  function automatic logic control_matches(input pat_set_t word, input ref_control_set_t expected,
                                            input ref_generations_t generation,
                                            input ref_time_t now);
-    logic                       ok;
-    ref_episode_t               want;
-    pat_episode_t               got;
-    logic         [CLOCK_W-1:0] remaining;
+    logic         ok;
+    ref_control_t want;
+    pat_episode_t got;
     ok = 1'b1;
     for (int w = 0; w < PAT_WAYS; w++) begin
       for (int e = 0; e < 2; e++) begin
         want = expected[w].episode[e];
-        got = word[w].episode[e];
-        remaining = got.deadline - CLOCK_W'(now);
-        if (episode_open(want, now)) begin
+        got  = word[w].episode[e];
+        if (control_open(want, now)) begin
           ok &= got.opened && (got.gen == want.generation) &&
               (word[w].participant == PARTICIPANT_W'(expected[w].participant)) &&
               (word[w].symbol == SYMBOL_W'(expected[w].symbol)) &&
@@ -303,8 +342,7 @@ module vq_pattern_check
               (got.last == OFFSET_W'(want.last - want.start)) &&
               (got.deadline == CLOCK_W'(want.deadline));
         end else begin
-          ok &= !got.opened || (got.gen != generation[word[w].symbol]) ||
-              (remaining[CLOCK_W-1:SPAN_W] != '0);
+          ok &= !stored_open(got, generation[word[w].symbol], now);
         end
       end
     end
@@ -342,7 +380,9 @@ module vq_pattern_check
 
   assign control_ok = !control_we_i || control_matches(
       control_data_i,
-      control_after.spoof[control_addr_i],
+      spoof_control(
+          control_after.spoof[control_addr_i]
+      ),
       control_after.generation,
       control_after.now
   );
@@ -352,49 +392,6 @@ module vq_pattern_check
   assign fired_ok = !fired_we_i || !episode_open(
       fired_want, fired_after.now
   ) || (fired_data_i == fired_want.fired);
-
-  // momentum words as the RAMs hold them
-  typedef struct packed {
-    logic               opened;
-    logic [GEN_W-1:0]   gen;
-    logic [CLOCK_W-1:0] start;
-    logic [CLOCK_W-1:0] deadline;
-  } momentum_episode_word_t;
-
-  typedef struct packed {
-    logic [PARTICIPANT_W-1:0]     participant;
-    logic [SYMBOL_W-1:0]          symbol;
-    momentum_episode_word_t [1:0] episode;
-  } momentum_way_word_t;
-
-  typedef momentum_way_word_t [PAT_WAYS-1:0] momentum_set_word_t;
-
-  function automatic logic momentum_control_matches(
-      input momentum_set_word_t word, input ref_momentum_set_t expected,
-      input ref_generations_t generation, input ref_time_t now);
-    logic                                 ok;
-    ref_momentum_t                        want;
-    momentum_episode_word_t               got;
-    logic                   [CLOCK_W-1:0] remaining;
-    ok = 1'b1;
-    for (int w = 0; w < PAT_WAYS; w++) begin
-      for (int e = 0; e < 2; e++) begin
-        want = expected[w].episode[e];
-        got = word[w].episode[e];
-        remaining = got.deadline - CLOCK_W'(now);
-        if (momentum_open(want, now)) begin
-          ok &= got.opened && (got.gen == want.generation) &&
-              (word[w].participant == PARTICIPANT_W'(expected[w].participant)) &&
-              (word[w].symbol == SYMBOL_W'(expected[w].symbol)) &&
-              (got.start == CLOCK_W'(want.start)) && (got.deadline == CLOCK_W'(want.deadline));
-        end else begin
-          ok &= !got.opened || (got.gen != generation[word[w].symbol]) ||
-              (remaining[CLOCK_W-1:SPAN_W] != '0);
-        end
-      end
-    end
-    return ok;
-  endfunction
 
   function automatic ref_momentum_t momentum_at(input ref_state_t after,
                                                 input logic [PAT_EPISODE_W-1:0] address);
@@ -426,9 +423,13 @@ module vq_pattern_check
     momentum_totals_expected.exited = momentum_totals_want.exited;
   end
 
-  assign momentum_control_ok = !momentum_control_we_i || momentum_control_matches(
-      momentum_control_data_i,
-      momentum_control_after.momentum[momentum_control_addr_i],
+  assign momentum_control_ok = !momentum_control_we_i || control_matches(
+      momentum_word(
+          momentum_set_word_t'(momentum_control_data_i)
+      ),
+      momentum_control(
+          momentum_control_after.momentum[momentum_control_addr_i]
+      ),
       momentum_control_after.generation,
       momentum_control_after.now
   );

@@ -34,10 +34,13 @@ module vq_pattern_formal
   localparam logic [31:0] BEST_ASK = 32'd18;
   localparam logic [63:0] LONG_STEP = (64'd1 << 30) + 64'd1;
 
+  logic       clk;
   logic [1:0] reset_count_q = '0;
   logic       rst_n;
 
-  always_ff @(posedge clk_i) begin
+  assign clk = clk_i;
+
+  always_ff @(posedge clk) begin
     if (reset_count_q != 2'd3) begin
       reset_count_q <= reset_count_q + 2'd1;
     end
@@ -46,28 +49,29 @@ module vq_pattern_formal
   assign rst_n = reset_count_q != 2'd0;
 
   // two windows, free enables and small thresholds
-  vq_cfg_t cfg;
+  vq_cfg_t cfg_pending;
+  logic    cfg_load;
+
+  assign cfg_load = 1'b0;
 
   always_comb begin
-    cfg = '0;
-    cfg.class_enable[CLASS_MOMENTUM:CLASS_SPOOF] = enable_i;
-    cfg.spoof_min = 32'd2;
-    cfg.spoof_num = 16'd1;
-    cfg.spoof_den = 16'd1;
-    cfg.layer_levels = 6'd2;
-    cfg.layer_min = 32'd2;
-    cfg.layer_ticks = 5'd1;
-    cfg.pattern_ns = window_i ? PAT_WINDOW_W'(6) : PAT_WINDOW_W'(3);
-    cfg.ign_ns = window_i ? PAT_WINDOW_W'(6) : PAT_WINDOW_W'(3);
-    cfg.ign_ticks = 16'd1;
-    cfg.ign_drives = 16'd2;
-    cfg.ign_min = 32'd2;
+    cfg_pending = '0;
+    cfg_pending.class_enable[CLASS_MOMENTUM:CLASS_SPOOF] = enable_i;
+    cfg_pending.spoof_min = 32'd2;
+    cfg_pending.spoof_num = 16'd1;
+    cfg_pending.spoof_den = 16'd1;
+    cfg_pending.layer_levels = 6'd2;
+    cfg_pending.layer_min = 32'd2;
+    cfg_pending.layer_ticks = 5'd1;
+    cfg_pending.pattern_ns = window_i ? PAT_WINDOW_W'(6) : PAT_WINDOW_W'(3);
+    cfg_pending.ign_ns = window_i ? PAT_WINDOW_W'(6) : PAT_WINDOW_W'(3);
+    cfg_pending.ign_ticks = 16'd1;
+    cfg_pending.ign_drives = 16'd2;
+    cfg_pending.ign_min = 32'd2;
   end
 
   // legal slots only, with empty slots during the sweep, an empty slot
   // behind every replace and stream time that only messages raise
-  logic            init_done;
-  logic            resync_ready;
   logic            replace_q;
   logic     [63:0] stream_q;
   logic     [63:0] stream;
@@ -75,6 +79,8 @@ module vq_pattern_formal
   vq_slot_t        slot_in;
   vq_slot_t        replace_slot_q;
   logic            message;
+
+  `include "vq_pattern_harness.svh"
 
   assign message = init_done && !replace_q && (kind_i == 2'd1);
   assign base = side_i ? BEST_ASK : BEST_BID;
@@ -125,7 +131,7 @@ module vq_pattern_formal
     slot_in.msg.timestamp = stream;
   end
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replace_q <= 1'b0;
       replace_slot_q <= '0;
@@ -137,91 +143,9 @@ module vq_pattern_formal
     end
   end
 
-  vq_pat_result_t result;
-  vq_tbl_resp_t   tbl_resp;
-  logic           eviction;
-  logic           momentum_eviction;
-
-  vq_pattern #(
-      .ALIGN(ALIGN)
-  ) u_dut (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_n),
-      .cfg_pending_i      (cfg),
-      .cfg_load_i         (1'b0),
-      .slot_i             (slot_in),
-      .result_o           (result),
-      .tbl_resp_o         (tbl_resp),
-      .init_done_o        (init_done),
-      .resync_ready_o     (resync_ready),
-      .eviction_o         (eviction),
-      .momentum_eviction_o(momentum_eviction)
-  );
-
-  logic [31:0] ref_evictions;
-  logic [31:0] dut_evictions;
-  logic [31:0] trades;
-  logic [31:0] pulls;
-  logic [31:0] spoofs;
-  logic [31:0] layers;
-  logic [31:0] reads;
-  logic [31:0] open_reads;
-  logic [31:0] pending_reads;
-  logic [31:0] ref_momentum_evictions;
-  logic [31:0] dut_momentum_evictions;
-  logic [31:0] drives;
-  logic [31:0] exits;
-  logic [31:0] momentum;
-
-  vq_pattern_check #(
-      .ALIGN(ALIGN)
-  ) u_check (
-      .clk_i                   (clk_i),
-      .rst_ni                  (rst_n),
-      .cfg_pending_i           (cfg),
-      .cfg_load_i              (1'b0),
-      .slot_i                  (slot_in),
-      .result_i                (result),
-      .tbl_resp_i              (tbl_resp),
-      .eviction_i              (eviction),
-      .momentum_eviction_i     (momentum_eviction),
-      .control_we_i            (u_dut.u_pairs.u_ram.we_i),
-      .control_addr_i          (u_dut.u_pairs.u_ram.waddr_i),
-      .control_data_i          (u_dut.u_pairs.u_ram.wdata_i),
-      .totals_we_i             (u_dut.u_totals.u_totals.u_ram.we_i),
-      .totals_addr_i           (u_dut.u_totals.u_totals.u_ram.waddr_i),
-      .totals_data_i           (u_dut.u_totals.u_totals.u_ram.wdata_i),
-      .fired_we_i              (u_dut.u_totals.u_fired.u_ram.we_i),
-      .fired_addr_i            (u_dut.u_totals.u_fired.u_ram.waddr_i),
-      .fired_data_i            (u_dut.u_totals.u_fired.u_ram.wdata_i),
-      .momentum_control_we_i   (u_dut.u_momentum_pairs.u_ram.we_i),
-      .momentum_control_addr_i (u_dut.u_momentum_pairs.u_ram.waddr_i),
-      .momentum_control_data_i (u_dut.u_momentum_pairs.u_ram.wdata_i),
-      .momentum_totals_we_i    (u_dut.u_momentum_totals.u_totals.u_ram.we_i),
-      .momentum_totals_addr_i  (u_dut.u_momentum_totals.u_totals.u_ram.waddr_i),
-      .momentum_totals_data_i  (u_dut.u_momentum_totals.u_totals.u_ram.wdata_i),
-      .momentum_fired_we_i     (u_dut.u_momentum_totals.u_fired.u_ram.we_i),
-      .momentum_fired_addr_i   (u_dut.u_momentum_totals.u_fired.u_ram.waddr_i),
-      .momentum_fired_data_i   (u_dut.u_momentum_totals.u_fired.u_ram.wdata_i),
-      .ref_evictions_o         (ref_evictions),
-      .dut_evictions_o         (dut_evictions),
-      .trades_o                (trades),
-      .pulls_o                 (pulls),
-      .spoofs_o                (spoofs),
-      .layers_o                (layers),
-      .reads_o                 (reads),
-      .open_reads_o            (open_reads),
-      .pending_reads_o         (pending_reads),
-      .ref_momentum_evictions_o(ref_momentum_evictions),
-      .dut_momentum_evictions_o(dut_momentum_evictions),
-      .drives_o                (drives),
-      .exits_o                 (exits),
-      .momentum_o              (momentum)
-  );
-
   logic [3:0] sent_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sent_q <= '0;
     end else if (init_done && !replace_q && kind_i[0] && sent_q != 4'hF) begin
@@ -232,13 +156,13 @@ module vq_pattern_formal
   // the validator passes known types with a quantity, a resync waits for
   // the scrubber, and the slots that change state are limited to EVENTS
   am_type :
-  assume property (@(posedge clk_i) type_i >= 3'd1 && type_i <= 3'd6);
+  assume property (@(posedge clk) type_i >= 3'd1 && type_i <= 3'd6);
   am_qty :
-  assume property (@(posedge clk_i) qty_i != 3'd0 && rest_i != 3'd0);
+  assume property (@(posedge clk) qty_i != 3'd0 && rest_i != 3'd0);
   am_resync :
-  assume property (@(posedge clk_i) !rst_n || kind_i != 2'd3 || resync_ready);
+  assume property (@(posedge clk) !rst_n || kind_i != 2'd3 || resync_ready);
   am_budget :
-  assume property (@(posedge clk_i) !rst_n || !kind_i[0] || 32'(sent_q) < EVENTS);
+  assume property (@(posedge clk) !rst_n || !kind_i[0] || 32'(sent_q) < EVENTS);
 
   // what the depth reaches
   logic [31:0] pair_product;
@@ -251,7 +175,7 @@ module vq_pattern_formal
 
   logic [2:0] run_q;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_message_q <= 1'b0;
       last_set_q <= 1'b0;
@@ -270,21 +194,21 @@ module vq_pattern_formal
   end
 
   cv_same_set :
-  cover property (@(posedge clk_i) rst_n && message && !rejected_i && last_message_q &&
+  cover property (@(posedge clk) rst_n && message && !rejected_i && last_message_q &&
                                                   pair_set == last_set_q);
   cv_five_same_set :
-  cover property (@(posedge clk_i) rst_n && run_q == 3'd5);
+  cover property (@(posedge clk) rst_n && run_q == 3'd5);
   cv_eviction :
-  cover property (@(posedge clk_i) rst_n && dut_evictions != 32'd0);
+  cover property (@(posedge clk) rst_n && dut_evictions != 32'd0);
   cv_spoof :
-  cover property (@(posedge clk_i) rst_n && result.raised[0]);
+  cover property (@(posedge clk) rst_n && result.raised[0]);
   cv_momentum :
-  cover property (@(posedge clk_i) rst_n && result.raised[2]);
+  cover property (@(posedge clk) rst_n && result.raised[2]);
   cv_momentum_eviction :
-  cover property (@(posedge clk_i) rst_n && dut_momentum_evictions != 32'd0);
+  cover property (@(posedge clk) rst_n && dut_momentum_evictions != 32'd0);
   cv_layer :
-  cover property (@(posedge clk_i) rst_n && result.raised[1]);
+  cover property (@(posedge clk) rst_n && result.raised[1]);
   cv_open_read :
-  cover property (@(posedge clk_i) rst_n && tbl_resp.valid && tbl_resp.data[0]);
+  cover property (@(posedge clk) rst_n && tbl_resp.valid && tbl_resp.data[0]);
 
 endmodule

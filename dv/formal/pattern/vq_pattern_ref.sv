@@ -142,23 +142,19 @@ module vq_pattern_ref
 
   // one event at a time
   always_comb begin
-    logic         [PAT_WAYS-1:0] held;
-    logic         [PAT_WAYS-1:0] busy;
-    logic         [ CLOCK_W-1:0] way_deadline  [PAT_WAYS];
-    logic                        found;
-    logic                        any_free;
-    int unsigned                 way;
-    logic                        trade_side;
-    ref_episode_t                e;
-    logic                        best_valid;
-    logic         [ PRICE_W-1:0] best;
-    logic                        old_within;
-    logic                        new_within;
-    logic         [   QTY_W-1:0] withdrawn;
-    logic         [        47:0] pulled_scaled;
-    logic         [        47:0] traded_scaled;
-    logic         [         1:0] pass;
-    logic         [ PRICE_W+1:0] reach;
+    ref_choice_t                choice;
+    int unsigned                way;
+    logic                       trade_side;
+    ref_episode_t               e;
+    logic                       best_valid;
+    logic         [PRICE_W-1:0] best;
+    logic                       old_within;
+    logic                       new_within;
+    logic         [  QTY_W-1:0] withdrawn;
+    logic         [       47:0] pulled_scaled;
+    logic         [       47:0] traded_scaled;
+    logic         [        1:0] pass;
+    logic         [PRICE_W+1:0] reach;
 
     set_next = set_read;
     set_write = 1'b0;
@@ -169,48 +165,14 @@ module vq_pattern_ref
     spoof_result.port = slot_i.port;
     spoof_result.index = slot_i.index;
 
-    for (int w = 0; w < PAT_WAYS; w++) begin
-      busy[w] = episode_open(set_read[w].episode[0], now) ||
-          episode_open(set_read[w].episode[1], now);
-      held[w] = busy[w] && (set_read[w].participant == slot_i.msg.participant) &&
-                (set_read[w].symbol == slot_i.msg.symbol);
-      way_deadline[w] = '0;
-      for (int side = 0; side < 2; side++) begin
-        if (episode_open(
-                set_read[w].episode[side], now
-            ) && (set_read[w].episode[side].deadline > way_deadline[w])) begin
-          way_deadline[w] = set_read[w].episode[side].deadline;
-        end
-      end
-    end
-
-    found = 1'b0;
-    way   = 0;
-    for (int w = PAT_WAYS - 1; w >= 0; w--) begin
-      if (held[w]) begin
-        found = 1'b1;
-        way   = w;
-      end
-    end
+    choice = choose_way(spoof_control(set_read), slot_i.msg.participant, slot_i.msg.symbol, now);
+    way = choice.way;
 
     // trade
     if (trade) begin
       trade_side = slot_i.msg.side;
-      if (!found) begin
-        any_free = 1'b0;
-        for (int w = PAT_WAYS - 1; w >= 0; w--) begin
-          if (!busy[w]) begin
-            any_free = 1'b1;
-            way = w;
-          end
-        end
-        if (!any_free) begin
-          way = 0;
-          for (int w = 1; w < PAT_WAYS; w++) begin
-            if (way_deadline[w] < way_deadline[way]) way = w;
-          end
-          eviction_o = 1'b1;
-        end
+      if (!choice.found) begin
+        eviction_o = choice.evict;
         set_next[way] = '0;
         set_next[way].participant = slot_i.msg.participant;
         set_next[way].symbol = slot_i.msg.symbol;
@@ -234,7 +196,7 @@ module vq_pattern_ref
     end
 
     // pull against the episode of the other side
-    if (pull && found) begin
+    if (pull && choice.found) begin
       trade_side = !slot_i.msg.side;
       e = set_read[way].episode[trade_side];
       if (episode_open(e, now)) begin
@@ -315,17 +277,13 @@ module vq_pattern_ref
                   (slot_i.msg.price < drive_best));
 
   always_comb begin
-    logic          [PAT_WAYS-1:0] held;
-    logic          [PAT_WAYS-1:0] busy;
-    ref_time_t                    way_deadline[PAT_WAYS];
-    logic                         found;
-    logic                         any_free;
-    int unsigned                  way;
-    logic                         direction;
-    ref_momentum_t                m;
-    logic          [ PRICE_W+1:0] limit;
-    logic                         counted;
-    logic signed   [ PRICE_W+1:0] move;
+    ref_choice_t                 choice;
+    int unsigned                 way;
+    logic                        direction;
+    ref_momentum_t               m;
+    logic          [PRICE_W+1:0] limit;
+    logic                        counted;
+    logic signed   [PRICE_W+1:0] move;
 
     momentum_next = momentum_read;
     momentum_write = 1'b0;
@@ -334,48 +292,15 @@ module vq_pattern_ref
     momentum_evidence = '0;
     exit_o = 1'b0;
 
-    for (int w = 0; w < PAT_WAYS; w++) begin
-      busy[w] = momentum_open(momentum_read[w].episode[0], now) ||
-          momentum_open(momentum_read[w].episode[1], now);
-      held[w] = busy[w] && (momentum_read[w].participant == slot_i.msg.participant) &&
-                (momentum_read[w].symbol == slot_i.msg.symbol);
-      way_deadline[w] = '0;
-      for (int d = 0; d < 2; d++) begin
-        if (momentum_open(
-                momentum_read[w].episode[d], now
-            ) && (momentum_read[w].episode[d].deadline > way_deadline[w])) begin
-          way_deadline[w] = momentum_read[w].episode[d].deadline;
-        end
-      end
-    end
-
-    found = 1'b0;
-    way   = 0;
-    for (int w = PAT_WAYS - 1; w >= 0; w--) begin
-      if (held[w]) begin
-        found = 1'b1;
-        way   = w;
-      end
-    end
+    choice =
+        choose_way(momentum_control(momentum_read), slot_i.msg.participant, slot_i.msg.symbol, now);
+    way = choice.way;
 
     // drive, direction up on the bid
     if (drive) begin
       direction = slot_i.msg.side;
-      if (!found) begin
-        any_free = 1'b0;
-        for (int w = PAT_WAYS - 1; w >= 0; w--) begin
-          if (!busy[w]) begin
-            any_free = 1'b1;
-            way = w;
-          end
-        end
-        if (!any_free) begin
-          way = 0;
-          for (int w = 1; w < PAT_WAYS; w++) begin
-            if (way_deadline[w] < way_deadline[way]) way = w;
-          end
-          momentum_eviction_o = 1'b1;
-        end
+      if (!choice.found) begin
+        momentum_eviction_o = choice.evict;
         momentum_next[way] = '0;
         momentum_next[way].participant = slot_i.msg.participant;
         momentum_next[way].symbol = slot_i.msg.symbol;
@@ -409,7 +334,7 @@ module vq_pattern_ref
     end
 
     // exit on the other side, at the order's stored price
-    if (trade && found) begin
+    if (trade && choice.found) begin
       direction = !slot_i.msg.side;
       m = momentum_read[way].episode[direction];
       if (momentum_open(m, now) && m.exit_valid) begin

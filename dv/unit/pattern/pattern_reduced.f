@@ -1,4 +1,5 @@
 -Irtl/lib
+-Idv/formal/pattern
 rtl/pkg/reduced/vq_cfg_pkg.sv
 rtl/pkg/vq_pkg.sv
 -f rtl/lib/lib.f
