@@ -620,7 +620,12 @@ further slot makes a write task about fifteen times harder: on the spoofing
 table alone, the check of the fifth slot after the sweep did not finish
 within four minutes, with every stream-time step and window allowed or with
 steps of 0 and 1 ns and the shorter window alone, and both tables in one
-task did not finish the fourth slot in ten minutes. Five back-to-back events
+task did not finish the fourth slot in ten minutes. With five events
+allowed, bitwuzla through smtbmc checked the fourth slot's words in under
+three minutes of solving, but not the fifth slot's within seven. Checking
+each control word against one reference step from the words written before
+it, with the views of every word in the pipeline asserted as lemmas, did not
+finish the fifth slot either, with bitwuzla, yices or abc. Five back-to-back events
 into one set, which take in every forwarding distance and a read of a word
 written by an event, are therefore reached by the cover task and checked in
 simulation, not by the proof.

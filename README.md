@@ -170,14 +170,16 @@ in the top-level test `smoke` and through reset from unknown values.
   the `D - C` subtracts of the pair tables' views (`make synth-vq_pattern`).
   Its reduced layout meets both corners.
 - The pattern tracker's proof does not reach five back-to-back events into
-  one set. After two attempts (24 steps with six events, and narrowed
-  clock steps) the deepest that finishes checks every word that the first
-  four slots after the sweep write, three of them events, for each table in
-  a task of its own (15 steps), and the results of the first two slots
-  (20 steps). Five back-to-back events into one set are reached only by the
-  cover task and checked in simulation against the unit reference
-  (`make formal`, `make test-pattern`). The four tasks take about 8 minutes
-  each on a loaded machine.
+  one set. After three attempts (24 steps with six events, narrowed clock
+  steps, and each control word checked against one reference step from the
+  words written before it, with the pipeline's views as lemmas) the
+  deepest that finishes checks every word that the first four slots after
+  the sweep write, three of them events, for each table in a task of its
+  own (15 steps), and the results of the first two slots (20 steps). Five
+  back-to-back events into one set are reached only by the cover task and
+  checked in simulation against the unit reference (`make formal`,
+  `make test-pattern`). The four tasks take about 8 minutes each on a
+  loaded machine.
 - The momentum scrubber case (`make test-top-momentum_scrub`) holds a way
   open across scrubber passes and reopens the closed direction beside it,
   but cannot reach the tracker clock's wrap at 2^48 ns, and at the ports a
