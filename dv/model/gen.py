@@ -3350,6 +3350,7 @@ def test_momentum_line_rate(g, frames=60):
     spoofers = list(range(participants * 3 // 4, MAKER))
     injected = 0
     pairs = []
+    ignitions = []
     for port in (0, 1):
         sessions = [g.feed.session(8 * port + number, range(open_symbols), background_participants)
                     for number in range(6)]
@@ -3383,6 +3384,7 @@ def test_momentum_line_rate(g, frames=60):
             orders, ramp, held = ignition(g.feed, own, participant, symbol, number % 2)
             exit_ = [g.feed.execute(own, held.order_id, 150)]
             place((orders, ramp, exit_), g.rng.randrange(0, count - 400))
+            ignitions.append((participant, symbol, number % 2, 1))
         msgs = [msg if msg is not None else g.feed.event(g.rng.choice(sessions), limit=120)
                 for msg in stream]
         for first in range(0, count, wire.MAX_MESSAGES):
@@ -3394,7 +3396,11 @@ def test_momentum_line_rate(g, frames=60):
     read_pattern_sets(g, pairs[::6])
     read_momentum_sets(g, [(leaders[number], open_symbols + number) for number in range(0, 12, 3)])
     g.notes.append(f"target pattern_alerts_min {injected * 3 // 4}")
-    g.notes.append("target momentum_alerts 12")
+
+    # background traffic may make an ignition of its own, so only the leaders' are exact
+    g.notes.append(f"target momentum_alerts_min {len(ignitions)}")
+    for participant, symbol, direction, count in ignitions:
+        g.notes.append(f"target momentum_pair_{participant}_{symbol}_{direction} {count}")
 
 
 @test
