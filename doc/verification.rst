@@ -293,7 +293,7 @@ Tests
      - an execute that is a spoofing trade and a momentum exit, a replace that is a pull and a drive, drives and exits of one pair in consecutive slots, and five colliding pairs driving in consecutive slots with an evicted pair driving again at once
      - events that meet in both tables
    * - ``momentum_line_rate``
-     - ``pattern_line_rate`` traffic with twelve ignitions on symbols of their own, every alert against the model and the latency of every momentum alert measured
+     - ``pattern_line_rate`` traffic with twelve ignitions on symbols of their own, each of which must raise exactly one momentum alert of its direction, every alert against the model and the latency of every momentum alert measured (the background traffic may make ignitions of its own)
      - latency target for momentum alerts
    * - ``momentum_edges``
      - a down ramp with exit bids one tick short of ``Rx - IGN_TICKS`` and exactly at it, a fired episode driven further and exited again, a drive between a fallen-back best and the peak that counts without moving ``K``, adds at the best before and inside an episode, and replaces of the only bid of its side
