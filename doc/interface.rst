@@ -840,6 +840,12 @@ record boundary, so an alert waits for at most one statistics record in
 progress. A record that finds its FIFO full is dropped and counted. The core
 never waits for the DMA stream.
 
+The alert FIFO holds 8 records. An alert record holds its entry from the
+cycle it is queued until its last beat has been taken, so the record on the
+stream is one of the 8. A record that is waiting in either FIFO when the last
+beat of the record before it is taken has its first beat on the stream in the
+next cycle.
+
 Alert record, type 0x01, 12 beats:
 
 ====  =================================================================================
@@ -1157,6 +1163,11 @@ changes.
 A core reset clears every core state. After it the core sweeps its RAMs,
 which takes at most 40,000 core cycles at full size. During the reset and the
 sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` is low.
+Events still in the core when the reset is asserted are lost with their
+records, and so is every record that the DMA stream has not sent whole. A
+record that the reset meets part-sent ends after the beats already taken,
+without ``tlast``, and after the sweep the stream starts with beat 0 of a new
+record.
 APB holds ``pready`` low during the reset. During the sweep, registers can be
 accessed and ``STATUS`` bit 0 reads zero. Port counters kept in the core are
 cleared, and the ports keep their message index. A frame in progress when the
