@@ -15,7 +15,7 @@ FORMAL_TESTS :=
 MODEL_TARGETS :=
 
 # tests that fail today and are listed under known issues in the README
-KNOWN_FAIL := test-top-seed_switch_burst test-top-core_reset_frame_inflight
+KNOWN_FAIL :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 

@@ -33,7 +33,7 @@ builds in the simulator and in Verilator (``--timing --assert``) alike.
      - APB4 master with read and write tasks, transfers back to back, and assertions of the APB4 rules on both sides of the bus
    * - ``vq_tb_dma``
      - ``vq_tb_dma.sv``
-     - record sink with programmable backpressure, AXI4-Stream rule checks and record capture
+     - record sink with programmable backpressure, AXI4-Stream rule checks, and record capture with the cycles of each record's first and last beat and the beats of a record cut by a core reset
 
 Clocks and time
 ~~~~~~~~~~~~~~~

@@ -21,6 +21,7 @@ PORT_COUNT_LEAD = 40
 STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 3
+ALERT_FIFO_RECORDS = 8
 PATTERN_MASK = 0x60
 MOMENTUM_MASK = 0x80
 MAX_LISTED = 25
@@ -92,18 +93,28 @@ def parse_apb(path):
 
 
 def parse_dma(path):
+    """Whole records as (first cycle, beats) with the cycle of each one's last
+    beat beside them, and the records cut by a core reset as (first cycle,
+    reset cycle, beats taken)."""
     records = []
+    ends = []
+    cut = []
     name = os.path.basename(path)
     for number, parts in read_lines(path):
         where = f"{name}:{number}"
         try:
-            if parts[0] != "R" or len(parts) < 3:
+            if parts[0] == "R" and len(parts) >= 4:
+                beats = tuple(hex_field(beat, 16, where) for beat in parts[3:])
+                records.append((int(parts[1], 16), beats))
+                ends.append(int(parts[2], 16))
+            elif parts[0] == "X" and len(parts) >= 3:
+                beats = tuple(hex_field(beat, 16, where) for beat in parts[3:])
+                cut.append((int(parts[1], 16), int(parts[2], 16), beats))
+            else:
                 raise ValueError
-            beats = tuple(hex_field(beat, 16, where) for beat in parts[2:])
-            records.append((int(parts[1], 16), beats))
         except (ValueError, IndexError):
             raise LogError(f"{where}: cannot parse '{' '.join(parts)}'") from None
-    return records
+    return records, ends, cut
 
 
 def parse_latency(path):
@@ -150,7 +161,7 @@ class Checker:
         self.stimulus = ingest.read_stimulus(self.directory)
         self.entries = parse_merge(self.path("merge.log"))
         self.apb = parse_apb(self.path("apb.log"))
-        self.dma = parse_dma(self.path("dma.log"))
+        self.dma, self.dma_ends, self.dma_cut = parse_dma(self.path("dma.log"))
         self.latency = parse_latency(self.path("lat.log"))
 
         a_entries = [i for i, entry in enumerate(self.entries) if entry[0] == "A"]
@@ -328,20 +339,43 @@ class Checker:
     def new_model(self):
         model = Model(self.build)
         alerts = [beats for _, beats in self.dma if beats and beats[0] >> 56 == REC_ALERT]
+        alert_ends = [end for (_, beats), end in zip(self.dma, self.dma_ends)
+                      if beats and beats[0] >> 56 == REC_ALERT]
         stats = [beats for _, beats in self.dma if beats and beats[0] >> 56 in (REC_PANE, REC_HEAVY)]
         self.dut_alerts = alerts
         self.dut_stats = stats
         self.alert_cursor = 0
         self.stats_cursor = 0
         backpressure = self.stimulus.dma_backpressure
+        self.alert_fifo = []
+        self.alert_slots = []
+        self.dut_alert_ends = alert_ends
+        self.alert_choices = {"queued": 0, "dropped": 0, "bound": 0}
 
         def alert_takes(record):
-            if not backpressure:
-                return True
-            if self.alert_cursor < len(alerts) and same_alert(alerts[self.alert_cursor], record):
-                self.alert_cursor += 1
-                return True
-            return False
+            """A record is queued unless ALERT_FIFO_RECORDS earlier ones that were
+            queued since the last core reset had not sent their last beat by its
+            merge cycle, and then the design's stream decides. A queued record that
+            the stream does not show next holds its entry to the end."""
+            cycle = self.model.slot_cycle
+            self.alert_fifo = [end for end in self.alert_fifo if end >= cycle]
+            shown = self.alert_cursor < len(alerts) and same_alert(alerts[self.alert_cursor], record)
+            if len(self.alert_fifo) < ALERT_FIFO_RECORDS:
+                self.alert_choices["bound"] += 1
+                taken = True
+            else:
+                taken = shown
+                self.alert_choices["queued" if shown else "dropped"] += 1
+            if taken:
+                end = float("inf")
+                number = None
+                if shown:
+                    end = alert_ends[self.alert_cursor]
+                    number = self.alert_cursor
+                    self.alert_cursor += 1
+                self.alert_fifo.append(end)
+                self.alert_slots.append((cycle, len(self.reset_cycles), number))
+            return taken
 
         def stats_takes(record):
             if not (backpressure or self.heavy_enabled):
@@ -470,6 +504,7 @@ class Checker:
         self.position = 0
         self.read_batches = {}
         self.applied_resets = set()
+        self.reset_cycles = []
         self.apply_port_events(0)
 
         reads = 0
@@ -520,6 +555,7 @@ class Checker:
     def apply_reset(self, position):
         if position not in self.applied_resets:
             self.applied_resets.add(position)
+            self.reset_cycles.append(self.entries[min(position, len(self.entries) - 1)][1])
             self.reset_core()
 
     def process(self, position, entry):
@@ -561,6 +597,7 @@ class Checker:
 
     def reset_core(self):
         self.model.reset_core()
+        self.alert_fifo = []
         self.slack = [[0] * len(PORT_COUNTERS) for _ in range(2)]
         self.start_exact()
 
@@ -641,7 +678,14 @@ class Checker:
             elif length != len(beats) or length != lengths[kind]:
                 self.fail(f"dma.log cycle {cycle}: record of {len(beats)} beats, header says {length}", "record")
 
-        expected = self.model_alerts
+        expected = self.alerts_after_resets()
+        choices = self.alert_choices
+        line = (f"alert FIFO: {choices['bound']} records met fewer than {ALERT_FIFO_RECORDS} unsent records "
+                f"ahead and were queued")
+        if choices["queued"] or choices["dropped"]:
+            line += (f", {choices['queued'] + choices['dropped']} met a FIFO that could be full and follow the "
+                     f"design, {choices['queued']} queued and {choices['dropped']} dropped")
+        self.report.append(line)
         for number, (got, want) in enumerate(zip(self.dut_alerts, expected)):
             if not same_alert(got, want):
                 self.fail(f"alert record {number}: {show_record(got)}\n    model:         {show_record(want)}",
@@ -658,6 +702,79 @@ class Checker:
         heavy = sum(1 for _, beats in self.dma if beats[0] >> 56 == REC_HEAVY)
         self.report.append(f"records: {len(self.dut_alerts)} alert, {len(self.dut_stats) - heavy} pane, "
                            f"{heavy} heavy-hitter")
+
+    def alerts_after_resets(self):
+        """The model's alert records without those that a core reset took. At each
+        reset the records that the stream had not sent whole are lost, and the
+        first of them may be cut short. A record whose first beat was due before
+        the stream's last busy run up to the reset (its event merged more than
+        LATENCY_LIMIT cycles before that run or the reset) must have been sent."""
+        records = self.model_alerts
+        slots = self.alert_slots
+        if len(slots) != len(records):
+            self.fail(f"{len(records)} alert records in the model, {len(slots)} seen by the checker")
+            return records
+        spans = [(first, end) for (first, _), end in zip(self.dma, self.dma_ends)]
+        spans += [(first, cycle) for first, cycle, _ in self.dma_cut]
+        spans.sort(key=lambda span: span[1], reverse=True)
+        cuts = {}
+        for first, cycle, beats in self.dma_cut:
+            epoch = bisect.bisect_right(self.reset_cycles, cycle) - 1
+            if epoch < 0 or epoch in cuts:
+                self.fail(f"dma.log: record from cycle {first} cut at cycle {cycle} by no core reset of its own")
+                continue
+            cuts[epoch] = (first, beats)
+
+        lost = set()
+        for epoch, reset in enumerate(self.reset_cycles):
+            members = [number for number, slot in enumerate(slots) if slot[1] == epoch]
+            tail = []
+            for number in reversed(members):
+                if slots[number][2] is not None:
+                    break
+                tail.insert(0, number)
+            for number in members:
+                dut = slots[number][2]
+                if dut is not None and self.dut_alert_ends[dut] > reset:
+                    self.fail(f"alert record {dut} of an event before the core reset at cycle {reset} "
+                              f"ends at cycle {self.dut_alert_ends[dut]}, after it", "reset")
+
+            # the stream's busy run that the reset met
+            start = reset
+            for first, end in spans:
+                if first >= start:
+                    continue
+                if end + 1 < start:
+                    break
+                start = first
+            oldest = start - LATENCY_LIMIT
+            for number in tail:
+                lost.add(number)
+                merged = slots[number][0]
+                if merged < oldest:
+                    self.fail(f"alert record of the event merged at cycle {merged} is missing, {reset - merged} "
+                              f"cycles before the core reset at cycle {reset}, though the stream was idle at "
+                              f"cycle {start - 1}", "reset")
+
+            cut = cuts.get(epoch)
+            shown = ""
+            if cut is not None:
+                first, beats = cut
+                want = records[tail[0]] if tail else None
+                if beats and beats[0] >> 56 != REC_ALERT:
+                    self.fail(f"dma.log: a record of type {beats[0] >> 56:02x} cut by the core reset at cycle "
+                              f"{reset}, where the checker follows alert records only")
+                elif want is None or not all(got == want[i] for i, got in enumerate(beats) if i != DETECTION_BEAT):
+                    self.fail(f"dma.log: the record cut by the core reset at cycle {reset} after {len(beats)} "
+                              f"beats is no leading part of an alert record lost at the reset: "
+                              f"{show_record(beats)}", "reset")
+                shown = f", the first cut after {len(beats)} beats"
+            if tail:
+                ages = [reset - slots[number][0] for number in tail]
+                self.report.append(f"core reset at cycle {reset}: {len(tail)} alert records lost{shown}, their "
+                                   f"events merged {min(ages)} to {max(ages)} cycles before it, the stream busy "
+                                   f"from cycle {start}")
+        return [record for number, record in enumerate(records) if number not in lost]
 
     def check_latency(self):
         """Every latency line belongs to an alert record and meets the limit.

@@ -776,8 +776,8 @@ def write_loopback_test(directory, messages, writes, reads):
         cycle += 3
     (directory / "merge.log").write_text("\n".join(merge) + "\n")
     (directory / "apb.log").write_text("\n".join(apb) + "\n")
-    dma = [f"R {2000 + 10 * i:x} " + " ".join(f"{beat:016x}" for beat in record)
-           for i, record in enumerate(model.alerts + model.stats)]
+    dma = [f"R {2000 + 20 * i:x} {2000 + 20 * i + len(record) - 1:x} "
+           + " ".join(f"{beat:016x}" for beat in record) for i, record in enumerate(model.alerts + model.stats)]
     (directory / "dma.log").write_text("\n".join(dma) + ("\n" if dma else ""))
     lat = [f"L {record[1] >> 56:x} {record[1] & 0xFFFFFFFF:x} 3c" for record in model.alerts]
     (directory / "lat.log").write_text("\n".join(lat) + ("\n" if lat else ""))
@@ -815,7 +815,7 @@ def test_checker_flags_differences(tmp_path):
     loopback_case(tmp_path)
     dma = (tmp_path / "dma.log").read_text().splitlines()
     fields = dma[0].split()
-    fields[2 + 5] = f"{int(fields[2 + 5], 16) + 1:016x}"
+    fields[3 + 5] = f"{int(fields[3 + 5], 16) + 1:016x}"
     dma[0] = " ".join(fields)
     (tmp_path / "dma.log").write_text("\n".join(dma) + "\n")
     apb = (tmp_path / "apb.log").read_text().replace(" 504 0000000b 0", " 504 0000000c 0")
@@ -823,6 +823,15 @@ def test_checker_flags_differences(tmp_path):
     problems = run_checker(tmp_path).problems
     assert any(p.startswith("alert record 0") for p in problems)
     assert any("P0_FRAMES" in p for p in problems)
+
+
+def test_checker_refuses_a_drop_the_alert_fifo_cannot_explain(tmp_path):
+    loopback_case(tmp_path)
+    dma = (tmp_path / "dma.log").read_text().splitlines()
+    (tmp_path / "dma.log").write_text("\n".join(dma[1:]) + "\n")
+    checker = run_checker(tmp_path)
+    assert any("alert records, model" in p for p in checker.problems)
+    assert "alert FIFO: 3 records met fewer than 8 unsent records ahead and were queued" in checker.report
 
 
 def test_checker_fails_on_missing_log(tmp_path):

@@ -432,7 +432,7 @@ module tb;
     end
     $display("tb: end at cycle %0d, %0d and %0d messages sent, %0d and %0d merged, %0d records",
              cycle, u_mac0.messages_sent, u_mac1.messages_sent, slots_seen[0], slots_seen[1],
-             u_dma.records);
+             u_dma.records, ", %0d cut by a core reset", u_dma.cut_records);
     $fclose(merge_fd);
     $fclose(lat_fd);
     u_mac0.close_log();

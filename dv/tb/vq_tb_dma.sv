@@ -27,6 +27,7 @@ module vq_tb_dma (
   longint         last_full_stall;
   longint         last_valid;
   int unsigned    records;
+  int unsigned    cut_records;
   vq_alert_seen_t alerts[$];
 
   logic [BEAT_W-1:0] beats[$];
@@ -79,6 +80,7 @@ module vq_tb_dma (
     last_full_stall = -1;
     last_valid = 0;
     records = 0;
+    cut_records = 0;
     first_seen = 1'b0;
     first_cycle = 0;
     held = 1'b0;
@@ -105,6 +107,16 @@ module vq_tb_dma (
     if (!rst_ni) begin
       if (tvalid_i === 1'b1) begin
         $error("dma: tvalid high during core reset at cycle %0d", cycle_i);
+      end
+
+      // a record cut by the reset is logged with the beats taken before it
+      if (first_seen) begin
+        text = $sformatf("X %h %h", first_cycle, cycle_i);
+        foreach (beats[i]) begin
+          text = {text, $sformatf(" %h", beats[i])};
+        end
+        $fdisplay(log_fd, "%s", text);
+        cut_records++;
       end
       beats.delete();
       first_seen = 1'b0;
@@ -138,7 +150,7 @@ module vq_tb_dma (
         beats.push_back(tdata_i);
 
         if (tlast_i) begin
-          text = $sformatf("R %h", first_cycle);
+          text = $sformatf("R %h %h", first_cycle, cycle_i);
           foreach (beats[i]) begin
             text = {text, $sformatf(" %h", beats[i])};
           end
