@@ -601,6 +601,24 @@ Test                      Result  Measured
                                   cycles, no message lost
 ========================  ======  ==============================================================
 
+Three tests run the scenarios of ``momentum_line_rate``, ``seed_switch`` and
+``core_reset_frame`` on seeds 1003, 1013 and 1001, which reach cases that the
+first seeds miss.
+
+=====================================  ======  =========================================================
+Test                                   Result  Measured
+=====================================  ======  =========================================================
+``momentum_line_rate_background``      pass    13 momentum alerts, one per leader and one from an
+                                               ignition in the background traffic, worst momentum
+                                               latency 68 cycles
+``seed_switch_burst``                  pass    50 alert records, 12 dropped on a full alert FIFO after
+                                               the seed switch, each with at least 8 earlier records
+                                               unsent at its merge cycle
+``core_reset_frame_inflight``          pass    20 alert records, 2 lost at the core reset from events
+                                               merged 11 and 53 cycles before it, the first cut after
+                                               8 beats
+=====================================  ======  =========================================================
+
 The third symbol resynchronization of ``momentum_scrub`` is written as soon
 as the second is seen done, so it waits for both scrubbers to finish a pass
 after the second. The order table's pass of ``BUCKETS + 1`` idle slots (257 on

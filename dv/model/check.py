@@ -771,9 +771,10 @@ class Checker:
                 shown = f", the first cut after {len(beats)} beats"
             if tail:
                 ages = [reset - slots[number][0] for number in tail]
-                self.report.append(f"core reset at cycle {reset}: {len(tail)} alert records lost{shown}, their "
-                                   f"events merged {min(ages)} to {max(ages)} cycles before it, the stream busy "
-                                   f"from cycle {start}")
+                plural = "s" if len(tail) > 1 else ""
+                self.report.append(f"core reset at cycle {reset}: {len(tail)} alert record{plural} lost{shown}, "
+                                   f"from events merged {min(ages)} to {max(ages)} cycles before it, the stream "
+                                   f"busy from cycle {start}")
         return [record for number, record in enumerate(records) if number not in lost]
 
     def check_latency(self):
