@@ -33,7 +33,7 @@ builds in the simulator and in Verilator (``--timing --assert``) alike.
      - APB4 master with read and write tasks, transfers back to back, and assertions of the APB4 rules on both sides of the bus
    * - ``vq_tb_dma``
      - ``vq_tb_dma.sv``
-     - record sink with programmable backpressure, AXI4-Stream rule checks and record capture
+     - record sink with programmable backpressure, AXI4-Stream rule checks, and record capture with the cycles of each record's first and last beat and the beats of a record cut by a core reset
 
 Clocks and time
 ~~~~~~~~~~~~~~~
@@ -293,7 +293,7 @@ Tests
      - an execute that is a spoofing trade and a momentum exit, a replace that is a pull and a drive, drives and exits of one pair in consecutive slots, and five colliding pairs driving in consecutive slots with an evicted pair driving again at once
      - events that meet in both tables
    * - ``momentum_line_rate``
-     - ``pattern_line_rate`` traffic with twelve ignitions on symbols of their own, every alert against the model and the latency of every momentum alert measured
+     - ``pattern_line_rate`` traffic with twelve ignitions on symbols of their own, each of which must raise exactly one momentum alert of its direction, every alert against the model and the latency of every momentum alert measured (the background traffic may make ignitions of its own)
      - latency target for momentum alerts
    * - ``momentum_edges``
      - a down ramp with exit bids one tick short of ``Rx - IGN_TICKS`` and exactly at it, a fired episode driven further and exited again, a drive between a fallen-back best and the peak that counts without moving ``K``, adds at the best before and inside an episode, and replaces of the only bid of its side
@@ -600,6 +600,24 @@ Test                      Result  Measured
 ``momentum_line_rate``    pass    12 momentum and 40 pattern alerts, worst momentum latency 67
                                   cycles, no message lost
 ========================  ======  ==============================================================
+
+Three tests run the scenarios of ``momentum_line_rate``, ``seed_switch`` and
+``core_reset_frame`` on seeds 1003, 1013 and 1001, which reach cases that the
+first seeds miss.
+
+=====================================  ======  =========================================================
+Test                                   Result  Measured
+=====================================  ======  =========================================================
+``momentum_line_rate_background``      pass    13 momentum alerts, one per leader and one from an
+                                               ignition in the background traffic, worst momentum
+                                               latency 68 cycles
+``seed_switch_burst``                  pass    50 alert records, 12 dropped on a full alert FIFO after
+                                               the seed switch, each with at least 8 earlier records
+                                               unsent at its merge cycle
+``core_reset_frame_inflight``          pass    20 alert records, 2 lost at the core reset from events
+                                               merged 11 and 53 cycles before it, the first cut after
+                                               8 beats
+=====================================  ======  =========================================================
 
 The third symbol resynchronization of ``momentum_scrub`` is written as soon
 as the second is seen done, so it waits for both scrubbers to finish a pass
