@@ -62,10 +62,10 @@ CONFIG = {
     "CROSS_GRACE_NS": (0x110, 0),
     "CLASS_ENABLE": (0x114, 0),
     "KEY_MODE": (0x118, 0),
-    "SEED0": (0x120, 0),
-    "SEED1": (0x124, 0),
-    "SEED2": (0x128, 0),
-    "SEED3": (0x12C, 0),
+    "SEED0": (0x120, 0x2545F491),
+    "SEED1": (0x124, 0x9E3779B9),
+    "SEED2": (0x128, 0x7FEB352D),
+    "SEED3": (0x12C, 0x846CA68B),
     "RATE_ON": (0x130, MASK32),
     "RATE_OFF": (0x134, MASK32),
     "CANCEL_NUM": (0x138, MASK32),
@@ -105,7 +105,7 @@ CLASS_ALL = 0x1F
 CLASS_PATTERN = CLASS_SPOOF | CLASS_LAYER
 
 COUNTERS = ([0x400 + 4 * code for code in range(17)]
-            + [0x480 + 4 * index for index in range(12)]
+            + [0x480 + 4 * index for index in range(13)]
             + [0x500 + 4 * index for index in range(16)]
             + [0x540 + 4 * index for index in range(16)])
 PATTERN_EVICTIONS = 0x4AC
