@@ -15,11 +15,11 @@ sim_run_random = poppy sim -f $(1) --top $(2) --seed $(3) --two-state=random:$(3
 # Under Verilator the model of a file list, top and parameter set is built
 # once and reused, and every run writes its own coverage data under the
 # test's name. A random start state covers the whole model, not MODULE alone.
-# With VERILATOR_PREBUILD=N a call only starts its model's build, N at a time.
+# With VERILATOR_BUILD_ONLY=1 a call only builds its model.
 else ifeq ($(SIM),verilator)
 verilator_run = python3 dv/coverage/simulate.py --models $(BUILD)/verilator/models \
   --data $(BUILD)/verilator/data/$@ --filelist $(1) --top $(2) --seed $(3) \
-  --build-files '$(VERILATOR_FILES_$(2))' $(if $(VERILATOR_PREBUILD),--prebuild $(VERILATOR_PREBUILD))
+  --build-options '$(VERILATOR_OPTIONS_$(2))' $(if $(VERILATOR_BUILD_ONLY),--build-only)
 sim_run = $(call verilator_run,$(1),$(2),$(3)) -- $(4)
 sim_run_random = $(call verilator_run,$(1),$(2),$(3)) --random-state -- $(5)
 else
