@@ -26,10 +26,16 @@ Exclusions.
 Each distinct file list, top module and parameter set is built once with
 ``--timing --assert --coverage-line --coverage-user --x-initial unique``, and
 every run of that model reuses it, so the top-level testbench is compiled
-once for all top-level tests. The models are started before the first run,
-half as many at a time as there are jobs, the top-level testbench first and
-then the five of the order table, so that the runs of one test do not wait
-for its models one after another. Models are compiled at ``-O1``, except that a
+once for all top-level tests. Each test target is one job, and as many run
+at a time as there are jobs. The top-level testbench is built first, and the
+top-level runs wait for it. A unit test builds its own models in its job as
+its runs first need them. The tests of the order table, which has five
+models, and of the pattern tracker are the longest jobs and start first. The top-level testbench is also built with
+``--unroll-count 1024 --unroll-stmts 1000000``. Its control unit's read
+multiplexer is a loop of 32 by 384 steps, which the model otherwise runs
+step by step at every clock edge of the testbench. Unrolled, the top-level
+runs take about a sixth of the time and hit the same points.
+Models are compiled at ``-O1``, except that a
 generated file of 4 MB or more is compiled at ``-O0``, because the order
 table testbench's test program becomes a single function of about 150,000
 lines, which takes gcc over ten minutes at ``-O1``. A run that the unit test
@@ -158,6 +164,13 @@ ports by 46 message positions had all 92 bins hit. The whole run, ``make
 coverage`` included, took 63 minutes on 8 cores shared with synthesis and
 layout jobs, and ``test-top-momentum_drives`` alone took about 16 minutes
 under coverage. It was not timed on an idle machine.
+
+These figures come from the testbench model before its loops were unrolled.
+The unrolled model was then run on each of the 35 top-level tests of the
+list and compared with the model before: every test wrote the same logs and
+hit the same points. The top-level runs took 334 s of processor time in all,
+against 2,072 s before, and ``test-top-momentum_drives`` 105 s against 639 s.
+The whole of ``make coverage`` has not been run again since.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the

@@ -14,32 +14,45 @@ COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 COVERAGE_TOP_TESTS := $(filter-out $(COVERAGE_SKIP),$(TOP_TESTS))
 COVERAGE_TESTS := $(COVERAGE_UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
-# Every model is built ahead, half as many at a time as there are jobs: the
-# top-level testbench first, then the order table's five, the longest chain
-# of one test, whose runs also start first, as does the 65,540 drives of
-# momentum_drives. A build that fails here fails again in the run that
-# needs it.
-COVERAGE_PREBUILDS := $(shell echo $$(( ($(JOBS) + 1) / 2 )))
-COVERAGE_FIRST := test-order test-top-momentum_drives
-COVERAGE_PREBUILD_ORDER := coverage-testbench $(filter $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS)) \
-  $(filter-out $(COVERAGE_FIRST),$(COVERAGE_UNIT_TESTS))
+# The order table's test and the pattern tracker's start first, because
+# their models, built one after another, make the longest jobs.
+COVERAGE_FIRST := test-order test-pattern
+COVERAGE_ORDER := $(filter $(COVERAGE_FIRST),$(COVERAGE_TESTS)) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
+COVERAGE_JOBS := $(addprefix coverage-job-,$(COVERAGE_ORDER))
 
 # cover points of the test plan, bound into the top-level testbench, and
 # those that the testbench counts itself
-VERILATOR_FILES_tb := -f dv/cover/cover.f
+VERILATOR_OPTIONS_tb := -f dv/cover/cover.f
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
 COVERAGE_SOURCES := $(wildcard dv/cover/*.sv) dv/tb/tb.sv dv/tb/vq_tb_mac.sv
 
-.PHONY: coverage coverage-testbench coverage-report
+# The control unit's read multiplexer is a loop of 32 by 384 steps, which the
+# testbench's model runs whole at every clock edge. Unrolled, the top-level
+# runs hit the same points in a sixth of the time.
+VERILATOR_OPTIONS_tb += --unroll-count 1024 --unroll-stmts 1000000
+
+.PHONY: coverage coverage-runs coverage-start coverage-model-tb coverage-testbench coverage-report $(COVERAGE_JOBS)
 coverage:
+	@$(MAKE) --no-print-directory -j$(JOBS) coverage-runs
+	@$(MAKE) --no-print-directory coverage-report
+
+# Each test target is one job with its log and exit code in the coverage
+# build. The testbench's model is built first, and the top-level runs wait
+# for it; a unit test builds its own models as its runs need them. A build
+# that fails here fails again in the run that needs it.
+coverage-runs: coverage-model-tb $(COVERAGE_JOBS)
+
+coverage-start:
 	@rm -rf $(COVERAGE_BUILD)/verilator/data $(COVERAGE_BUILD)/log
 	@mkdir -p $(COVERAGE_BUILD)/log
-	@printf '%s\n' $(COVERAGE_PREBUILD_ORDER) | xargs -I{} $(MAKE) --no-print-directory SIM=verilator \
-	  VERILATOR_PREBUILD=$(COVERAGE_PREBUILDS) BUILD=$(COVERAGE_BUILD) {} > $(COVERAGE_BUILD)/log/prebuild.log 2>&1 || true
-	@printf '%s\n' $(filter $(COVERAGE_FIRST),$(COVERAGE_TESTS)) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS)) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory SIM=verilator BUILD=$(COVERAGE_BUILD) {} > $(COVERAGE_BUILD)/log/{}.log 2>&1; \
-	   echo $$? > $(COVERAGE_BUILD)/log/{}.rc'
-	@$(MAKE) --no-print-directory coverage-report
+
+coverage-model-tb: coverage-start
+	@$(MAKE) --no-print-directory SIM=verilator VERILATOR_BUILD_ONLY=1 BUILD=$(COVERAGE_BUILD) \
+	  coverage-testbench > $(COVERAGE_BUILD)/log/coverage-testbench.log 2>&1 || true
+
+$(COVERAGE_JOBS): coverage-job-%: coverage-start
+	@$(MAKE) --no-print-directory SIM=verilator BUILD=$(COVERAGE_BUILD) $* > $(COVERAGE_BUILD)/log/$*.log 2>&1; \
+	  echo $$? > $(COVERAGE_BUILD)/log/$*.rc
 
 # the report alone, from the runs already in the coverage build; a subset is
 # given as COVERAGE_TESTS='test-top-errors test-top-line_rate'

@@ -7,7 +7,6 @@ import re
 import shlex
 import subprocess
 import sys
-import time
 
 FLAGS = [
     "--main",
@@ -38,39 +37,6 @@ def model_name(top, filelist, params):
     for param in params:
         name += "_" + re.sub(r"\W", "", param[2:]).lower()
     return name
-
-
-def build_slot(models, slots):
-    while True:
-        for index in range(slots):
-            handle = open(os.path.join(models, f"slot{index}.lock"), "w")
-            try:
-                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-                return handle
-            except BlockingIOError:
-                handle.close()
-        time.sleep(1)
-
-
-def prebuild(directory, build_model, slots):
-    # The caller waits for a build slot, so models start in the order asked
-    # for, and then leaves the build to a detached process that holds the
-    # slot and the model's lock. Runs of the model wait for that lock.
-    slot = build_slot(os.path.dirname(directory), slots)
-    if os.fork():
-        slot.close()
-        return
-    os.setsid()
-    null = os.open(os.devnull, os.O_RDWR)
-    for stream in (0, 1, 2):
-        os.dup2(null, stream)
-    with open(directory + ".lock", "w") as lock:
-        try:
-            fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
-        except BlockingIOError:
-            os._exit(0)
-        build_model()
-    os._exit(0)
 
 
 def build(directory, top, filelist, params, extra, threads):
@@ -116,9 +82,9 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--seed", required=True)
     parser.add_argument("--random-state", action="store_true")
-    parser.add_argument("--build-files", default="")
+    parser.add_argument("--build-options", default="")
     parser.add_argument("--threads", type=int, default=2)
-    parser.add_argument("--prebuild", type=int, default=0)
+    parser.add_argument("--build-only", action="store_true")
     parser.add_argument("extra", nargs=argparse.REMAINDER)
     args = parser.parse_args()
 
@@ -136,11 +102,7 @@ def main():
     os.makedirs(args.models, exist_ok=True)
 
     def build_model():
-        return build(directory, args.top, args.filelist, params, shlex.split(args.build_files), args.threads)
-
-    if args.prebuild:
-        prebuild(directory, build_model, args.prebuild)
-        return 0
+        return build(directory, args.top, args.filelist, params, shlex.split(args.build_options), args.threads)
 
     # runs of one model wait here while another process builds it
     with open(directory + ".lock", "w") as lock:
@@ -149,6 +111,8 @@ def main():
     if failed_log:
         subprocess.run(["tail", "-n", "20", failed_log])
         sys.exit(f"simulate.py: model {directory} did not build, see {failed_log}")
+    if args.build_only:
+        return 0
 
     # one data file a run, named by its options, so a rerun replaces its own
     run_key = hashlib.sha1(shlex.join([directory, args.seed, str(args.random_state), *plusargs]).encode())
