@@ -30,6 +30,7 @@ test-model:
 -include $(sort $(wildcard dv/protocol/*.mk dv/protocol/*/model.mk))
 
 .PHONY: all lint lint-verilator lint-slang $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) test elab model formal mutants $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: test-start test-summary ci ci-start ci-jobs ci-report
 
 all: lint test elab
 
@@ -63,14 +64,27 @@ elab:
 	done
 
 # the longest tests start first, so that none of them runs alone at the end
-TEST_FIRST := test-top-throughput_full test-top-line_rate_full test-top-throughput test-top-momentum_drives
-TEST_ORDER := $(filter $(TEST_FIRST),$(TOP_TESTS)) $(filter-out $(TEST_FIRST),$(UNIT_TESTS) $(TOP_TESTS))
+TEST_FIRST := test-top-throughput_full test-pattern test-top-momentum_drives test-top-line_rate_full \
+  test-order test-top-throughput
+TEST_ORDER := $(foreach test,$(TEST_FIRST),$(filter $(test),$(UNIT_TESTS) $(TOP_TESTS))) \
+  $(filter-out $(TEST_FIRST),$(UNIT_TESTS) $(TOP_TESTS))
+TEST_JOBS := $(addprefix test-job-,$(TEST_ORDER))
+.PHONY: $(TEST_JOBS)
 
 # every unit and top-level test; known failures are reported but do not fail the run
 test:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(TEST_JOBS)
+	@$(MAKE) --no-print-directory test-summary
+
+# one test target with its log and exit code in the build
+test-start:
 	@mkdir -p $(BUILD)/log
-	@printf '%s\n' $(TEST_ORDER) | xargs -P $(JOBS) -I{} sh -c \
-	  '$(MAKE) --no-print-directory {} > $(BUILD)/log/{}.log 2>&1; echo $$? > $(BUILD)/log/{}.rc'
+	@rm -f $(BUILD)/log/*.rc
+
+$(TEST_JOBS): test-job-%: test-start
+	@$(MAKE) --no-print-directory $* > $(BUILD)/log/$*.log 2>&1; echo $$? > $(BUILD)/log/$*.rc
+
+test-summary:
 	@pass=0; fail=0; known=0; \
 	for t in $(UNIT_TESTS) $(TOP_TESTS); do \
 	  rc=$$(cat $(BUILD)/log/$$t.rc 2>/dev/null || echo 1); \
@@ -91,3 +105,46 @@ model: $(MODEL_TARGETS)
 # planted faults of the mutant table, each run on a copy against its own test
 mutants:
 	python3 dv/mutants/mutants.py run
+
+# CI runs the jobs of lint, test, elab, formal, mutants and coverage in one
+# pool of JOBS, so that no target waits for the last long job of another, and
+# then prints their results in that order. The longest jobs start first. The
+# planted faults start last, once the pool has nothing else to start, and then
+# run as many at a time as make mutants runs them.
+LINT_JOBS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+# a proof with a task list runs task by task
+formal_tasks = $(or $(addprefix $(1)-,$($(shell echo $(1:formal-%=%) | tr a-z A-Z)_SBY_TASKS)),$(1))
+FORMAL_TASKS := $(foreach proof,$(FORMAL_TESTS),$(call formal_tasks,$(proof)))
+
+CI_JOBS := coverage-model-tb $(filter $(addprefix coverage-job-,$(COVERAGE_FIRST)),$(COVERAGE_JOBS)) \
+  $(addprefix ci-job-,$(FORMAL_TASKS) $(LINT_JOBS)) $(COVERAGE_JOBS) $(TEST_JOBS) $(addprefix ci-job-,elab mutants)
+.PHONY: $(CI_JOBS)
+
+ci:
+	@$(MAKE) --no-print-directory -j$(JOBS) ci-jobs
+	@$(MAKE) --no-print-directory ci-report
+
+ci-jobs: $(CI_JOBS)
+
+ci-start:
+	@rm -rf $(BUILD)/ci
+	@mkdir -p $(BUILD)/ci
+
+$(addprefix ci-job-,$(FORMAL_TASKS) $(LINT_JOBS) elab mutants): ci-job-%: ci-start
+	@$(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; echo $$? > $(BUILD)/ci/$*.rc
+
+# the output of each job and the summaries, target by target
+ci_result = for job in $(2); do cat $(BUILD)/ci/$$job.log; \
+  [ "$$(cat $(BUILD)/ci/$$job.rc 2>/dev/null)" = 0 ] || failed="$$failed $(1)"; done
+ci-report:
+	@failed=; \
+	$(call ci_result,lint,$(LINT_JOBS)); \
+	$(MAKE) --no-print-directory test-summary || failed="$$failed test"; \
+	$(call ci_result,elab,elab); \
+	$(call ci_result,formal,$(FORMAL_TASKS)); \
+	$(call ci_result,mutants,mutants); \
+	$(MAKE) --no-print-directory coverage-report || failed="$$failed coverage"; \
+	failed=$$(echo $$failed | tr ' ' '\n' | uniq | tr '\n' ' '); \
+	if [ -n "$$failed" ]; then echo "ci failed: $$failed"; exit 1; fi; \
+	echo "ci: lint test elab formal mutants coverage passed"

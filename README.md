@@ -79,8 +79,14 @@ Both are listed under the known issues.
 ## Use
 
 ```
-make lint test elab formal mutants coverage
+make ci
 ```
+
+`make ci` runs what CI runs: the jobs of `make lint`, `make test`, `make
+elab`, `make formal`, `make mutants` and `make coverage` in one pool of `JOBS`
+jobs (the number of cores by default), the longest first, and then the
+results of each target in that order. Each target also runs alone, and `make
+lint test elab formal mutants coverage` runs them one after another.
 
 `make lint` runs Verilator and slang on both builds, `make test` runs every
 unit and top-level test in the simulator, `make elab` checks the whole
