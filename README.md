@@ -198,9 +198,14 @@ in the top-level test `smoke` and through reset from unknown values.
   still use the carry-save function of the window package, which repeats
   the library's reducer.
 - CI on a clean clone with an empty HOME (`.ci/run`) took 63 minutes with
-  synthesis and layouts running beside it, over the half-hour aim. It was
-  not timed on an idle machine. Under coverage the drive-count saturation
-  test alone runs about 16 minutes.
+  synthesis and layouts running beside it, over the half-hour aim, before
+  its jobs ran in one pool (`make ci`) and the coverage model of the
+  top-level testbench was built with its loops unrolled. It has not been run
+  in full since. From the processor time of each job, measured alone on a
+  shared machine and estimated for most unit tests under coverage, `make ci`
+  comes to about 33 minutes on 8 idle cores, against 44 minutes for the six
+  targets one after another. The planted faults take 78 of its 250 minutes
+  of processor time, 56 of them in the pattern tracker's unit test.
 - The session protocol model with two sessions took 595 s under a load of
   35 to 45, over the five-minute limit; it took 216 s on a quiet machine
   (`make model`).
