@@ -167,8 +167,8 @@ under coverage. It was not timed on an idle machine.
 
 These figures come from the testbench model before its loops were unrolled.
 The unrolled model was then run on each of the 35 top-level tests of the
-list and compared with the model before: every test wrote the same logs and
-hit the same points. The top-level runs took 334 s of processor time in all,
+list and compared with the model before, and every test wrote the same logs
+and hit the same points. The top-level runs took 334 s of processor time in all,
 against 2,072 s before, and ``test-top-momentum_drives`` 105 s against 639 s.
 The whole of ``make coverage`` has not been run again since.
 

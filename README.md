@@ -201,10 +201,10 @@ in the top-level test `smoke` and through reset from unknown values.
   synthesis and layouts running beside it, over the half-hour aim, before
   its jobs ran in one pool (`make ci`) and the coverage model of the
   top-level testbench was built with its loops unrolled. It has not been run
-  in full since. From the processor time of each job, measured alone on a
-  shared machine and estimated for most unit tests under coverage, `make ci`
-  comes to about 33 minutes on 8 idle cores, against 44 minutes for the six
-  targets one after another. The planted faults take 78 of its 250 minutes
+  in full since. From the processor time of each job, measured two at a time
+  beside a layout and estimated for most unit tests under coverage, `make ci`
+  comes to about 33 minutes on 8 idle cores, against 46 minutes for the six
+  targets one after another. The planted faults take 78 of its 254 minutes
   of processor time, 56 of them in the pattern tracker's unit test.
 - The session protocol model with two sessions took 595 s under a load of
   35 to 45, over the five-minute limit; it took 216 s on a quiet machine
