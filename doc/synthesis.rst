@@ -5,7 +5,7 @@ Voltaic-QSD is synthesized at full size for the ASAP7 PDK and timed at the
 slow corner against the clocks of the interface specification. Layout runs on
 the reduced build, whose sizes are listed in the interface specification, to
 routed GDS at both corners. The commands behind each step are described in
-``tools/README.rst``.
+the Tools document in ``tools/``.
 
 Libraries and corners
 ---------------------
@@ -239,8 +239,9 @@ Layout
 ------
 
 The reduced ``vq_top`` is 812,580 cells and 857 tiles after synthesis
-(``make pnr-synth``), far past the 40,000 cells above which the specification
-allows a block to be laid out unit by unit, and it is laid out unit by unit.
+(``make pnr-synth``), far past the 40,000 cells above which a block may be
+laid out unit by unit. Its units are laid out alone, and the whole is laid
+out as well.
 ``make pnr PNR_TOP=<unit>`` synthesizes one unit top with its own file list
 and the reduced package, then runs the flow of OpenROAD-flow-scripts with
 ``syn/config.mk`` and the constraints of ``syn/vq_top.sdc`` from the netlist
@@ -287,7 +288,7 @@ each corner in a mode of its own, with that corner's libraries and a copy of
 the stage's constraints. In each mode the virtual clock's early latency is the
 earliest arrival of the real clock at the block's registers at that corner,
 and its late latency the latest, as the clock latency report gives them
-(``tools/README.rst`` describes the hook). The port budgets are unchanged.
+(the Tools document describes the hook). The port budgets are unchanged.
 
 With one mode for both corners, a virtual clock had a single latency, early
 from the tree at BC and late from the tree at WC. Outputs then had to hold
@@ -390,41 +391,45 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
 ==================  =============  =============  ===================  ===================  ======
 
-The whole reduced ``vq_top`` was last laid out on the RTL before the pattern
-tracker, so without spoofing, layering and momentum detection and before
-the unit outputs became registers. It has not been laid out with them. That
-layout had a port clock latency for each corner (``make pnr``), at 25% utilization and a placement density of
-0.45, which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of 1,074 x
-1,074 um the flow took 74 minutes on the shared 8-core machine, with a peak
-of 16 GB in global routing, after 10 minutes of synthesis. Detailed routing
-ended with no design rule violation in its own report. ``make pnr-check``
-passed: no unrouted net, no wiring fault, no design rule violation, every
-port with a minimum and a maximum delay, and these slacks with the final SDC
-and extracted parasitics:
+The whole reduced ``vq_top``, with every unit on the present RTL, is laid
+out by ``make pnr`` at 25% utilization and a placement density of 0.45,
+which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of about 1,144 x
+1,144 um, synthesis took 5 minutes and the flow 123 minutes on the shared
+8-core machine, with a peak of 18.1 GB in global routing. The clock tree
+stage took 63 minutes, most of it in timing repair. Timing on the global
+routes missed at WC, by 187.2 ps on the pattern tracker's stage 7 select
+into its access register and by about 55 ps on the APB address into the
+control unit's read data register, but every path meets on the detailed
+routes. Detailed routing ended with no design rule violation in its own
+report. ``make pnr-check`` passed: no unrouted net, no wiring fault, no
+design rule violation, every port with a minimum and a maximum delay, and
+these slacks with the final SDC and extracted parasitics:
 
 =======  ===========  ==========  ====================  ====================
 Corner   Setup (ps)   Hold (ps)   Port clock latency,   Port clock latency,
                                   core (ps)             MAC (ps)
 =======  ===========  ==========  ====================  ====================
-WC       92.5         31.5        706 to 843            155 to 182
-BC       668.3        11.7        434 to 530            93 to 114
+WC       75.6         37.1        747 to 950            194 to 224
+BC       610.8        14.9        460 to 607            118 to 135
 =======  ===========  ==========  ====================  ====================
 
-Hold at BC is met, where with one port clock latency for both corners it
-missed by 99.0 ps on the DMA data outputs (``dma_tdata_o``) and the MAC
-``tready`` outputs. The routed netlist holds 5,700 hold buffers. The earlier
-run has no such count. The first run of the check was stopped by the machine
-running out of memory beside the equivalence check, and it passed when run
-alone. The equivalence check of the whole routed netlist (``make
-pnr-equiv``) was stopped after 6 minutes of its hour to free that memory, so
-the routed netlist of the whole is not proved equal to the RTL. It is flat
-apart from ``vq_front``, so it cannot be proved unit by unit as it stands.
-An earlier attempt, at 35% utilization with an older RTL and ports timed from
-the ideal edge, was stopped in global routing with 14,509 tracks of overflow.
+The worst setup paths at WC lie in the pattern tracker's pair tables, from
+a stage register into a forwarding copy (75.6 ps) and from the same-set flag
+into the access register (76.7 ps). The routed netlist holds 9,803 hold
+buffers. ``make pnr-equiv`` proved the routed netlist equal to the RTL in
+about 8 minutes, with a peak of 14 GB and the 857 tiles compared at their
+pins.
 
-The synthesized netlist of the whole reduced ``vq_top`` on the present RTL
-(812,580 cells, 211,042 of them registers, and 857 tiles, ``make
-pnr-synth``) passed both netlist tests:
+The previous layout of the whole reduced ``vq_top``, on the RTL before the
+pattern tracker, passed the same check with setup slacks of 92.5 and
+668.3 ps and hold slacks of 31.5 and 11.7 ps at WC and BC. With one port
+clock latency for both corners it had missed hold at BC by 99.0 ps on the
+DMA data outputs (``dma_tdata_o``) and the MAC ``tready`` outputs, and an
+attempt at 35% utilization with ports timed from the ideal edge was stopped
+in global routing with 14,509 tracks of overflow.
+
+The synthesized netlist of that layout (812,580 cells, 211,042 of them
+registers, and 857 tiles, ``make pnr-synth``) passed both netlist tests:
 
 ============================================  ==========================  ==========================
 Figure                                        Value                       Measured by

@@ -58,12 +58,12 @@ spoofing and layering detection and momentum ignition (`VERSION`
 0x00010200). Momentum ignition is complete in the RTL, the specification,
 the reference model, the unit and top-level tests, the cover points and the
 planted faults. The pattern tracker, the alert engine and the control unit
-meet 575 MHz alone at full size and pass layout alone at reduced size on the
-present RTL, and the synthesized netlist of the whole reduced `vq_top`
-passes its netlist tests. The whole reduced `vq_top` has not been laid out
-with it, and the tracker's bounded proof reaches four slots after the
-sweep, not five.
-Both are listed under the known issues.
+meet 575 MHz alone at full size, every unit passes layout alone at reduced
+size, and the whole reduced `vq_top` with every unit passes layout at both
+corners, with its routed netlist proved equal to the RTL, all on the
+present RTL. The tracker's bounded proof reaches four slots after the
+sweep, not five, and the whole design at full size misses 575 MHz by
+7.1 ps on one path between units. Both are listed under the known issues.
 
 ## Layout
 
@@ -97,13 +97,14 @@ against their tests. `make coverage` reruns the unit and top-level test
 targets under Verilator (`SIM=verilator`), except those that
 `dv/coverage/coverage.mk` leaves out with their reasons, reports line and
 branch coverage of the RTL, and counts the hits of every cover point of the
-test plan. The tools that run each step are listed in `tools/README.rst`.
+test plan. The tools that run each step are listed in the Tools document
+in `tools/`.
 
 Protocol models (`make model`, Rumur), synthesis and layout run outside
 CI. `make synth` synthesizes each unit at full size and then builds
 the whole design from the units' netlists, because a flat run needs more
-than 24 GB. The reduced build is laid out unit by unit, as the
-specification allows for a block past 40,000 cells: `make pnr
+than 24 GB. The reduced build is laid out unit by unit, which is allowed
+for a block past 40,000 cells, and also whole. `make pnr
 PNR_TOP=<unit>` takes one unit top of `rtl/vq_reduced.f` through
 synthesis, layout at both corners and the sign-off checks with
 `syn/config.mk` and the constraints in `syn/vq_top.sdc`, for each of
@@ -114,7 +115,7 @@ the port clocks take that corner's tree latency. `make pnr` without
 `PNR_TOP` takes the whole reduced `vq_top`. `make pnr-gates` and
 `make pnr-reset` run the synthesized netlist of the whole reduced `vq_top`
 in the top-level test `smoke` and through reset from unknown values.
-`doc/synthesis.rst` describes both.
+The chapter Synthesis and layout of the documentation describes both.
 
 ## Results
 
@@ -143,19 +144,12 @@ in the top-level test `smoke` and through reset from unknown values.
 | setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets: +2.6 ps worst (`vq_book`), `vq_pattern` +98.4 ps, `vq_alert` +26.7 ps, `vq_csr` +139.9 ps | `make synth-units`, `make synth-<unit>` |
 | setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, the only path that misses; every path inside a unit meets (two attempts, see the known issues) | `make synth-top` |
 | layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the present RTL with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
-| whole reduced `vq_top` (before the pattern tracker): routing, setup and hold at WC and BC | every net routed, no violation, no negative slack | 0 unrouted, 0 violations, setup +92.5 / +668.3 ps, hold +31.5 / +11.7 ps at WC / BC | `make pnr`, `make pnr-check` |
+| whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal, on the present RTL | `make pnr`, `make pnr-check`, `make pnr-equiv` |
 | synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, on the present RTL (812,580 cells) | `make pnr-gates` |
 | synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, on the present RTL | `make pnr-reset` |
 
 ## Known issues
 
-- The whole reduced `vq_top` has not been laid out with the pattern tracker
-  and momentum ignition. Its last layout, on the RTL before the tracker,
-  passed `make pnr-check`, but its routed netlist was never proved equal to
-  the RTL (`make pnr-equiv` was stopped after 6 of its 60 minutes to free
-  memory). Every unit, the tracker included, is laid out alone on the
-  present RTL, and the synthesized netlist of the whole reduced `vq_top`
-  passes `make pnr-gates` and `make pnr-reset` on it.
 - The whole `vq_top` at full size, timed from the unit netlists, misses
   575 MHz by 7.1 ps on one path between units (`make synth-top`, two
   attempts). A bit of the book's slot, which 136 inputs of the participant
@@ -237,9 +231,18 @@ in the top-level test `smoke` and through reset from unknown values.
   Status and counter reads under traffic are accepted against any model
   state of the last 400 cycles, because the specification gives no latency
   for them.
+- The checker holds an alert record to the alert FIFO's depth of 8 from the
+  record's merge cycle, not from its later enqueue, so a record that may
+  have met a full FIFO follows the design's stream (26 of 62 records in
+  `make test-top-seed_switch_burst`). Drops of statistics records follow the
+  design's stream with no bound, and no test combines a core reset with DMA
+  backpressure or pane statistics.
+- The C register header has no field macros for several table reads, for
+  the low fields of alert beats 1 and 2, or for the pane and heavy-hitter
+  records (`make test-regs` checks every macro that it has).
 - The arrays on register-file macros are simulated only in `make test-ram`,
   which `make coverage` does not run, and in the netlist test.
-- The heavy-hitter tracker has 40,870 registers at full size against an aim
+- The heavy-hitter tracker has 40,872 registers at full size against an aim
   of about 40,000. At reduced size its pane RAMs are below the macro size and
   are built as 28,672 flip-flops.
 - Arrays of more than 64 words are built from 64 x 64 tiles, because the
