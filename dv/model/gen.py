@@ -2670,9 +2670,10 @@ def at(msgs, start, step=1):
     return msgs
 
 
-def expect_momentum(g, total, episodes=()):
-    """The model's momentum alerts in all, and per participant, symbol and direction."""
-    g.notes.append(f"target momentum_alerts {total}")
+def expect_momentum(g, total, episodes=(), at_least=False):
+    """The model's momentum alerts in all, or at least, and per participant,
+    symbol and direction."""
+    g.notes.append(f"target momentum_alerts{'_min' if at_least else ''} {total}")
     for participant, symbol, direction, count in episodes:
         g.notes.append(f"target momentum_pair_{participant}_{symbol}_{direction} {count}")
 
@@ -3398,9 +3399,7 @@ def test_momentum_line_rate(g, frames=60):
     g.notes.append(f"target pattern_alerts_min {injected * 3 // 4}")
 
     # background traffic may make an ignition of its own, so only the leaders' are exact
-    g.notes.append(f"target momentum_alerts_min {len(ignitions)}")
-    for participant, symbol, direction, count in ignitions:
-        g.notes.append(f"target momentum_pair_{participant}_{symbol}_{direction} {count}")
+    expect_momentum(g, len(ignitions), ignitions, at_least=True)
 
 
 @test
