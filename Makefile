@@ -146,6 +146,6 @@ ci-report:
 	$(call ci_result,formal,$(FORMAL_TASKS)); \
 	$(call ci_result,mutants,mutants); \
 	$(MAKE) --no-print-directory coverage-report || failed="$$failed coverage"; \
-	failed=$$(echo $$failed | tr ' ' '\n' | uniq | tr '\n' ' '); \
+	failed=$$(echo $$failed | tr ' ' '\n' | uniq | xargs); \
 	if [ -n "$$failed" ]; then echo "ci failed: $$failed"; exit 1; fi; \
 	echo "ci: lint test elab formal mutants coverage passed"

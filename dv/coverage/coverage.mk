@@ -15,9 +15,9 @@ COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 COVERAGE_TOP_TESTS := $(filter-out $(COVERAGE_SKIP),$(TOP_TESTS))
 COVERAGE_TESTS := $(COVERAGE_UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
-# The order table's test and the pattern tracker's start first, because
-# their models, built one after another, make the longest jobs.
-COVERAGE_FIRST := test-order test-pattern
+# The alert engine's, the order table's and the pattern tracker's tests start
+# first, because their models, built one after another, make the longest jobs.
+COVERAGE_FIRST := test-alert test-order test-pattern
 COVERAGE_ORDER := $(filter $(COVERAGE_FIRST),$(COVERAGE_TESTS)) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
 COVERAGE_JOBS := $(addprefix coverage-job-,$(COVERAGE_ORDER))
 
