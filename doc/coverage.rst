@@ -158,21 +158,16 @@ The figures below were measured with ``make coverage`` in one run of
      - 3,049 of 3,063 (99.5%)
      - 1,420 of 1,432 (99.2%)
 
-Every one of the 117 cover properties was hit, the 115 of ``vq_top_cover``
-(51 of them the pattern tracker's) and the testbench's ``c_frame_padding``
+Every one of the 120 cover properties was hit, the 118 of ``vq_top_cover``
+(54 of them the pattern tracker's) and the testbench's ``c_frame_padding``
 and ``c_frame_empty_payload``. The testbench's cross
 ``c_alert_frame_position``, two ports by 46 message positions, had all 92
-bins hit. The whole run, ``make
-coverage`` included, took 63 minutes on 8 cores shared with synthesis and
-layout jobs, and ``test-top-momentum_drives`` alone took about 16 minutes
-under coverage. It was not timed on an idle machine.
-
-These figures come from the testbench model before its loops were unrolled.
-The unrolled model was then run on each of the 35 top-level tests of the
-list and compared with the model before, and every test wrote the same logs
-and hit the same points. The top-level runs took 334 s of processor time in all,
-against 2,072 s before, and ``test-top-momentum_drives`` 105 s against 639 s.
-The whole of ``make coverage`` has not been run again since.
+bins hit. The figures come from ``make ci`` on a clean clone, which ran the
+coverage jobs among those of the other CI targets and took 24.6 minutes on
+8 cores with nothing else running. The testbench's model is built with its
+loops unrolled, which before the last tests were added was run on each of
+the 35 top-level tests of the list against the model before, and every test
+wrote the same logs and hit the same points.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the

@@ -480,8 +480,9 @@ cause.
      - hit, counts not recorded
 
 The run of ``make coverage`` that the code coverage chapter reports hit
-every property of the last five rows, but their counts were not copied into
-this table.
+every property of the table. The counts of the earlier rows come from a run
+before the latest momentum tests and testbench changes, and those of the last
+five rows were not copied into it.
 
 The frame drop causes are covered by cause. Their variants (EtherType,
 version, IHL and protocol, fragment by flag and by offset, filter by MAC,
@@ -553,15 +554,15 @@ Test                      Result  Measured
                                   ``STASH_FULL`` set twice, one ``STALE_ORDER``
 ``pane_expiry``           pass
 ``throughput``            pass    12,886 messages, none lost or reordered, no ``TABLE_FULL``,
-                                  904 relocations for the 4,600 adds after the preload (19.7%)
+                                  923 relocations for the 4,600 adds after the preload (20.1%)
 ``smoke_full``            pass    alert latency 61 cycles
-``line_rate_full``        pass    119 alerts, worst latency 63 cycles, no message lost
+``line_rate_full``        pass    119 alerts, worst latency 62 cycles, no message lost
 ``suspect``               pass    19 alerts, worst latency 79 cycles over the 16 held to the
                                   limit
 ``resync_replay``         pass    2 alerts, every counter as the model gives
 ``resync_loss``           pass    1 alert, every counter as the model gives
 ``throughput_full``       pass    127,164 messages, none lost or reordered, no ``TABLE_FULL``,
-                                  518 relocations for the 4,600 adds after the preload (11.3%)
+                                  530 relocations for the 4,600 adds after the preload (11.5%)
 ``resync_inflight``       pass    10 alerts, worst latency 68 cycles, late copies counted as
                                   duplicates
 ``apb_stress``            pass    8,091 transfers, 7,701 back to back, no wait cycle, 930 live

@@ -125,9 +125,9 @@ The chapter Synthesis and layout of the documentation describes both.
 | latency of spoofing and layering alerts in line-rate traffic | 120 core cycles | 63 worst, 48 pattern alerts | `make test-top-pattern_line_rate` |
 | latency of momentum alerts in line-rate traffic with spoofing and layering mixed in | 120 core cycles | 67 worst, 12 momentum alerts among 52 | `make test-top-momentum_line_rate` |
 | alert latency with DMA backpressure and statistics records | 120 core cycles | 81 worst | `make test-top-backpressure` |
-| events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 19.7% of adds relocating (904 of 4,600) | `make test-top-throughput` |
-| the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.3% of adds relocating (521 of 4,600) | `make test-top-throughput_full` |
-| wait of a stash entry for its relocation step, and steps of one relocation | at most 128 idle slots and 13 steps (specification) | 2 idle slots and 9 steps (reduced), 2 and 6 (full) | `make test-top-throughput`, `make test-top-throughput_full` |
+| events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 20.1% of adds relocating (923 of 4,600) | `make test-top-throughput` |
+| the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.5% of adds relocating (530 of 4,600) | `make test-top-throughput_full` |
+| wait of a stash entry for its relocation step, and steps of one relocation | at most 128 idle slots and 13 steps (specification) | 3 idle slots and 7 steps (reduced), 1 and 9 (full) | `make test-top-throughput`, `make test-top-throughput_full` |
 | adds rejected for a full table at 90% load with random keys | none | none in 117,964 (full) and 3,686 (reduced) | `make test-order` |
 | sketch estimates below the exact windowed count | none | none | every top-level test, `make test-sketch` |
 | pairs within (e/width) of the window total at pane boundaries | 99% | 100% | `make test-top-line_rate_full`, `make test-top-clean` |
@@ -137,7 +137,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 64 of 68 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | line and branch coverage of the RTL | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
-| cover points of the test plan | every point hit | 117 of 117 cover properties hit (51 of them the pattern tracker's), and the alert position cross of the testbench with all 92 bins | `make coverage` |
+| cover points of the test plan | every point hit | 120 of 120 cover properties hit (54 of them the pattern tracker's), and the alert position cross of the testbench with all 92 bins | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
@@ -193,15 +193,11 @@ The chapter Synthesis and layout of the documentation describes both.
 - The sketch engine's hash products and the alert engine's window total
   still use the carry-save function of the window package, which repeats
   the library's reducer.
-- CI on a clean clone with an empty HOME (`.ci/run`) took 63 minutes with
-  synthesis and layouts running beside it, over the half-hour aim, before
-  its jobs ran in one pool (`make ci`) and the coverage model of the
-  top-level testbench was built with its loops unrolled. It has not been run
-  in full since. From the processor time of each job, measured two at a time
-  beside a layout and estimated for most unit tests under coverage, `make ci`
-  comes to about 33 minutes on 8 idle cores, against 46 minutes for the six
-  targets one after another. The planted faults take 78 of its 254 minutes
-  of processor time, 56 of them in the pattern tracker's unit test.
+- CI on a clean clone with an empty HOME (`.ci/run`, which runs `make ci`)
+  took 24.6 minutes on the 8-core machine with nothing else running, within
+  the half-hour aim. Its last 5 minutes hold only the alert engine's unit
+  test under coverage, whose five models are built one after another, so
+  building them side by side would shorten it.
 - The session protocol model with two sessions took 595 s under a load of
   35 to 45, over the five-minute limit; it took 216 s on a quiet machine
   (`make model`).
