@@ -35,6 +35,8 @@ overflow levels per book side  32        32
 message FIFO entries per port  32        32
 pair table sets                2,048     64
 pair table ways per set        4         4
+throttle entries               4,096     256
+throttle command FIFO entries  16        16
 =============================  ========  =======
 
 Ports
@@ -74,6 +76,10 @@ Port                   Dir    Width      Description
 ``dma_tlast_o``        out    1          last beat of a record
 ``dma_tvalid_o``       out    1          record beat valid
 ``dma_tready_i``       in     1          record stream ready
+``thr_tdata_o``        out    64         throttle stream data
+``thr_tvalid_o``       out    1          throttle command valid
+``thr_tlast_o``        out    1          throttle last beat, high with every beat
+``thr_tready_i``       in     1          throttle stream ready
 ``irq_o``              out    1          interrupt, level, high while any enabled status bit is set
 =====================  =====  =========  ====================================================
 
@@ -909,6 +915,245 @@ Beat  Contents
 3     zero
 ====  =================================================================================
 
+Throttle output
+---------------
+
+The throttle output tells the exchange's order gateway to slow the order
+entry of a participant that the block has found abusing the market. The
+gateway enforces the limit, and the block decides it and keeps each
+participant's state. Each participant has a throttle level from 0 (open) to
+3, and the gateway limits a participant at level ``L`` to the rate cap of that
+level. The block sends the caps to the gateway in a command of their own, so
+the gateway needs no configuration of its own.
+
+Stream
+~~~~~~
+
+The throttle stream is a 64-bit AXI4-Stream master in the core clock domain.
+Every command is one beat with ``thr_tlast_o`` set. Once ``thr_tvalid_o`` is
+high, it stays high and ``thr_tdata_o`` stays unchanged until the beat is
+taken with ``thr_tready_i``. Commands wait in a FIFO of 16 entries, and the
+block never waits for the gateway.
+
+=====  ================  ===========================================================
+Code   Kind              Sent
+=====  ================  ===========================================================
+0      release-all       first after every core reset, and for a software release-all
+1      caps              second after every core reset, at every configuration load
+                         that changes a cap, and for a software refresh
+2      raise             when a trigger raises the participant's level
+3      release           when the sweep finds that the participant's throttle has
+                         ended
+4      set               for a software set or release of the participant
+5      resend            for a deferred entry, and for every entry above level 0
+                         during the refresh pass
+=====  ================  ===========================================================
+
+Every command carries a 16-bit sequence number in bits 15:0. It is 0 for the
+first command after a core reset and counts every command in the order the
+commands enter the FIFO, wrapping from 0xFFFF to 0.
+
+=====  ===================================================
+Bits   Level command (codes 0, 2, 3, 4 and 5)
+=====  ===================================================
+63:60  code
+59:58  zero
+57:56  new level
+55:48  classes
+47:32  zero
+31:16  participant
+15:0   sequence number
+=====  ===================================================
+
+=====  ===================================================
+Bits   Caps command (code 1)
+=====  ===================================================
+63:60  code
+59:58  zero
+57:44  cap of level 1
+43:30  cap of level 2
+29:16  cap of level 3
+15:0   sequence number
+=====  ===================================================
+
+A release-all has level 0, classes 0 and participant 0. The classes of a
+raise are its trigger mask, with the bits of the class mask of the alert
+record. A resend carries the classes that the entry holds. A release and a
+set carry classes 0. The caps are 14-bit figures in the gateway's own unit,
+which the block only passes on.
+
+Triggers
+~~~~~~~~
+
+Every accepted event other than a heartbeat is tested for a trigger at the
+alert engine's evaluation. Its trigger mask holds:
+
+* each rate class (rate, cancel, order, fleeting, pair) whose on test under
+  Alerts passes at the event, whatever the participant's state bit for the
+  class,
+* each pattern class (spoof, layer, momentum) that the tracker raised at the
+  event,
+
+limited to the classes set in both ``CLASS_ENABLE`` and ``THR_CLASS``. The
+mask is zero when the event's symbol is suspect or quarantined, as for alert
+suppression. From the event slot that restarts the sketch alone (a change of
+a seed or of ``KEY_MODE``) up to the last slot whose pair estimate is padded,
+that is every slot whose pane number is below the restart slot's plus 16, the
+pair class is left out of the mask, although it can still raise an alert.
+The alert rate limit, the alert FIFO and the DMA stream do not change the
+mask. An event with a mask other than zero is a trigger. While the throttle
+is disabled (``THR_CTRL`` bit 0 clear in the active configuration), triggers
+have no effect.
+
+Entries and levels
+~~~~~~~~~~~~~~~~~~
+
+Each participant has an entry that holds its level, the end of its throttle
+``T_end``, the end of its hold-off ``T_hold`` (both 64-bit stream times in
+ns), the classes of its last raise and a deferred bit. ``D`` and ``H`` are
+``THR_DURATION`` and ``THR_HOLD`` of the active configuration, converted from
+microseconds to nanoseconds, and ``Lmax`` is its maximum level (a maximum of
+0 acts as 1). ``t`` is the stream time carried by the slot. An entry whose
+level is above 0 and whose ``T_end <= t`` has ended, and reads as level 0 from
+that slot on, whether or not the sweep has released it yet. At a trigger:
+
+========================================  ===============================================
+Entry before the trigger                  Effect
+========================================  ===============================================
+level 0 or ended, ``t >= T_hold``         level 1, ``T_end = t + D``, ``T_hold = t + H``,
+                                          classes from the mask, a raise command
+level 0 or ended, ``t < T_hold``          nothing
+level above 0, ``t >= T_hold``,           level one higher, ``T_end = max(T_end, t + D)``,
+level below ``Lmax``                      ``T_hold = t + H``, classes from the mask, a raise
+                                          command
+level above 0, otherwise                  ``T_end = max(T_end, t + D)``, no command
+========================================  ===============================================
+
+A throttle therefore lasts ``D`` after the participant's last trigger, a raise
+never brings its end forward, and persistent abuse climbs one level per
+hold-off. A lower ``Lmax`` lowers no present level. ``H`` should be set no
+shorter than the window, because windowed counts stay above their thresholds
+for up to a window after the abuse stops. Sums are on 64 bits, and a time
+never wraps. While no message arrives at all, heartbeats included, stream
+time stands still and no throttle ends.
+
+Sweep
+~~~~~
+
+A sweep visits the entries in turn, from participant 0 upwards and round
+again, one entry in every slot that carries no trigger and no throttle
+command or read (a free slot). A pass is as many visits as the table has
+entries (4,096 full, 256 reduced). At a visit, with the visiting slot's
+stream time:
+
+* an entry that has ended is set to level 0 and a release command is sent;
+* an entry whose deferred bit is set, once a FIFO entry is free, has its
+  present level sent as a resend and its bit cleared;
+* during the refresh pass, an entry above level 0 has its level sent as a
+  resend;
+* an entry that a release-all has cleared is rewritten as cleared, with no
+  command.
+
+Because the sweep's position depends on which slots are free, the order of
+commands between participants, and which participant's change is deferred
+when the FIFO is nearly full, are free. These are exact: each participant's
+own sequence of levels and kinds, sequence numbers without a gap, the
+relation of ``THR_DEFERRED`` to the commands sent (below), and every entry as
+read through the table command. A participant's release comes within one pass
+after the first free slot whose stream time reaches its ``T_end``, or is
+missing when a trigger of the participant after the end comes first. In that
+case the rows for level 0 apply and no release is sent before the raise.
+
+Software commands
+~~~~~~~~~~~~~~~~~
+
+Software reaches the controller through table commands, so its commands are
+ordered with events. ``TBL_STATUS`` bit 0 stays set until the command has
+passed the controller.
+
+=========  =====================  ==============================================================
+Operation  Name                   Index and data
+=========  =====================  ==============================================================
+5          throttle set           index participant, data 1:0 level, 63:32 duration in us,
+                                  95:64 guard in us
+6          throttle release-all   none
+7          throttle refresh       none
+=========  =====================  ==============================================================
+
+A set with level ``L`` above 0 at stream time ``t`` makes the entry level ``L``
+with ``T_end = t + duration``, ``T_hold = t + guard`` and classes 0, whatever
+``Lmax`` and the throttle enable, and sends a set command with level ``L``. A set
+with level 0 releases the participant at once: level 0, ``T_end = t``,
+``T_hold = t + guard`` and classes 0, and a set command with level 0. The guard
+keeps the participant's next trigger from undoing the command while its
+windowed counts decay. A set of a participant out of range changes nothing
+and sends nothing.
+
+A release-all makes every entry read as cleared (level 0, both times 0,
+classes 0, deferred bit clear) from its slot on, and sends a release-all
+command. The sweep then rewrites the old entries. A second release-all is
+held, with ``TBL_STATUS`` bit 0 set, until the sweep has made one whole pass
+after the first, so that a cleared entry cannot come back.
+
+A refresh, for a gateway that has restarted and lost its levels, sends a caps
+command and starts a refresh pass. During the next whole pass of the sweep,
+every entry above level 0 is sent as a resend. A refresh during a refresh
+pass starts the pass again.
+
+Flow control
+~~~~~~~~~~~~
+
+A level change is a raise, a release or a set. A level change that finds no
+room in the FIFO, counting the commands already on their way into it,
+changes the entry all the same, sets the entry's deferred bit, is counted
+under ``THR_DEFERRED`` and sets the ``THR_DEFERRED`` interrupt. The sweep sends
+the present level of a deferred entry once the FIFO has room, and any later
+command of the participant clears the bit. A resend of the refresh pass that
+finds no room sets the deferred bit without a count. ``THR_DEFERRED``
+therefore equals the level changes applied less the raise, release and set
+commands sent.
+
+A release-all or caps command that finds no room waits at the head of the
+line, and every level change behind it is deferred, so it is never
+overtaken. When both wait, the release-all goes first. Commands leave in the
+order of the controller's updates, so the gateway may miss intermediate
+levels while it holds ``thr_tready_i`` low, but once it takes commands again
+the last command of each participant carries its present level within one
+sweep pass. Events are never stalled.
+
+The throttle latency is measured from the last byte of the triggering
+message at the MAC port to the first beat of its command, and is at most 120
+core cycles while the gateway takes every beat.
+
+Table read
+~~~~~~~~~~
+
+A table read of table 12 (throttle), index participant, returns the entry as
+it reads at the command slot's stream time:
+
+=========  ===========================================================
+Bits       Field
+=========  ===========================================================
+1:0        level, 0 for an entry that has ended
+2          deferred bit
+15:8       classes
+127:64     ``T_end``
+191:128    ``T_hold``
+=========  ===========================================================
+
+An ended entry returns its stored times and classes. The deferred bit depends
+on the FIFO and is not exact.
+
+Core reset
+~~~~~~~~~~
+
+A core reset clears the FIFO and the sequence number, and the initialization
+sweep clears the table. ``thr_tvalid_o`` is low through the reset and the
+sweep, and a beat that the reset meets is withdrawn. The first two commands
+after the sweep are a release-all with sequence number 0, because the
+gateway may still hold levels that the block no longer knows, and the caps
+with sequence number 1.
+
 Registers
 ---------
 
@@ -931,7 +1176,7 @@ second cycle after the reset.
 Address     Name                 Type  Description
 ==========  ===================  ====  ==========================================================
 0x000       ``ID``               RO    0x56515344
-0x004       ``VERSION``          RO    0x00010200
+0x004       ``VERSION``          RO    0x00010300
 0x008       ``CTRL``             RW    0 port 0 enable, 1 port 1 enable, 2 pane statistics
                                        enable, 3 heavy-hitter statistics enable, 4 merge pause
 0x00C       ``STATUS``           RO    0 initialization done, 1 commit pending, 2 command busy
@@ -979,7 +1224,14 @@ Address     Name                 Type  Description
 0x188       ``IGN_TICKS``        RW    15:0 ignition distance in ticks
 0x18C       ``IGN_DRIVES``       RW    15:0 fewest drives of an ignition
 0x190       ``IGN_MIN``          RW    smallest exit quantity of an ignition
-0x200-290   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
+0x194       ``THR_CTRL``         RW    0 throttle enable, 5:4 maximum level
+0x198       ``THR_CLASS``        RW    7:0 classes that can trigger, bits as ``CLASS_ENABLE``
+0x19C       ``THR_DURATION``     RW    throttle duration in us
+0x1A0       ``THR_HOLD``         RW    hold-off in us
+0x1A4       ``THR_CAP1``         RW    13:0 cap of level 1
+0x1A8       ``THR_CAP2``         RW    13:0 cap of level 2
+0x1AC       ``THR_CAP3``         RW    13:0 cap of level 3
+0x200-2AC   ``ACTIVE_*``         RO    active configuration, at the shadow address plus 0x100
 0x300       ``TBL_CTRL``         RW    2:0 operation, 7:4 table, a write starts the command,
                                        an error while a command is busy
 0x304       ``TBL_INDEX``        RW    command index
@@ -987,7 +1239,7 @@ Address     Name                 Type  Description
 0x320       ``TBL_STATUS``       RO    0 busy, 1 done since the last start
 0x340-35C   ``TBL_RDATA0-7``     RO    read response, bits 31:0 at 0x340
 0x400-440   message counters     RO    see Counters
-0x480-4B0   event counters       RO    see Counters
+0x480-4C4   event counters       RO    see Counters
 0x500-53C   port 0 counters      RO    see Counters
 0x540-57C   port 1 counters      RO    see Counters
 ==========  ===================  ====  ==========================================================
@@ -997,13 +1249,15 @@ as zero. Reset values are zero except ``ID``, ``VERSION``, ``PANE_NS`` (6,250,00
 ``SKEW_NS`` (1,000,000), ``TOKEN_NS`` (1,000), ``TOKEN_DEPTH`` (4),
 ``CANCEL_DEN``, ``ORDER_DEN`` and ``SPOOF_DEN`` (1), ``SEED0`` to ``SEED3`` (0x2545F491,
 0x9E3779B9, 0x7FEB352D, 0x846CA68B), ``LAYER_LEVELS`` (63), ``PATTERN_NS``
-and ``IGN_NS`` (1,000,000), ``IGN_TICKS`` and ``IGN_DRIVES`` (0xFFFF) and every ``*_ON``, ``*_OFF`` and ``*_MIN`` register (0xFFFFFFFF,
+and ``IGN_NS`` (1,000,000), ``IGN_TICKS`` and ``IGN_DRIVES`` (0xFFFF), ``THR_CTRL`` (0x30),
+``THR_DURATION`` (60,000,000), ``THR_HOLD`` (1,000,000), ``THR_CAP1`` to
+``THR_CAP3`` (1,000, 200 and 50) and every ``*_ON``, ``*_OFF`` and ``*_MIN`` register (0xFFFFFFFF,
 with the numerators 0xFFFF).
 
 Configuration
 ~~~~~~~~~~~~~
 
-The registers from 0x100 to 0x190 are shadows. A commit copies all of them at
+The registers from 0x100 to 0x1AC are shadows. A commit copies all of them at
 once into a pending set. The sequencer marks the next slot that advances the
 pane number as an epoch, and each unit loads its active copy from the pending
 set as that slot reaches it, so that slot and every later one see only the
@@ -1033,6 +1287,7 @@ Bit  Name                 Set when
 4    ``FIFO_OVERFLOW``    a port drops a message on a full message FIFO
 5    ``INIT_DONE``        the core finishes its initialization sweep
 6    ``CMD_DONE``         a table command completes
+7    ``THR_DEFERRED``     a throttle level change is deferred
 ===  ===================  ===================================================
 
 Counters
@@ -1065,6 +1320,12 @@ Address    Counter
            open episode
 0x4B0      ``MOMENTUM_EVICTIONS``, momentum pair table ways taken from a pair with an
            open episode
+0x4B4      ``THR_RAISES``, throttle raises applied, sent or deferred
+0x4B8      ``THR_RELEASES``, throttle releases at the end applied by the sweep, sent or
+           deferred
+0x4BC      ``THR_SOFTWARE``, throttle set, release-all and refresh commands applied
+0x4C0      ``THR_DEFERRED``, throttle level changes deferred
+0x4C4      ``THR_TAKEN``, throttle commands taken by the gateway
 0x500 +    port 0, at 0x500 + 4 x index: 0 ``MESSAGES`` (read by the core), 1 ``FRAMES``,
            2 ``NOT_IP_UDP``, 3 ``FILTERED``, 4 ``FRAGMENT``, 5 ``OVERSIZE``,
            6 ``IP_CHECKSUM``, 7 ``RUNT``, 8 ``NOT_READY``, 9 ``DISABLED``,
@@ -1094,6 +1355,7 @@ Operation  Name                   Index and data
 3          table read             index and data by table, below
 4          table write            limits table only: index symbol, data 31:0 minimum
                                   price, 63:32 maximum price, 95:64 maximum quantity
+5-7        throttle commands      see Throttle output
 =========  =====================  ==========================================================
 
 =====  ===============  ===============================  ================================================
@@ -1132,6 +1394,7 @@ Table  Name             Index, data                      Response
                                                          while ``Rv`` is clear), 159:128 ``K``,
                                                          191:160 ``E``, 223:192 ``C - S``,
                                                          255:224 ``D - C``
+12     throttle         participant                      see Throttle output
 =====  ===============  ===============================  ================================================
 
 A window counter that is read returns its value brought up to the pane number
@@ -1162,7 +1425,8 @@ changes.
 
 A core reset clears every core state. After it the core sweeps its RAMs,
 which takes at most 40,000 core cycles at full size. During the reset and the
-sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` is low.
+sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` and
+``thr_tvalid_o`` are low.
 Events still in the core when the reset is asserted are lost with their
 records, and so is every record that the DMA stream has not sent whole. A
 record that the reset meets part-sent ends after the beats already taken,
@@ -1210,4 +1474,19 @@ exit, or a replace that is a pull and a drive            each as if the other di
 a pattern or momentum table read and an event on its     the read returns the state after the event
 set in the slot before
 an event and the scrubber on one set of either table     the scrubber changes no outcome
+two triggers, or a trigger and a throttle command, of    the second sees the first's result
+one participant in consecutive slots
+a trigger after a participant's end, before the sweep    the rows for level 0 apply, and no release
+reaches the entry                                        is sent before the raise
+a trigger and the sweep                                  the sweep visits only free slots, and a
+                                                         release at the end is sent only for an entry
+                                                         still above level 0 at its visit
+a throttle table read and a trigger of its participant   the read returns the entry after the trigger
+in the slot before
+a release-all or caps command with a full FIFO           it waits at the head of the line, and level
+                                                         changes behind it are deferred
+a configuration load that changes a cap, at a slot       the caps command is queued first, and the
+that triggers                                            trigger is decided with the new settings
+commands of different participants                       the order between them is free
+commands of one participant                              in the order of its updates, exact
 =======================================================  ===========================================

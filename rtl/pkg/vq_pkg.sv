@@ -133,7 +133,10 @@ package vq_pkg;
     CMD_SESSION_RESYNC = 3'd1,
     CMD_SYMBOL_RESYNC  = 3'd2,
     CMD_TABLE_READ     = 3'd3,
-    CMD_TABLE_WRITE    = 3'd4
+    CMD_TABLE_WRITE    = 3'd4,
+    CMD_THR_SET        = 3'd5,
+    CMD_THR_RELEASE    = 3'd6,
+    CMD_THR_REFRESH    = 3'd7
   } vq_cmd_op_e;
 
   typedef enum logic [3:0] {
@@ -148,7 +151,8 @@ package vq_pkg;
     TBL_ALERT       = 4'd8,
     TBL_OVERFLOW    = 4'd9,
     TBL_PATTERN     = 4'd10,
-    TBL_MOMENTUM    = 4'd11
+    TBL_MOMENTUM    = 4'd11,
+    TBL_THROTTLE    = 4'd12
   } vq_table_e;
 
   typedef struct packed {
@@ -269,6 +273,42 @@ package vq_pkg;
     KEY_SESSION = 1'b1
   } vq_key_mode_e;
 
+  // throttle levels, caps and commands; thr_cap[0] is the cap of level 1
+  localparam int unsigned THR_LEVEL_W = 2;
+  localparam int unsigned THR_LEVELS = 3;
+  localparam int unsigned THR_CAP_W = 14;
+  localparam int unsigned THR_SEQ_W = 16;
+  localparam int unsigned THR_FIFO_DEPTH = 16;
+
+  typedef enum logic [3:0] {
+    THR_KIND_RELEASE_ALL = 4'd0,
+    THR_KIND_CAPS        = 4'd1,
+    THR_KIND_RAISE       = 4'd2,
+    THR_KIND_RELEASE     = 4'd3,
+    THR_KIND_SET         = 4'd4,
+    THR_KIND_RESEND      = 4'd5
+  } vq_thr_kind_e;
+
+  // one beat of the throttle stream
+  typedef struct packed {
+    vq_thr_kind_e           kind;
+    logic [1:0]             zero_high;
+    logic [THR_LEVEL_W-1:0] level;
+    logic [CLASSES-1:0]     classes;
+    logic [15:0]            zero_low;
+    logic [15:0]            participant;
+    logic [THR_SEQ_W-1:0]   seq;
+  } vq_thr_level_beat_t;
+
+  typedef struct packed {
+    vq_thr_kind_e                         kind;
+    logic [1:0]                           zero_high;
+    logic [THR_CAP_W-1:0]                 cap_level1;
+    logic [THR_CAP_W-1:0]                 cap_level2;
+    logic [THR_CAP_W-1:0]                 cap_level3;
+    logic [THR_SEQ_W-1:0]                 seq;
+  } vq_thr_caps_beat_t;
+
   // active configuration, loaded by each unit at an epoch marker
   typedef struct packed {
     logic [31:0]        pane_ns;
@@ -306,6 +346,12 @@ package vq_pkg;
     logic [15:0]        ign_ticks;
     logic [15:0]        ign_drives;
     logic [31:0]        ign_min;
+    logic               thr_enable;
+    logic [THR_LEVEL_W-1:0] thr_max_level;
+    logic [CLASSES-1:0] thr_class;
+    logic [31:0]        thr_duration_us;
+    logic [31:0]        thr_hold_us;
+    logic [THR_LEVELS-1:0][THR_CAP_W-1:0] thr_cap;
   } vq_cfg_t;
 
   // pattern tracker result of one slot, handed to the alert engine beside
@@ -319,6 +365,18 @@ package vq_pkg;
     logic [PATTERN_CLASSES-1:0]      raised;
     logic [EVIDENCE_BEATS-1:0][63:0] evidence;
   } vq_pat_result_t;
+
+  // what the alert engine hands the throttle controller for every slot, from
+  // a register at its mask stage; mask is zero unless the slot is a trigger,
+  // and a command slot carries its command
+  typedef struct packed {
+    vq_slot_kind_e            kind;
+    logic                     epoch;
+    logic [PARTICIPANT_W-1:0] participant;
+    logic [TIME_W-1:0]        stream_time;
+    logic [CLASSES-1:0]       mask;
+    vq_cmd_t                  cmd;
+  } vq_thr_req_t;
 
   // port configuration, changed only while the port is disabled
   typedef struct packed {
