@@ -573,3 +573,80 @@ The latency budget was also checked and kept. The momentum path comes to
 about 76 cycles of the 120, and about 112 with three 12-beat alert records
 ahead of it in the alert FIFO. The momentum evidence fits in beats 9 to 11,
 and each pair table and totals RAM keeps one read and one write per slot.
+
+Throttle output
+---------------
+
+The third addition was reviewed in the same way by one reviewer, and by a
+second who was told the first two findings and looked for the rest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - With ``PAIR_ON`` at 1,000 and the pair class in ``THR_CLASS``, a
+       market maker has 5,000 messages in the window over 50 symbols. New
+       seeds take effect at an epoch, and the maker's next add gets a pair
+       estimate of about 5,001 (1 from the new sketch and the padding from
+       before the switch). The maker is throttled, and so is every busy firm
+       at every seed or key mode switch.
+     - high
+     - For one window after a change of seeds or key mode the pair class is
+       left out of the trigger mask. The alert may still report it.
+     - THR_T1_TEST
+   * - T2
+     - Caps 1,000, 200 and 50. A participant at level 3, the maximum, keeps
+       triggering, which only extends its end. Software lowers the level 3
+       cap to 10, and the participant never gets another command, so the
+       gateway keeps it at 50. A gateway restart loses its level, and nothing
+       sends it again.
+     - medium
+     - The caps go in a command of their own, sent after a core reset and at
+       every configuration load that changes them. A software refresh sends
+       the caps and then, over one sweep pass, the level of every entry above
+       0 as a resend. A caps command waits at the head of the line like a
+       release-all.
+     - THR_T2_TEST
+   * - T3
+     - ``THR_DURATION`` is 1 hour and a participant is raised to level 1
+       with its end at t0 + 1 h. An epoch lowers the duration to 1 minute,
+       and the participant triggers after its hold-off and goes to level 2
+       with its end at t0 + 3 min, so more abuse is released earlier.
+     - medium
+     - A raise sets the end to the later of itself and ``t + D``, as an
+       extension does.
+     - THR_T3_TEST
+   * - T4
+     - With a 1 s window a participant sends 80,000 messages in 0.1 s and is
+       throttled. Software releases it at 0.4 s, and its next order 1 ms
+       later still has 80,001 messages in its window, so it is raised again
+       at once with a fresh end.
+     - medium
+     - A software set or release carries a guard time and writes the
+       hold-off end as its stream time plus the guard. A raise from any
+       level needs the trigger at or past the hold-off end.
+     - THR_T4_TEST
+   * - T5
+     - One participant's end passes at slot s0, and another triggers 100
+       slots later. Whether the stream shows the release before the raise or
+       after it, with which sequence numbers, and which one is deferred when
+       one FIFO entry is free, depends on where the sweep is, which a
+       transaction-level model cannot know.
+     - medium
+     - The specification states what is exact: each participant's own
+       sequence of levels and kinds with its release within one sweep pass,
+       sequence numbers without a gap, the count of deferred changes and
+       every entry as read. The order between participants is free, and the
+       testbench checks per participant.
+     - THR_T5_TEST
+
+The budgets were recomputed and kept: the first command beat at about 70 of
+the 120 cycles, a sweep pass of about 12,800 slots at full size with 32% of
+slots free at line rate, a FIFO of 16 commands that never fills while the
+gateway takes every beat, and a table of about 0.57 Mbit.

@@ -997,7 +997,7 @@ alert engine's evaluation. Its trigger mask holds:
 limited to the classes set in both ``CLASS_ENABLE`` and ``THR_CLASS``. The
 mask is zero when the event's symbol is suspect or quarantined, as for alert
 suppression. From the event slot that restarts the sketch alone (a change of
-a seed or of ``KEY_MODE``) up to the last slot whose pair estimate is padded,
+a seed or of ``KEY_MODE`` at an epoch that does not also change ``PANE_NS``) up to the last slot whose pair estimate is padded,
 that is every slot whose pane number is below the restart slot's plus 16, the
 pair class is left out of the mask, although it can still raise an alert.
 The alert rate limit, the alert FIFO and the DMA stream do not change the
@@ -1033,8 +1033,8 @@ A throttle therefore lasts ``D`` after the participant's last trigger, a raise
 never brings its end forward, and persistent abuse climbs one level per
 hold-off. A lower ``Lmax`` lowers no present level. ``H`` should be set no
 shorter than the window, because windowed counts stay above their thresholds
-for up to a window after the abuse stops. Sums are on 64 bits, and a time
-never wraps. While no message arrives at all, heartbeats included, stream
+for up to a window after the abuse stops. Sums are on 64 bits, so no time
+wraps while stream time stays more than 2^42 ns below 2^64. While no message arrives at all, heartbeats included, stream
 time stands still and no throttle ends.
 
 Sweep
@@ -1042,11 +1042,13 @@ Sweep
 
 A sweep visits the entries in turn, from participant 0 upwards and round
 again, one entry in every slot that carries no trigger and no throttle
-command or read (a free slot). A pass is as many visits as the table has
+command or read (a free slot). A trigger while the throttle is disabled is
+not a free slot. A pass is as many visits as the table has
 entries (4,096 full, 256 reduced). At a visit, with the visiting slot's
 stream time:
 
-* an entry that has ended is set to level 0 and a release command is sent;
+* an entry that has ended is set to level 0, keeping its times and classes,
+  and a release command is sent;
 * an entry whose deferred bit is set, once a FIFO entry is free, has its
   present level sent as a resend and its bit cleared;
 * during the refresh pass, an entry above level 0 has its level sent as a
@@ -1096,9 +1098,10 @@ held, with ``TBL_STATUS`` bit 0 set, until the sweep has made one whole pass
 after the first, so that a cleared entry cannot come back.
 
 A refresh, for a gateway that has restarted and lost its levels, sends a caps
-command and starts a refresh pass. During the next whole pass of the sweep,
-every entry above level 0 is sent as a resend. A refresh during a refresh
-pass starts the pass again.
+command and starts a refresh pass at its slot. During the pass, which is the
+next as many visits as the table has entries, every entry above level 0 is
+sent as a resend. A refresh during a refresh pass starts the pass again.
+A set of a participant out of range is not counted under ``THR_SOFTWARE``.
 
 Flow control
 ~~~~~~~~~~~~
@@ -1152,7 +1155,9 @@ sweep clears the table. ``thr_tvalid_o`` is low through the reset and the
 sweep, and a beat that the reset meets is withdrawn. The first two commands
 after the sweep are a release-all with sequence number 0, because the
 gateway may still hold levels that the block no longer knows, and the caps
-with sequence number 1.
+with sequence number 1. That caps command carries the active caps when it is
+queued, so a configuration load before it adds no caps command of its own.
+This release-all does not hold a later software release-all.
 
 Registers
 ---------
