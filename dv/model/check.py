@@ -22,6 +22,8 @@ STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 3
 ALERT_FIFO_RECORDS = 8
+ALERT_QUEUE_LEAD = 2
+STATS_FIFO_RECORDS = 16
 PATTERN_MASK = 0x60
 MOMENTUM_MASK = 0x80
 MAX_LISTED = 25
@@ -136,6 +138,35 @@ def same_alert(left, right):
 
 def show_record(beats):
     return " ".join(f"{beat:016x}" for beat in beats)
+
+
+# queue rules of the alert and statistics FIFOs
+def idle_latencies(stream):
+    """Merge to first beat of each alert record that began on an idle stream.
+    The stream is a list of (first, end, merged) in order of first beat, with
+    merged None for a record of another kind or of unknown event."""
+    latencies = []
+    previous_end = None
+    for first, end, merged in stream:
+        if merged is not None and (previous_end is None or first > previous_end + 1):
+            latencies.append(first - merged)
+        previous_end = end
+    return latencies
+
+
+def entries_held(ends, cycle):
+    """Records ahead whose last beat had not been taken before the cycle."""
+    return sum(1 for end in ends if end >= cycle)
+
+
+def statistics_passing(starts, waiting, first):
+    """First beats of statistics records that began after an alert record was
+    waiting and before its own first beat."""
+    return [start for start in starts if waiting < start < first]
+
+
+def leading_part(beats, record, skip=None):
+    return len(beats) <= len(record) and all(got == record[i] for i, got in enumerate(beats) if i != skip)
 
 
 class Checker:
@@ -351,6 +382,8 @@ class Checker:
         self.alert_slots = []
         self.dut_alert_ends = alert_ends
         self.alert_choices = {"queued": 0, "dropped": 0, "bound": 0}
+        self.alert_drops = []
+        self.stats_misses = []
 
         def alert_takes(record):
             """A record is queued unless ALERT_FIFO_RECORDS earlier ones that were
@@ -366,6 +399,9 @@ class Checker:
             else:
                 taken = shown
                 self.alert_choices["queued" if shown else "dropped"] += 1
+                if not shown:
+                    self.alert_drops.append((cycle, len(self.reset_cycles), list(self.alert_fifo),
+                                             self.alert_cursor))
             if taken:
                 end = float("inf")
                 number = None
@@ -386,6 +422,7 @@ class Checker:
             if self.stats_cursor < len(stats) and stats[self.stats_cursor] == record:
                 self.stats_cursor += 1
                 return True
+            self.stats_misses.append((self.model.slot_cycle, len(self.reset_cycles), record, self.stats_cursor))
             return False
 
         # a round delivers a leading part of its records, as far as the design's stream shows
@@ -669,6 +706,9 @@ class Checker:
             self.fail("model counter identity does not hold")
 
     def check_records(self):
+        self.stats_spans = [(first, end) for (first, beats), end in zip(self.dma, self.dma_ends)
+                            if beats and beats[0] >> 56 in (REC_PANE, REC_HEAVY)]
+        self.dma_alert_firsts = [first for first, beats in self.dma if beats and beats[0] >> 56 == REC_ALERT]
         for cycle, beats in self.dma:
             kind = beats[0] >> 56
             length = (beats[0] >> 48) & 0xFF
@@ -762,13 +802,15 @@ class Checker:
                 first, beats = cut
                 want = records[tail[0]] if tail else None
                 if beats and beats[0] >> 56 != REC_ALERT:
-                    self.fail(f"dma.log: a record of type {beats[0] >> 56:02x} cut by the core reset at cycle "
-                              f"{reset}, where the checker follows alert records only")
+                    self.check_cut_statistics(epoch, reset, beats)
+                    shown = f", a statistics record cut after {len(beats)} beats"
+                    cut = None
                 elif want is None or not all(got == want[i] for i, got in enumerate(beats) if i != DETECTION_BEAT):
                     self.fail(f"dma.log: the record cut by the core reset at cycle {reset} after {len(beats)} "
                               f"beats is no leading part of an alert record lost at the reset: "
                               f"{show_record(beats)}", "reset")
-                shown = f", the first cut after {len(beats)} beats"
+                if cut is not None:
+                    shown = f", the first cut after {len(beats)} beats"
             if tail:
                 ages = [reset - slots[number][0] for number in tail]
                 plural = "s" if len(tail) > 1 else ""
@@ -776,6 +818,105 @@ class Checker:
                                    f"from events merged {min(ages)} to {max(ages)} cycles before it, the stream "
                                    f"busy from cycle {start}")
         return [record for number, record in enumerate(records) if number not in lost]
+
+    def check_cut_statistics(self, epoch, reset, beats):
+        """A statistics record cut by a core reset is a leading part of one that
+        the stream had not shown when the reset came."""
+        shown = sum(1 for first, _ in self.stats_spans if bisect.bisect_right(self.reset_cycles, first) <= epoch)
+        lost = [record for _, missed_epoch, record, cursor in self.stats_misses
+                if missed_epoch == epoch and cursor >= shown]
+        if not any(leading_part(beats, record) for record in lost):
+            self.fail(f"dma.log: the statistics record cut by the core reset at cycle {reset} after {len(beats)} "
+                      f"beats is no leading part of a statistics record lost at the reset: {show_record(beats)}",
+                      "reset")
+
+    def queue_latency(self):
+        """The fixed latency from the merge to the first beat of an alert record
+        on an idle stream, from the records that met one, or None."""
+        merged = {number: cycle for cycle, _, number in self.alert_slots if number is not None}
+        kinds = [beats[0] >> 56 if beats else None for _, beats in self.dma]
+        stream = []
+        alert_number = 0
+        for ((first, _), end), kind in zip(zip(self.dma, self.dma_ends), kinds):
+            stream.append((first, end, merged.get(alert_number) if kind == REC_ALERT else None))
+            alert_number += kind == REC_ALERT
+        stream += [(first, cycle, None) for first, cycle, _ in self.dma_cut]
+        stream.sort()
+        latencies = idle_latencies(stream)
+        if not latencies:
+            return None
+        if len(set(latencies)) > 1:
+            self.fail(f"alert records that began on an idle stream took {min(latencies)} to {max(latencies)} "
+                      f"cycles from the merge to their first beat, where the pipeline's latency is fixed", "queue")
+        return min(latencies)
+
+    def check_queues(self):
+        """Each alert record is queued a fixed latency after its merge cycle, two
+        cycles before its first beat could be on an idle stream, and may be
+        dropped only when ALERT_FIFO_RECORDS records queued ahead of it still
+        hold their entries in that cycle. From the cycle after it is queued, no
+        statistics record may start ahead of it. A pane record may be dropped
+        only when STATS_FIFO_RECORDS statistics records ahead of it had not sent
+        their last beat at its merge cycle. A record not shown before a core
+        reset may have been lost at the reset and is not held to these rules."""
+        latency = self.queue_latency()
+        lead = 0 if latency is None else latency - ALERT_QUEUE_LEAD
+        resets = len(self.reset_cycles)
+        shown_alerts = [(epoch, number) for _, epoch, number in self.alert_slots if number is not None]
+
+        dropped = {"full": 0, "reset": 0}
+        for cycle, epoch, ahead, cursor in self.alert_drops:
+            queued = cycle + lead
+            held = entries_held(ahead, queued)
+            if held >= ALERT_FIFO_RECORDS:
+                dropped["full"] += 1
+            elif epoch < resets and not any(e == epoch and n >= cursor for e, n in shown_alerts):
+                dropped["reset"] += 1
+            else:
+                self.fail(f"alert record of the event merged at cycle {cycle} dropped, where at its queue cycle "
+                          f"{queued} only {held} records held entries of the alert FIFO's {ALERT_FIFO_RECORDS}",
+                          "queue")
+
+        passed = 0
+        if latency is not None:
+            starts = [first for first, _ in self.stats_spans]
+            for cycle, _, number in self.alert_slots:
+                if number is None:
+                    continue
+                first = self.dma_alert_firsts[number]
+                waiting = cycle + lead + 1
+                ahead = statistics_passing(starts, waiting, first)
+                passed += len(ahead)
+                if ahead:
+                    self.fail(f"alert record {number}, waiting from cycle {waiting}, follows a statistics record "
+                              f"that began at cycle {ahead[0]}", "queue")
+
+        stats_epochs = [bisect.bisect_right(self.reset_cycles, first) for first, _ in self.stats_spans]
+        panes = {"full": 0, "reset": 0}
+        for cycle, epoch, record, cursor in self.stats_misses:
+            if record[0] >> 56 != REC_PANE:
+                continue
+            later = any(e == epoch for e in stats_epochs[cursor:])
+            ahead = [end for (_, end), e in zip(self.stats_spans[:cursor], stats_epochs) if e == epoch]
+            held = entries_held(ahead, cycle)
+            if held >= STATS_FIFO_RECORDS:
+                panes["full"] += 1
+            elif epoch < resets and not later:
+                panes["reset"] += 1
+            else:
+                self.fail(f"pane record {record[0] & MASK32:x} of the slot merged at cycle {cycle} dropped, where "
+                          f"only {held} statistics records ahead of it had not sent their last beat, of "
+                          f"{STATS_FIFO_RECORDS} entries", "queue")
+
+        if latency is None:
+            line = "alert queue: no alert record began on an idle stream, so each is held from its merge cycle"
+        else:
+            line = (f"alert queue: {latency} cycles from the merge to the first beat on an idle stream, records "
+                    f"queued {lead} cycles after their merge")
+        line += (f", {dropped['full']} dropped on a full FIFO, {dropped['reset']} not shown before a core reset, "
+                 f"{panes['full']} pane records dropped on a full statistics FIFO, {panes['reset']} not shown "
+                 f"before a core reset")
+        self.report.append(line)
 
     def check_latency(self):
         """Every latency line belongs to an alert record and meets the limit.
@@ -1187,6 +1328,7 @@ class Checker:
         self.model_stats = self.model.stats
         self.check_identity()
         self.check_records()
+        self.check_queues()
         self.check_latency()
         self.check_pattern()
         self.check_sketch()
