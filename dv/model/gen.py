@@ -1104,6 +1104,58 @@ def test_core_reset_frame(g):
     core_reset(g, in_frame=True)
 
 
+@test
+def test_core_reset_backpressure(g):
+    burst = 21
+    g.speed = 8
+    g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
+            SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
+            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
+    participants = g.size["participants"]
+    background = range(participants * 3 // 4)
+    hot = list(range(participants * 3 // 4, participants))
+    half = len(hot) // 2
+    lanes = []
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
+                    for number in range(6)]
+        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
+                                       hot[half * port:half * (port + 1)])
+                        for number in (6, 7)]
+        lanes.append((sessions, hot_sessions, hot[half * port:half * (port + 1)]))
+
+    # Port 0 runs half a frame behind port 1, so the reset falls inside its last
+    # frame. Port 1 ends its last frame just before the reset, so that the frame
+    # queued after it starts in the next cycle.
+    g.script.backpressure(60)
+    start = [port.position for port in g.ports]
+    g.ports[0].idle(140)
+    for port, (sessions, hot_sessions, pool) in enumerate(lanes):
+        hot_frames(g, port, 10, sessions, hot_sessions, pool, burst, 1, 4 * port + 3)
+    frame = g.ports[1].frames[-1]
+    end = g.ports[1].position - start[1] - wire.minimum_gap(len(frame.data))
+    g.send()
+    g.wait((end + 2) * MAC_PS // CORE_PS)
+    g.script.reset("core", 20)
+    g.ports[1].frame([g.feed.event(lanes[1][0][0], limit=100)], fault="disabled")
+    g.send()
+    g.script.read(ID)
+    g.script.write(IRQ_ENABLE, 0)
+
+    # the same traffic behind the same sink once the block is set up again
+    clean_setup_again(g)
+    for session in g.feed.sessions.values():
+        session.orders.clear()
+    for port, (sessions, hot_sessions, pool) in enumerate(lanes):
+        hot_frames(g, port, 8, sessions, hot_sessions, pool, burst, 1, 4 * port + 11)
+    g.send()
+    g.drain()
+    g.script.backpressure(0)
+    g.drain()
+    g.read_state(sessions=range(16), participants=hot[::4], alerts=hot[::4], orders=0,
+                 levels=False, heavy=True)
+
+
 def clean_setup_again(g):
     script = g.script
     script.poll(STATUS, STATUS_INIT_DONE, STATUS_INIT_DONE)
