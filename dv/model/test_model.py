@@ -762,9 +762,13 @@ def write_loopback_test(directory, messages, writes, reads):
         cycle += 10
     cycle += 1000
     time_ns = 10 ** 12
+    alert_merges = []
     for index, data in enumerate(messages):
         wire = bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+        alerts_before = len(model.alerts)
         result = model.message(0, index, data, time_ns)
+        if len(model.alerts) > alerts_before:
+            alert_merges.append(cycle)
         crc_ok = int(result.cause != CAUSES["CRC"])
         merge.append(f"E {cycle:x} 0 {index:08x} {time_ns:016x} {wire.hex()} {crc_ok}")
         cycle += 3
@@ -776,8 +780,14 @@ def write_loopback_test(directory, messages, writes, reads):
         cycle += 3
     (directory / "merge.log").write_text("\n".join(merge) + "\n")
     (directory / "apb.log").write_text("\n".join(apb) + "\n")
-    dma = [f"R {2000 + 20 * i:x} {2000 + 20 * i + len(record) - 1:x} "
-           + " ".join(f"{beat:016x}" for beat in record) for i, record in enumerate(model.alerts + model.stats)]
+    # alert records at a fixed latency after their merge, or right behind the
+    # record before, and the statistics records after them
+    dma = []
+    end = 0
+    for merged, record in zip(alert_merges + [None] * len(model.stats), model.alerts + model.stats):
+        first = max(end + 1, merged + 46) if merged is not None else end + 20
+        end = first + len(record) - 1
+        dma.append(f"R {first:x} {end:x} " + " ".join(f"{beat:016x}" for beat in record))
     (directory / "dma.log").write_text("\n".join(dma) + ("\n" if dma else ""))
     lat = [f"L {record[1] >> 56:x} {record[1] & 0xFFFFFFFF:x} 3c" for record in model.alerts]
     (directory / "lat.log").write_text("\n".join(lat) + ("\n" if lat else ""))
@@ -832,6 +842,107 @@ def test_checker_refuses_a_drop_the_alert_fifo_cannot_explain(tmp_path):
     checker = run_checker(tmp_path)
     assert any("alert records, model" in p for p in checker.problems)
     assert "alert FIFO: 3 records met fewer than 8 unsent records ahead and were queued" in checker.report
+
+
+# alert and statistics FIFO rules, worked by hand
+def queue_checker(alerts, drops=(), stats=(), misses=(), resets=()):
+    """A checker with a stream of alert records (merge, first, end) and
+    statistics records (first, end) and nothing else."""
+    from check import Checker
+
+    checker = Checker.__new__(Checker)
+    checker.problems, checker.report, checker.listed = [], [], {}
+    checker.reset_cycles = list(resets)
+    alert_beats = (0x01 << 56 | 12 << 48,)
+    pane_beats = (0x02 << 56 | 5 << 48,)
+    records = [(first, end, alert_beats) for _, first, end in alerts]
+    records += [(first, end, pane_beats) for first, end in stats]
+    records.sort()
+    checker.dma = [(first, beats) for first, _, beats in records]
+    checker.dma_ends = [end for _, end, _ in records]
+    checker.dma_cut = []
+    checker.alert_slots = [(merged, 0, number) for number, (merged, _, _) in enumerate(alerts)]
+    checker.alert_drops = list(drops)
+    checker.stats_misses = list(misses)
+    checker.stats_spans = list(stats)
+    checker.dma_alert_firsts = [first for _, first, _ in alerts]
+    return checker
+
+
+def test_idle_latency_takes_records_that_begin_on_an_idle_stream():
+    from check import idle_latencies
+
+    # the second alert starts right behind the first, the third after a gap
+    stream = [(146, 157, 100), (158, 169, 101), (200, 211, 154), (212, 216, None), (217, 228, 160)]
+    assert idle_latencies(stream) == [46, 46]
+
+
+def test_alert_drop_is_judged_at_the_queue_cycle():
+    from check import entries_held
+
+    # merged at 200, first beat on an idle stream 46 cycles later, so queued at
+    # 244; the record ending at 243 has freed its entry, so 7 of 8 are held
+    ahead = [243, 250, 260, 270, 280, 290, 300, 310]
+    assert entries_held(ahead, 200) == 8
+    assert entries_held(ahead, 244) == 7
+    checker = queue_checker([(100, 146, 157)], drops=[(200, 0, ahead, 1)])
+    checker.check_queues()
+    assert any("merged at cycle 200 dropped" in p and "queue cycle 244 only 7" in p for p in checker.problems)
+
+    # a record whose last beat is taken in the queue cycle still holds its entry
+    checker = queue_checker([(100, 146, 157)], drops=[(200, 0, [244] + ahead[1:], 1)])
+    checker.check_queues()
+    assert checker.problems == []
+    assert "1 dropped on a full FIFO" in checker.report[0]
+
+
+def test_alert_drop_before_a_core_reset_may_be_a_lost_record():
+    ahead = [243, 250, 260, 270, 280, 290, 300, 310]
+    checker = queue_checker([(100, 146, 157)], drops=[(200, 0, ahead, 1)], resets=[400])
+    checker.check_queues()
+    assert checker.problems == []
+    assert "1 not shown before a core reset" in checker.report[0]
+
+
+def test_statistics_record_may_not_start_ahead_of_a_waiting_alert():
+    from check import statistics_passing
+
+    # idle latency 46 from the first record: the alert merged at 300 is queued
+    # at 344 and waits from 345; a pane record in progress then may finish
+    assert statistics_passing([330, 345, 346], 345, 358) == [346]
+    alerts = [(100, 146, 157), (300, 358, 369)]
+    checker = queue_checker(alerts, stats=[(341, 345), (346, 350), (353, 357)])
+    checker.check_queues()
+    assert any("alert record 1, waiting from cycle 345" in p and "began at cycle 346" in p
+               for p in checker.problems)
+    checker = queue_checker(alerts, stats=[(341, 345), (353, 357)])
+    checker.check_queues()
+    assert any("began at cycle 353" in p for p in checker.problems)
+    checker = queue_checker(alerts, stats=[(345, 357)])
+    checker.check_queues()
+    assert checker.problems == []
+
+
+def test_pane_drop_needs_a_full_statistics_fifo():
+    pane = (0x02 << 56 | 5 << 48 | 0x40, 0, 0, 0, 0)
+    stats = [(1000 + 5 * i, 1004 + 5 * i) for i in range(16)]
+    # merged at 1010: the first two records ahead have sent their last beat
+    checker = queue_checker([(100, 146, 157)], stats=stats, misses=[(1010, 0, pane, 16)])
+    checker.check_queues()
+    assert any("merged at cycle 1010 dropped" in p and "only 14 statistics records" in p for p in checker.problems)
+    checker = queue_checker([(100, 146, 157)], stats=stats, misses=[(1004, 0, pane, 16)])
+    checker.check_queues()
+    assert checker.problems == []
+    assert "1 pane records dropped on a full statistics FIFO" in checker.report[0]
+
+
+def test_statistics_record_cut_by_a_reset_is_a_lost_one():
+    pane = (0x02 << 56 | 5 << 48 | 0x40, 7, 8, 9, 0)
+    checker = queue_checker([(100, 146, 157)], stats=[(300, 304)], misses=[(350, 0, pane, 1)], resets=[400])
+    checker.check_cut_statistics(0, 400, pane[:3])
+    assert checker.problems == []
+    checker.check_cut_statistics(0, 400, (pane[0], 7, 9))
+    assert any("no leading part" in p for p in checker.problems)
 
 
 def test_checker_fails_on_missing_log(tmp_path):
