@@ -189,11 +189,96 @@
 #define VQ_TABLE_PATTERN     10u
 #define VQ_TABLE_MOMENTUM    11u
 
+/* limits read and write: TBL_INDEX the symbol; the same words in TBL_WDATA
+   for a write and in TBL_RDATA for a read */
+#define VQ_LIMITS_MIN_PRICE_WORD 0u
+#define VQ_LIMITS_MAX_PRICE_WORD 1u
+#define VQ_LIMITS_MAX_QTY_WORD   2u
+
+/* session read: TBL_INDEX the session */
+#define VQ_SESSION_STATE(w0)        ((w0) & 0x3u)
+#define VQ_SESSION_UNSYNCHRONIZED   0u
+#define VQ_SESSION_IN_SEQUENCE      1u
+#define VQ_SESSION_GAP_OPEN         2u
+#define VQ_SESSION_EXPECTED_WORD    1u
+
+/* symbol read: TBL_INDEX the symbol; a best price is meaningful only while
+   its valid bit is set */
+#define VQ_SYMBOL_QUARANTINED    (1u << 0)
+#define VQ_SYMBOL_SUSPECT        (1u << 1)
+#define VQ_SYMBOL_GENERATION(w0) (((w0) >> 4) & 0xFu)
+#define VQ_SYMBOL_BID_VALID      (1u << 8)
+#define VQ_SYMBOL_ASK_VALID      (1u << 9)
+#define VQ_SYMBOL_BEST_BID_WORD  1u
+#define VQ_SYMBOL_BEST_ASK_WORD  2u
+#define VQ_SYMBOL_CROSSED_WORD   3u
+#define VQ_SYMBOL_CROSSED        (1u << 0)
+
+/* order read: TBL_WDATA0 the order ID, TBL_WDATA1 7:0 the session */
+#define VQ_ORDER_ID_WORD          0u
+#define VQ_ORDER_SESSION_WORD     1u
+#define VQ_ORDER_SESSION_MASK     0x000000FFu
+#define VQ_ORDER_FOUND            (1u << 0)
+#define VQ_ORDER_PARTICIPANT(w0)  (((w0) >> 4) & 0xFFFu)
+#define VQ_ORDER_SYMBOL(w0)       (((w0) >> 16) & 0xFFFFu)
+#define VQ_ORDER_SIDE_WORD        1u
+#define VQ_ORDER_SIDE_ASK         (1u << 0)
+#define VQ_ORDER_PRICE_WORD       2u
+#define VQ_ORDER_QTY_WORD         3u
+#define VQ_ORDER_ADD_TIME_WORD    4u
+
+/* level read: TBL_INDEX the symbol, TBL_WDATA0 0 the side, TBL_WDATA1 the
+   price; the aggregate quantity in TBL_RDATA0 */
+#define VQ_LEVEL_SIDE_ASK        (1u << 0)
+#define VQ_LEVEL_PRICE_WORD      1u
+#define VQ_LEVEL_AGGREGATE_WORD  0u
+
+/* participant read: TBL_INDEX the participant; one windowed lane a word */
+#define VQ_PARTICIPANT_LANE_WORD(lane) (lane)
+#define VQ_LANE_MESSAGES   0u
+#define VQ_LANE_ADDS       1u
+#define VQ_LANE_CANCELS    2u
+#define VQ_LANE_EXECUTIONS 3u
+#define VQ_LANE_FLEETING   4u
+#define VQ_LANE_AWAY       5u
+#define VQ_LANES           6u
+
+/* sketch read: TBL_WDATA0 1:0 the row and 31:16 the column */
+#define VQ_SKETCH_ROW_MASK      0x00000003u
+#define VQ_SKETCH_ROW_SHIFT     0u
+#define VQ_SKETCH_COLUMN_MASK   0xFFFF0000u
+#define VQ_SKETCH_COLUMN_SHIFT  16u
+#define VQ_SKETCH_TOTAL_WORD    0u
+#define VQ_SKETCH_PANE_TAG_WORD 1u
+
+/* heavy-hitter read: TBL_INDEX the slot */
+#define VQ_HEAVY_OCCUPIED    (1u << 0)
+#define VQ_HEAVY_KEY_WORD    1u
+#define VQ_HEAVY_COUNT_WORD  2u
+#define VQ_HEAVY_RANK_WORD   3u
+
 /* alert state read: TBL_WDATA0 15:0 selects the pair-class key; class bits
    in TBL_RDATA0, rate-limit time in TBL_RDATA2 (low) and TBL_RDATA3 (high) */
 #define VQ_ALERT_STATE_CLASS_MASK   0x0000001Fu
 #define VQ_ALERT_STATE_TIME_LO_WORD 2u
 #define VQ_ALERT_STATE_TIME_HI_WORD 3u
+#define VQ_ALERT_STATE_KEY_MASK     0x0000FFFFu
+#define VQ_ALERT_STATE_RATE         (1u << 0)
+#define VQ_ALERT_STATE_CANCEL       (1u << 1)
+#define VQ_ALERT_STATE_ORDER        (1u << 2)
+#define VQ_ALERT_STATE_FLEETING     (1u << 3)
+#define VQ_ALERT_STATE_PAIR         (1u << 4)
+
+/* overflow read: TBL_INDEX the symbol, TBL_WDATA0 0 the side, TBL_WDATA1
+   4:0 the entry */
+#define VQ_OVERFLOW_SIDE_ASK       (1u << 0)
+#define VQ_OVERFLOW_ENTRY_WORD     1u
+#define VQ_OVERFLOW_ENTRY_MASK     0x0000001Fu
+#define VQ_OVERFLOW_AGGREGATE_WORD 0u
+#define VQ_OVERFLOW_PRICE_WORD     1u
+#define VQ_OVERFLOW_VALID_WORD     2u
+#define VQ_OVERFLOW_VALID          (1u << 0)
+#define VQ_OVERFLOW_ANCHOR_WORD    3u
 
 /* pattern read: TBL_INDEX the set, TBL_WDATA0 1:0 the way and 8 the trade
    side; the episode in TBL_RDATA0 to TBL_RDATA7, zero when it is closed */
@@ -309,9 +394,37 @@
 #define VQ_ALERT_MSG_TYPE(beat1)    ((unsigned)((beat1) >> 52) & 0xFu)
 #define VQ_HEAVY_SLOT(beat0)        ((unsigned)((beat0) >> 32) & 0xFFFFu)
 
+/* alert beats 1 to 8; beat 3 is the message timestamp and beat 4 the
+   detection time, both whole beats */
+#define VQ_ALERT_SEQUENCE(beat1)      ((unsigned)(beat1))
+#define VQ_ALERT_ORDER_ID(beat2)      ((unsigned)((beat2) >> 32))
+#define VQ_ALERT_PANE(beat2)          ((unsigned)(beat2))
+#define VQ_ALERT_TIMESTAMP_BEAT       3u
+#define VQ_ALERT_DETECTION_BEAT       4u
+#define VQ_ALERT_MESSAGES(beat5)      ((unsigned)((beat5) >> 32))
+#define VQ_ALERT_ADDS(beat5)          ((unsigned)(beat5))
+#define VQ_ALERT_CANCELS(beat6)       ((unsigned)((beat6) >> 32))
+#define VQ_ALERT_EXECUTIONS(beat6)    ((unsigned)(beat6))
+#define VQ_ALERT_FLEETING(beat7)      ((unsigned)((beat7) >> 32))
+#define VQ_ALERT_AWAY(beat7)          ((unsigned)(beat7))
+#define VQ_ALERT_PAIR_ESTIMATE(beat8) ((unsigned)((beat8) >> 32))
+
+/* pane record; beat 1 is the stream time, a whole beat */
+#define VQ_PANE_NUMBER(beat0)       ((unsigned)(beat0))
+#define VQ_PANE_STREAM_TIME_BEAT    1u
+#define VQ_PANE_WINDOW_EVENTS(beat2) ((unsigned)(beat2))
+#define VQ_PANE_ACCEPTED(beat3)     ((unsigned)((beat3) >> 32))
+#define VQ_PANE_REJECTED(beat3)     ((unsigned)(beat3))
+
+/* heavy-hitter record */
+#define VQ_HEAVY_PANE(beat0)  ((unsigned)(beat0))
+#define VQ_HEAVY_KEY(beat1)   ((unsigned)(beat1))
+#define VQ_HEAVY_COUNT(beat2) ((unsigned)(beat2))
+
 /* alert beats 9 to 11, the episode that raised a pattern class, zero when
    the mask holds none; for spoof and layer, beat 11 is the time since the
-   episode's last trade in ns */
+   episode's last trade in ns, a whole beat */
+#define VQ_ALERT_SINCE_TRADE_BEAT   11u
 #define VQ_ALERT_TRADED(beat9)      ((unsigned)((beat9) >> 32))
 #define VQ_ALERT_PULLED(beat9)      ((unsigned)(beat9))
 #define VQ_ALERT_ORDERS(beat10)     ((unsigned)((beat10) >> 48) & 0xFFFFu)

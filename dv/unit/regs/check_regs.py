@@ -78,6 +78,38 @@ MOMENTUM_RESPONSE = {
     "SINCE_START": (223, 192), "TO_DEADLINE": (255, 224),
 }
 
+# Interface specification, Table commands: the other tables' responses as
+# (high bit, low bit), by table; a bit outside word 0 also names its word
+TABLE_RESPONSES = {
+    "LIMITS": {"MIN_PRICE": (31, 0), "MAX_PRICE": (63, 32), "MAX_QTY": (95, 64)},
+    "SESSION": {"STATE": (1, 0), "EXPECTED": (63, 32)},
+    "SYMBOL": {"QUARANTINED": (0, 0), "SUSPECT": (1, 1), "GENERATION": (7, 4), "BID_VALID": (8, 8),
+               "ASK_VALID": (9, 9), "BEST_BID": (63, 32), "BEST_ASK": (95, 64), "CROSSED": (96, 96)},
+    "ORDER": {"FOUND": (0, 0), "PARTICIPANT": (15, 4), "SYMBOL": (31, 16), "SIDE_ASK": (32, 32),
+              "PRICE": (95, 64), "QTY": (127, 96), "ADD_TIME": (159, 128)},
+    "LEVEL": {"AGGREGATE": (31, 0)},
+    "SKETCH": {"TOTAL": (31, 0), "PANE_TAG": (63, 32)},
+    "HEAVY": {"OCCUPIED": (0, 0), "KEY": (63, 32), "COUNT": (95, 64), "RANK": (127, 96)},
+    "ALERT_STATE": {"RATE": (0, 0), "CANCEL": (1, 1), "ORDER": (2, 2), "FLEETING": (3, 3), "PAIR": (4, 4)},
+    "OVERFLOW": {"AGGREGATE": (31, 0), "PRICE": (63, 32), "VALID": (64, 64), "ANCHOR": (127, 96)},
+}
+RESPONSE_WORD_NAMES = {"ORDER_SIDE_ASK": "ORDER_SIDE"}
+RESPONSE_TABLES = {"LIMITS": "LIMITS", "SESSION": "SESSION", "SYMBOL": "SYMBOL", "ORDER": "ORDER",
+                   "LEVEL": "LEVEL", "SKETCH": "SKETCH", "HEAVY": "HEAVY", "ALERT_STATE": "ALERT",
+                   "OVERFLOW": "OVERFLOW"}
+SESSION_STATES = {"UNSYNCHRONIZED": 0, "IN_SEQUENCE": 1, "GAP_OPEN": 2}
+
+# Interface specification, Table commands: command data as (high bit, low bit)
+ORDER_DATA = {"ID": (31, 0), "SESSION": (39, 32)}
+SIDE_DATA = (0, 0)
+LEVEL_PRICE_DATA = (63, 32)
+SKETCH_DATA = {"ROW": (1, 0), "COLUMN": (31, 16)}
+ALERT_KEY_DATA = (15, 0)
+OVERFLOW_ENTRY_DATA = (36, 32)
+
+# Interface specification, Participant counters: the lanes in table order
+LANES = ("MESSAGES", "ADDS", "CANCELS", "EXECUTIONS", "FLEETING", "AWAY")
+
 # Interface specification, Records: fields as (beat, high bit, low bit)
 RECORD_FIELDS = {
     "VQ_REC_TYPE": (0, 63, 56),
@@ -101,6 +133,31 @@ RECORD_FIELDS = {
     "VQ_ALERT_DRIVES": (11, 63, 48),
     "VQ_ALERT_DIRECTION": (11, 40, 40),
     "VQ_ALERT_SINCE_START": (11, 31, 0),
+    "VQ_ALERT_SEQUENCE": (1, 31, 0),
+    "VQ_ALERT_ORDER_ID": (2, 63, 32),
+    "VQ_ALERT_PANE": (2, 31, 0),
+    "VQ_ALERT_MESSAGES": (5, 63, 32),
+    "VQ_ALERT_ADDS": (5, 31, 0),
+    "VQ_ALERT_CANCELS": (6, 63, 32),
+    "VQ_ALERT_EXECUTIONS": (6, 31, 0),
+    "VQ_ALERT_FLEETING": (7, 63, 32),
+    "VQ_ALERT_AWAY": (7, 31, 0),
+    "VQ_ALERT_PAIR_ESTIMATE": (8, 63, 32),
+    "VQ_PANE_NUMBER": (0, 31, 0),
+    "VQ_PANE_WINDOW_EVENTS": (2, 31, 0),
+    "VQ_PANE_ACCEPTED": (3, 63, 32),
+    "VQ_PANE_REJECTED": (3, 31, 0),
+    "VQ_HEAVY_PANE": (0, 31, 0),
+    "VQ_HEAVY_KEY": (1, 31, 0),
+    "VQ_HEAVY_COUNT": (2, 31, 0),
+}
+
+# Interface specification, Records: fields that fill a whole beat
+RECORD_BEATS = {
+    "VQ_ALERT_TIMESTAMP_BEAT": 3,
+    "VQ_ALERT_DETECTION_BEAT": 4,
+    "VQ_ALERT_SINCE_TRADE_BEAT": 11,
+    "VQ_PANE_STREAM_TIME_BEAT": 1,
 }
 
 failures = []
@@ -313,6 +370,49 @@ def build():
     expect.value("VQ_ALERT_STATE_TIME_LO_WORD", ALERT_STATE["time"][1] // 32, spec)
     expect.value("VQ_ALERT_STATE_TIME_HI_WORD", ALERT_STATE["time"][0] // 32, spec)
 
+    # the other tables' reads, and the words the testbench reads of each
+    for prefix, response in TABLE_RESPONSES.items():
+        words = gen.TABLE_WORDS[getattr(gen, f"TABLE_{RESPONSE_TABLES[prefix]}")]
+        for name, field in response.items():
+            high, low = field
+            macro = f"VQ_{prefix}_{name}"
+            word = response_word(field)
+            if word >= words:
+                fail(f"{macro} lies in TBL_RDATA{word}, past the {words} words the testbench reads")
+            if high == low:
+                expect.value(macro, 1 << (low % 32), spec)
+                if word:
+                    expect.value(f"VQ_{RESPONSE_WORD_NAMES.get(f'{prefix}_{name}', f'{prefix}_{name}')}_WORD",
+                                 word, spec)
+            elif high - low == 31 and low % 32 == 0:
+                expect.value(f"{macro}_WORD", whole_word(field), spec)
+            else:
+                expect.accessor(macro, f"w{word}", 32, high - 32 * word, low - 32 * word, spec)
+    agree(len(gen.TABLE_WORDS), len(RESPONSE_TABLES) + 3, "the tables the testbench reads")
+    for name, value in SESSION_STATES.items():
+        expect.value(f"VQ_SESSION_{name}", value, spec)
+    if (model.UNSYNCED, model.IN_SEQUENCE, model.GAP_OPEN) != tuple(SESSION_STATES.values()):
+        fail("the reference model's session states differ from the specification's")
+
+    expect.value("VQ_ORDER_ID_WORD", whole_word(ORDER_DATA["ID"]), spec)
+    expect.value("VQ_ORDER_SESSION_WORD", response_word(ORDER_DATA["SESSION"]), spec)
+    expect.value("VQ_ORDER_SESSION_MASK", field_mask(ORDER_DATA["SESSION"]) >> 32, spec)
+    expect.value("VQ_LEVEL_SIDE_ASK", field_mask(SIDE_DATA), spec)
+    expect.value("VQ_LEVEL_PRICE_WORD", whole_word(LEVEL_PRICE_DATA), spec)
+    for name, field in SKETCH_DATA.items():
+        expect.value(f"VQ_SKETCH_{name}_MASK", field_mask(field), spec)
+        expect.value(f"VQ_SKETCH_{name}_SHIFT", field[1], spec)
+    expect.value("VQ_ALERT_STATE_KEY_MASK", field_mask(ALERT_KEY_DATA), spec)
+    expect.value("VQ_OVERFLOW_SIDE_ASK", field_mask(SIDE_DATA), spec)
+    expect.value("VQ_OVERFLOW_ENTRY_WORD", response_word(OVERFLOW_ENTRY_DATA), spec)
+    expect.value("VQ_OVERFLOW_ENTRY_MASK", field_mask(OVERFLOW_ENTRY_DATA) >> 32, spec)
+
+    for lane, name in enumerate(LANES):
+        expect.value(f"VQ_LANE_{name}", lane, spec)
+    expect.value("VQ_LANES", len(LANES), spec)
+    expect.function("VQ_PARTICIPANT_LANE_WORD", {(lane,): lane for lane in range(len(LANES))}, spec)
+    agree(len(LANES), gen.TABLE_WORDS[gen.TABLE_PARTICIPANT], "the participant lanes")
+
     # pattern and momentum reads
     for prefix, data, response, direction in (
             ("PATTERN", PATTERN_DATA, PATTERN_RESPONSE, ("SIDE_ASK", "side")),
@@ -373,8 +473,57 @@ def build():
     expect.value("VQ_REC_HEAVY_BEATS", model.HEAVY_BEATS, model_source)
     for macro, (beat, high, low) in RECORD_FIELDS.items():
         expect.accessor(macro, f"beat{beat}", 64, high, low, spec)
+    for macro, beat in RECORD_BEATS.items():
+        expect.value(macro, beat, spec)
+    check_model_records()
 
     return expect
+
+
+def check_model_records():
+    """The specification's record fields, read from records that the reference
+    model builds for a known message."""
+    fields = {macro: (beat, high, low) for macro, (beat, high, low) in RECORD_FIELDS.items()}
+    fields.update({macro: (beat, 63, 0) for macro, beat in RECORD_BEATS.items()})
+    state = model.Model()
+    for addr, data in ((gen.CONFIG["CLASS_ENABLE"][0], gen.CLASS_RATE), (gen.CONFIG["RATE_ON"][0], 1),
+                       (gen.CONFIG["PANE_NS"][0], 1000), (gen.CTRL, gen.CTRL_PANE_STATS | gen.CTRL_HEAVY_STATS),
+                       (gen.COMMIT, 1)):
+        state.apb_write(addr, data)
+    stamp = 10 ** 12
+    messages = [dict(session=5, seq=1 + n, participant=7, symbol=3, order_id=0x1234 + n, price=40,
+                     qty=10, timestamp=stamp + 2500 * n) for n in range(3)]
+    for index, fields_in in enumerate(messages):
+        state.message(0, index, model.encode_message(model.ADD, **fields_in), stamp + 2500 * index)
+    if not state.alerts or not state.stats:
+        fail("the reference model gave no alert or statistics record for the record check")
+        return
+    alert = state.alerts[0]
+    sent = messages[1]
+    wanted = {"VQ_REC_TYPE": model.REC_ALERT, "VQ_REC_LENGTH": model.ALERT_BEATS,
+              "VQ_ALERT_PARTICIPANT": sent["participant"], "VQ_ALERT_SYMBOL": sent["symbol"],
+              "VQ_ALERT_SESSION": sent["session"], "VQ_ALERT_MSG_TYPE": model.ADD,
+              "VQ_ALERT_SEQUENCE": sent["seq"], "VQ_ALERT_ORDER_ID": sent["order_id"],
+              "VQ_ALERT_TIMESTAMP_BEAT": sent["timestamp"], "VQ_ALERT_DETECTION_BEAT": sent["timestamp"],
+              "VQ_ALERT_MESSAGES": 2, "VQ_ALERT_ADDS": 2, "VQ_ALERT_CANCELS": 0, "VQ_ALERT_EXECUTIONS": 0,
+              "VQ_ALERT_MASK": gen.CLASS_RATE}
+    for macro, value in wanted.items():
+        beat, high, low = fields[macro]
+        if extract(alert[beat], high, low) != value:
+            fail(f"{macro}: the model's alert record holds {extract(alert[beat], high, low):#x} there, "
+                 f"the message {value:#x}")
+    panes = [record for record in state.stats if record[0] >> 56 == model.REC_PANE]
+    if not panes:
+        fail("the reference model gave no pane record for the record check")
+        return
+    pane = panes[-1]
+    if extract(pane[0], *fields["VQ_PANE_NUMBER"][1:]) != state.pane & MASK32:
+        fail("VQ_PANE_NUMBER: the model's pane record does not hold its pane number there")
+    accepted = extract(pane[3], *fields["VQ_PANE_ACCEPTED"][1:])
+    rejected = extract(pane[3], *fields["VQ_PANE_REJECTED"][1:])
+    if (accepted, rejected) != (len(messages) - 1, 0):
+        fail(f"VQ_PANE_ACCEPTED and VQ_PANE_REJECTED: the model's pane record holds {accepted} and "
+             f"{rejected}, the messages before the last {len(messages) - 1} and 0")
 
 
 def read_header(path):
