@@ -878,6 +878,7 @@ class Checker:
                           "queue")
 
         passed = 0
+        waited = 0
         if latency is not None:
             starts = [first for first, _ in self.stats_spans]
             for cycle, _, number in self.alert_slots:
@@ -886,6 +887,7 @@ class Checker:
                 first = self.dma_alert_firsts[number]
                 waiting = cycle + lead + 1
                 ahead = statistics_passing(starts, waiting, first)
+                waited += 1
                 passed += len(ahead)
                 if ahead:
                     self.fail(f"alert record {number}, waiting from cycle {waiting}, follows a statistics record "
@@ -912,7 +914,8 @@ class Checker:
             line = "alert queue: no alert record began on an idle stream, so each is held from its merge cycle"
         else:
             line = (f"alert queue: {latency} cycles from the merge to the first beat on an idle stream, records "
-                    f"queued {lead} cycles after their merge")
+                    f"queued {lead} cycles after their merge, {waited} held to the alert-first rule, "
+                    f"{passed} passed by a statistics record")
         line += (f", {dropped['full']} dropped on a full FIFO, {dropped['reset']} not shown before a core reset, "
                  f"{panes['full']} pane records dropped on a full statistics FIFO, {panes['reset']} not shown "
                  f"before a core reset")
