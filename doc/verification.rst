@@ -34,6 +34,9 @@ builds in the simulator and in Verilator (``--timing --assert``) alike.
    * - ``vq_tb_dma``
      - ``vq_tb_dma.sv``
      - record sink with programmable backpressure, AXI4-Stream rule checks, and record capture with the cycles of each record's first and last beat and the beats of a record cut by a core reset
+   * - ``vq_tb_scrub_watch``
+     - ``vq_tb_scrub_watch.sv``
+     - bound into the pattern tracker: an error when a set of either pair table goes as many idle slots as the tables have sets without a write, the scrubber bound of the specification, and the worst gap in ``sim.log``
 
 Clocks and time
 ~~~~~~~~~~~~~~~
@@ -184,6 +187,9 @@ Tests
    * - ``core_reset_frame``
      - the same with the reset inside the last frame of each port
      - reset rule of the requirements
+   * - ``core_reset_slow_sink``
+     - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
+     - reset rule of the requirements, review 9
    * - ``line_rate``
      - packed 46-message frames at the minimum gap on both ports, with a rate alert ending at every position of a frame
      - review 1, latency target
@@ -541,6 +547,8 @@ Test                      Result  Measured
 ``port_reset``            pass    23 alerts, worst latency 68 cycles
 ``core_reset``            pass    worst latency 72 cycles
 ``core_reset_frame``      pass    13 alerts, worst latency 62 cycles
+``core_reset_slow_sink``  pass    32 alert, 9 pane and 287 heavy-hitter records, a pane record
+                                  cut by the reset, worst latency 77 cycles
 ``line_rate``             pass    121 alerts, worst latency 63 cycles, no message lost
 ``backpressure``          pass    49 alert, 32 pane and 1,007 heavy-hitter records checked,
                                   worst latency 81 cycles over 41 alerts
@@ -612,9 +620,9 @@ Test                                   Result  Measured
 ``momentum_line_rate_background``      pass    13 momentum alerts, one per leader and one from an
                                                ignition in the background traffic, worst momentum
                                                latency 68 cycles
-``seed_switch_burst``                  pass    50 alert records, 12 dropped on a full alert FIFO after
-                                               the seed switch, each with at least 8 earlier records
-                                               unsent at its merge cycle
+``seed_switch_burst``                  pass    50 alert records, 10 dropped on a full alert FIFO after
+                                               the seed switch, each with 8 earlier records holding
+                                               entries at its queue cycle, 44 cycles after its merge
 ``core_reset_frame_inflight``          pass    20 alert records, 2 lost at the core reset from events
                                                merged 11 and 53 cycles before it, the first cut after
                                                8 beats
@@ -626,7 +634,9 @@ after the second. The order table's pass of ``BUCKETS + 1`` idle slots (257 on
 the reduced build) outlasts the tracker's two passes of 64 sets, so the 212
 cycles measured beyond the command's own latency are bounded by the order
 table, and the tracker's bound of 128 idle slots cannot be seen apart from it
-at the ports.
+at the ports. The tracker's own bound, a write to every set within 64 idle
+slots (reduced), is watched inside the tracker in every top-level run, and
+``momentum_scrub`` reaches 63.
 
 In ``stash`` 80 adds are accepted and 8 refused, then 8 accepted and 1
 refused after 8 cancels, as the shared buckets fix. The relocating share of

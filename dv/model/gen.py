@@ -1105,7 +1105,7 @@ def test_core_reset_frame(g):
 
 
 @test
-def test_core_reset_backpressure(g):
+def test_core_reset_slow_sink(g):
     burst = 21
     g.speed = 8
     g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,

@@ -182,10 +182,12 @@ The chapter Synthesis and layout of the documentation describes both.
   loaded machine.
 - The momentum scrubber case (`make test-top-momentum_scrub`) holds a way
   open across scrubber passes and reopens the closed direction beside it,
-  but cannot reach the tracker clock's wrap at 2^48 ns, and at the ports a
+  but cannot reach the tracker clock's wrap at 2^48 ns. At the ports a
   symbol resynchronization waits for the order table's longer scrubber pass,
   so the tracker's own bound of one pass in 64 idle slots (reduced) is
-  checked only by the assertion of the unit test (`make test-pattern`).
+  checked inside the tracker, by the assertion of the unit test (`make
+  test-pattern`) and by a watch that every top-level test binds into it
+  (worst 63 idle slots in `make test-top-momentum_scrub`).
 - `rtl/pattern/vq_pattern.sv` holds 644 lines of logic, past the split
   guide of about 600.
 - The momentum totals word is 145 bits, three tile columns of 64, so 47
