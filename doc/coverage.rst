@@ -20,9 +20,22 @@ described in *Top-level test harness*, sections Test targets and the
 simulator and Adding a test.
 
 Every unit test target is run except those listed in ``COVERAGE_SKIP`` of
-``dv/coverage/coverage.mk``, and so is every top-level test except those
-listed there. The list and the reason for each entry are given under
+``dv/coverage/coverage.mk``, and every top-level test is run, the full-size
+ones included. The list and the reason for each entry are given under
 Exclusions.
+
+The top-level tests that were once left out for CI time cost little under
+Verilator with the loops unrolled. Each was timed alone with ``make
+SIM=verilator BUILD=build/coverage test-top-<name>``, two at a time on a
+shared machine, with its testbench model already built. ``throughput_full``
+takes 172 s, ``line_rate_full`` 25 s, ``clean`` 15 s, ``throughput`` 14 s,
+``suspect`` 11 s, ``smoke_full`` 10 s, ``apb_stress`` 7 s,
+``resync_inflight`` 7 s, ``core_reset_slow_sink`` 6 s, ``resync_loss`` 4 s,
+``resync_replay`` 3 s and ``registers`` 3 s, about 280 s in all. The full
+build of the testbench, which the three full-size tests share, takes 183 s
+to 186 s to compile with two threads, against 170 s for the reduced build.
+``throughput_full`` starts with the first jobs, so that its build and run
+end well before the alert engine's unit test, the last job of CI.
 
 Each distinct file list, top module and parameter set is built once with
 ``--timing --assert --coverage-line --coverage-user --x-initial unique``, and
@@ -109,7 +122,11 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` in one run of
-``.ci/run`` on a clean clone.
+``.ci/run`` on a clean clone, before the eleven top-level tests that were
+left out and ``core_reset_slow_sink`` were run under coverage, and have not
+been measured again with them. Those twelve tests alone reach 2,975 of 3,058
+lines (97.3%) and 1,361 of 1,430 branches (95.2%) in ``make coverage-report``
+over them.
 
 .. list-table::
    :header-rows: 1
@@ -180,7 +197,8 @@ No line or branch of the RTL and no cover point is excluded. An exclusion would 
 ``rtl/<file>:<line> <reason>`` in ``dv/cover/exclusions.txt``, which takes
 the line's points out of both figures and is listed in the summary.
 
-The test targets below are not run by ``make coverage``.
+Every top-level test is run. The test targets below are not run by ``make
+coverage``.
 
 .. list-table::
    :header-rows: 1
@@ -195,11 +213,5 @@ The test targets below are not run by ``make coverage``.
    * - ``test-ram``
      - compiles the simulation models of the register-file macros, which are
        not design
-   * - ``smoke_full``, ``line_rate_full``, ``throughput_full``
-     - the same source lines as their reduced twins, on the full build of the
-       testbench, the slowest model to compile
-   * - ``registers``, ``clean``, ``throughput``, ``suspect``,
-       ``resync_replay``, ``resync_loss``, ``resync_inflight``, ``apb_stress``
-     - left out to keep CI within its time
 
 Every unit testbench builds under Verilator.

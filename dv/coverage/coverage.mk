@@ -2,14 +2,8 @@ COVERAGE_BUILD := $(BUILD)/coverage
 
 # The reference model's self-test and the register header's test run no RTL,
 # and the RAM wrappers' test compiles the simulation models of the macros,
-# which are not design.
-# The full-size top-level tests cover the same source lines as their reduced
-# twins, and the full build of the testbench is the slowest model to compile.
-# The remaining top-level tests are left out to keep CI within its time.
-COVERAGE_SKIP := test-model test-regs test-ram \
-  test-top-registers test-top-clean test-top-throughput test-top-smoke_full test-top-line_rate_full \
-  test-top-suspect test-top-resync_replay test-top-resync_loss test-top-resync_inflight \
-  test-top-throughput_full test-top-apb_stress
+# which are not design. Every top-level test runs.
+COVERAGE_SKIP := test-model test-regs test-ram
 
 COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 COVERAGE_TOP_TESTS := $(filter-out $(COVERAGE_SKIP),$(TOP_TESTS))
@@ -17,7 +11,9 @@ COVERAGE_TESTS := $(COVERAGE_UNIT_TESTS) $(COVERAGE_TOP_TESTS)
 
 # The alert engine's, the order table's and the pattern tracker's tests start
 # first, because their models, built one after another, make the longest jobs.
-COVERAGE_FIRST := test-alert test-order test-pattern
+# The full-size throughput test follows, because it builds the full testbench
+# (about 3 minutes) and then runs for about 3 minutes more.
+COVERAGE_FIRST := test-alert test-order test-pattern test-top-throughput_full
 COVERAGE_ORDER := $(filter $(COVERAGE_FIRST),$(COVERAGE_TESTS)) $(filter-out $(COVERAGE_FIRST),$(COVERAGE_TESTS))
 COVERAGE_JOBS := $(addprefix coverage-job-,$(COVERAGE_ORDER))
 
