@@ -2,14 +2,14 @@ module vq_tb_scrub_watch
   import vq_cfg_pkg::*;
   import vq_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 init_done_i,
-    input vq_slot_t             slot_i,
-    input logic                 spoof_we_i,
-    input logic [PAT_SET_W-1:0] spoof_set_i,
-    input logic                 momentum_we_i,
-    input logic [PAT_SET_W-1:0] momentum_set_i
+    input logic                     clk_i,
+    input logic                     rst_ni,
+    input logic                     init_done_i,
+    input vq_slot_t                 slot_i,
+    input logic                     spoof_we_i,
+    input logic     [PAT_SET_W-1:0] spoof_set_i,
+    input logic                     momentum_we_i,
+    input logic     [PAT_SET_W-1:0] momentum_set_i
 );
 
   // an idle slot reaches the table writes this many cycles after the tracker's input
@@ -18,7 +18,7 @@ module vq_tb_scrub_watch
 
   logic   [CONTROL_STAGE-1:0] idle_line;
   longint                     idle_slots;
-  longint                     visited     [TABLES][PAT_SETS];
+  longint                     visited    [TABLES][PAT_SETS];
   longint                     worst;
   longint                     idle_total;
 
@@ -59,7 +59,7 @@ module vq_tb_scrub_watch
     logic idle;
     if (!rst_ni) begin
       if (idle_slots > 0) compare_all();
-      idle_line = '0;
+      idle_line  = '0;
       idle_slots = 0;
       foreach (visited[table_id, set]) visited[table_id][set] = 0;
     end else begin
