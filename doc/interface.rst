@@ -848,7 +848,12 @@ never waits for the DMA stream.
 
 The alert FIFO holds 8 records. An alert record holds its entry from the
 cycle it is queued until its last beat has been taken, so the record on the
-stream is one of the 8. A record that is waiting in either FIFO when the last
+stream is one of the 8. The statistics FIFO holds 16 records, counting the one
+on the stream, and a pane record finds it full when 16 statistics records
+queued before it have not had their last beat taken in the cycle it is
+queued. Heavy-hitter records are taken only while two entries are free, and
+the records of a round not yet offered at the next pane advance are dropped
+and counted under ``STATS_DROPPED``. A record that is waiting in either FIFO when the last
 beat of the record before it is taken has its first beat on the stream in the
 next cycle.
 
