@@ -1099,8 +1099,9 @@ and sends nothing.
 A release-all makes every entry read as cleared (level 0, both times 0,
 classes 0, deferred bit clear) from its slot on, and sends a release-all
 command. The sweep then rewrites the old entries. A second release-all is
-held, with ``TBL_STATUS`` bit 0 set, until the sweep has made one whole pass
-after the first, so that a cleared entry cannot come back.
+held, with ``TBL_STATUS`` bit 0 set, until the first has entered the FIFO and
+the sweep has made one whole pass after the first, so that a cleared entry
+cannot come back.
 
 A refresh, for a gateway that has restarted and lost its levels, sends a caps
 command and starts a refresh pass at its slot. During the pass, which is the
@@ -1123,7 +1124,9 @@ commands sent.
 
 A release-all or caps command that finds no room waits at the head of the
 line, and every level change behind it is deferred, so it is never
-overtaken. When both wait, the release-all goes first. Commands leave in the
+overtaken. When both wait, the release-all goes first. A caps command that
+finds another caps command waiting adds none, because the waiting one
+carries the caps in force when it enters the FIFO. Commands leave in the
 order of the controller's updates, so the gateway may miss intermediate
 levels while it holds ``thr_tready_i`` low, but once it takes commands again
 the last command of each participant carries its present level within one
@@ -1353,7 +1356,8 @@ Table commands
 
 A write to ``TBL_CTRL`` starts a command with ``TBL_INDEX`` and
 ``TBL_WDATA0-3``. The command enters the pipeline in the next empty slot
-after the merge and so is ordered with messages. ``TBL_STATUS`` bit 0 stays set
+after the merge and so is ordered with messages. A command started during
+the initialization sweep waits until the sweep has ended. ``TBL_STATUS`` bit 0 stays set
 until it has passed every unit, and the response is then in ``TBL_RDATA``.
 
 =========  =====================  ==========================================================
