@@ -14,6 +14,7 @@ module vq_alert
     input  vq_slot_t                    slot_i,
     input  vq_pat_result_t              pattern_i,
     output vq_slot_t                    slot_o,
+    output vq_thr_req_t                 thr_req_o,
     output vq_tbl_resp_t                tbl_resp_o,
     output logic                        init_done_o,
     input  logic           [TIME_W-1:0] time_ns_i,
@@ -49,6 +50,7 @@ module vq_alert
   vq_cfg_t  pending_q;
   logic     load_q;
   logic     init_done_q;
+  logic     init_done_out_q;
 
   // Slots wait here when the tracker's result comes later than the sketch's
   // slot. The configuration load is not delayed, because it acts only before
@@ -86,6 +88,7 @@ module vq_alert
       end
       load_q <= 1'b0;
       init_done_q <= 1'b0;
+      init_done_out_q <= 1'b0;
     end else begin
       slot_q[1] <= slot_in;
       for (int k = 2; k <= ALERT_LATENCY; k++) begin
@@ -93,6 +96,7 @@ module vq_alert
       end
       load_q <= cfg_load_i;
       init_done_q <= init_done;
+      init_done_out_q <= init_done;
     end
   end
 
@@ -101,7 +105,7 @@ module vq_alert
   end
 
   assign slot_o = slot_q[ALERT_LATENCY];
-  assign init_done_o = init_done_q;
+  assign init_done_o = init_done_out_q;
 
   // The tracker's result travels beside its slot, the raised bits to the
   // decision and the evidence to the queue stage, so that the pattern
@@ -237,6 +241,26 @@ module vq_alert
       .bit_o      (pair_bit),
       .bit_i      (pair_bit_out),
       .init_done_o(pair_init_done)
+  );
+
+  // throttle trigger of every slot, from the mask stage
+  vq_alert_trigger u_trigger (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .evaluate_i          (evaluate),
+      .kind_i              (slot_q[1].kind),
+      .pane_i              (slot_q[1].pane),
+      .restart_sketch_i    (slot_q[1].restart_sketch),
+      .limit_i             (cfg.class_enable & cfg.thr_class),
+      .decide_kind_i       (slot_q[STAGE_DECIDE].kind),
+      .decide_epoch_i      (slot_q[STAGE_DECIDE].epoch),
+      .decide_participant_i(slot_q[STAGE_DECIDE].msg.participant[PARTICIPANT_W-1:0]),
+      .decide_time_i       (slot_q[STAGE_DECIDE].stream_time),
+      .decide_cmd_i        (slot_q[STAGE_DECIDE].cmd),
+      .blocked_i           (slot_q[STAGE_DECIDE].suspect || slot_q[STAGE_DECIDE].quarantined),
+      .on_i                (on),
+      .raised_i            (raised_q[STAGE_DECIDE]),
+      .req_o               (thr_req_o)
   );
 
   // participant state, rate limit and decision
@@ -406,11 +430,30 @@ module vq_alert
       .dma_tready_i (dma_tready_i)
   );
 
-  // event pulses
-  assign alert_o = decision.queued;
-  assign suppressed_symbol_o = decision.suppressed_symbol;
-  assign suppressed_rate_o = decision.suppressed_rate;
-  assign alert_dropped_o = decision.dropped;
+  // event pulses, a cycle after the decision
+  logic alert_q;
+  logic suppressed_symbol_q;
+  logic suppressed_rate_q;
+  logic alert_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alert_q <= 1'b0;
+      suppressed_symbol_q <= 1'b0;
+      suppressed_rate_q <= 1'b0;
+      alert_dropped_q <= 1'b0;
+    end else begin
+      alert_q <= decision.queued;
+      suppressed_symbol_q <= decision.suppressed_symbol;
+      suppressed_rate_q <= decision.suppressed_rate;
+      alert_dropped_q <= decision.dropped;
+    end
+  end
+
+  assign alert_o = alert_q;
+  assign suppressed_symbol_o = suppressed_symbol_q;
+  assign suppressed_rate_o = suppressed_rate_q;
+  assign alert_dropped_o = alert_dropped_q;
 
   // Table read response, registered from stage 8 so that it leaves with the
   // command slot on slot_o. An index or key beyond the sizes reads as zero.

@@ -96,6 +96,8 @@ module vq_alert_dma
   logic              from_alert_q;
   logic [BEAT_W-1:0] beat_q;
   logic              valid_q;
+  (* keep *)
+  logic              valid_out_q;
   logic [      63:0] data_q;
   logic              last_q;
   logic              advance;
@@ -130,9 +132,11 @@ module vq_alert_dma
       from_alert_q <= 1'b0;
       beat_q <= '0;
       valid_q <= 1'b0;
+      valid_out_q <= 1'b0;
       last_q <= 1'b0;
     end else if (advance) begin
       valid_q <= have;
+      valid_out_q <= have;
       if (have) begin
         last_q <= last;
         busy_q <= !last;
@@ -144,12 +148,11 @@ module vq_alert_dma
 
   // The next beat is formed without dma_tready_i, which only enables the
   // register, so the ready input reaches the data through one multiplexer.
+  // The data register drives the port alone, and without a record it holds.
   logic [63:0] data_next;
 
   always_comb begin
-    if (!have) begin
-      data_next = data_q;
-    end else if (from_alert) begin
+    if (from_alert) begin
       data_next = alert_beat(alert_i, evidence_i, beat);
     end else begin
       data_next = stats_beat(stats_i, beat);
@@ -157,20 +160,22 @@ module vq_alert_dma
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance) begin
+    if (advance && have) begin
       data_q <= data_next;
     end
   end
 
+  // the valid output has a copy of its own, because valid_q also steers the stream
   assign dma_tdata_o  = data_q;
   assign dma_tkeep_o  = '1;
   assign dma_tlast_o  = last_q;
-  assign dma_tvalid_o = valid_q;
+  assign dma_tvalid_o = valid_out_q;
 
   `VQ_ASSERT(a_dma_hold, clk_i, rst_ni, dma_tvalid_o && !dma_tready_i |=> dma_tvalid_o && $stable
                                         (dma_tdata_o) && $stable(dma_tlast_o))
   `VQ_ASSERT_NEVER(a_dma_source_lost, clk_i, rst_ni,
                    busy_q && (from_alert_q ? !alert_valid_i : !stats_valid_i))
+  `VQ_ASSERT(a_dma_valid_copy, clk_i, rst_ni, valid_out_q == valid_q)
   `VQ_ASSERT_KNOWN(a_dma_valid_known, clk_i, rst_ni, dma_tvalid_o)
   `VQ_ASSERT_KNOWN(a_dma_data_known, clk_i, rst_ni, dma_tvalid_o ? {dma_tdata_o, dma_tlast_o} : '0)
 

@@ -8,6 +8,7 @@ module tb_alert #(
   localparam int unsigned DETECT_DELAY = 8 + SLOT_DELAY;
   localparam int unsigned SLOT_LATENCY = 9 + SLOT_DELAY;
   localparam int unsigned TABLE_LATENCY = 9 + SLOT_DELAY;
+  localparam int unsigned REQUEST_LATENCY = 8 + SLOT_DELAY;
   localparam int unsigned ALERT_RECORDS = 8;
   localparam int unsigned STATS_RECORDS = 16;
   localparam int unsigned LATENCY_TARGET = 22 + SLOT_DELAY;
@@ -42,6 +43,7 @@ module tb_alert #(
   vq_pat_result_t      pattern_i;
   vq_pat_result_t      pattern_drive;
   vq_slot_t            slot_o;
+  vq_thr_req_t         thr_req_o;
   vq_tbl_resp_t        tbl_resp_o;
   logic                init_done_o;
   logic         [63:0] time_ns_i;
@@ -89,6 +91,7 @@ module tb_alert #(
       .slot_i             (slot_i),
       .pattern_i          (pattern_i),
       .slot_o             (slot_o),
+      .thr_req_o          (thr_req_o),
       .tbl_resp_o         (tbl_resp_o),
       .init_done_o        (init_done_o),
       .time_ns_i          (time_ns_i),
@@ -162,6 +165,13 @@ module tb_alert #(
   exp_heavy_t             exp_heavies        [$];
   exp_table_t             exp_tables         [$];
 
+  // throttle requests, one per slot, and the pair window after a sketch restart
+  vq_thr_req_t            exp_requests       [longint unsigned];
+  bit                     model_restarted;
+  longint unsigned        model_restart_pane;
+  int                     exp_triggers;
+  int                     seen_triggers;
+
   // expected and seen event counts
   int                     exp_alert_count;
   int                     exp_sup_symbol;
@@ -219,6 +229,7 @@ module tb_alert #(
     cfg.pair_off = 32'd40;
     cfg.token_ns = 32'd1;
     cfg.token_depth = 8'd255;
+    cfg.thr_class = 8'hFF;
     return cfg;
   endfunction
 
@@ -234,6 +245,8 @@ module tb_alert #(
     exp_panes.delete();
     exp_heavies.delete();
     exp_tables.delete();
+    exp_requests.delete();
+    model_restarted = 1'b0;
     model_cfg = '0;
   endfunction
 
@@ -415,8 +428,44 @@ module tb_alert #(
     exp_tables.push_back(e);
   endfunction
 
+  // The trigger mask of the Throttle output section: on tests whatever the
+  // state bits, raised pattern classes, both enables, no blocked symbol, and
+  // no pair class from a sketch restart until the pane number reaches the
+  // restart slot's plus 16. The rate limit and the fifo play no part.
+  function automatic logic [7:0] trigger_mask(input vq_slot_t s, input vq_pat_result_t p);
+    logic [7:0] mask;
+    if (s.kind == SLOT_EVENT && s.restart_sketch) begin
+      model_restarted = 1'b1;
+      model_restart_pane = longint'(s.pane);
+    end
+    if (s.kind != SLOT_EVENT || s.cause != CAUSE_NONE || s.msg.msg_type == MSG_HEARTBEAT ||
+        s.suspect || s.quarantined) begin
+      return '0;
+    end
+    mask = {p.raised, class_tests(s, model_cfg, 1'b0)} & model_cfg.class_enable &
+        model_cfg.thr_class;
+    if (model_restarted && longint'(s.pane) < model_restart_pane + 16) begin
+      mask[CLASS_PAIR] = 1'b0;
+    end
+    return mask;
+  endfunction
+
+  function automatic void model_request(input vq_slot_t s, input vq_pat_result_t p,
+                                        input longint unsigned drive_cycle);
+    vq_thr_req_t r;
+    r.kind = s.kind;
+    r.epoch = s.epoch;
+    r.participant = s.msg.participant[PARTICIPANT_W-1:0];
+    r.stream_time = s.stream_time;
+    r.mask = trigger_mask(s, p);
+    r.cmd = s.cmd;
+    exp_triggers += int'(r.mask != '0);
+    exp_requests[drive_cycle] = r;
+  endfunction
+
   function automatic void model_slot(input vq_slot_t s, input vq_pat_result_t p,
                                      input longint unsigned drive_cycle);
+    model_request(s, p, drive_cycle);
     if (s.kind == SLOT_EVENT && (s.restart_sketch || s.restart_all)) begin
       model_pair.delete();
     end
@@ -838,6 +887,31 @@ module tb_alert #(
       seen_sup_rate += int'(suppressed_rate_o);
       seen_alert_dropped += int'(alert_dropped_o);
       seen_stats_dropped += int'(stats_dropped_o);
+    end
+  end
+
+  // throttle requests, compared field by field for the slot that they carry
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      exp_requests.delete();
+    end else if (cycle >= REQUEST_LATENCY && exp_requests.exists(cycle - REQUEST_LATENCY)) begin
+      vq_thr_req_t want;
+      want = exp_requests[cycle-REQUEST_LATENCY];
+      exp_requests.delete(cycle - REQUEST_LATENCY);
+      seen_triggers += int'(thr_req_o.mask != '0);
+      if (thr_req_o.kind !== want.kind || thr_req_o.epoch !== want.epoch ||
+          thr_req_o.mask !== want.mask) begin
+        fail($sformatf("throttle request kind %0d epoch %0b mask %02h, want %0d %0b %02h",
+                       thr_req_o.kind, thr_req_o.epoch, thr_req_o.mask, want.kind, want.epoch,
+                       want.mask));
+      end
+      if (want.kind != SLOT_EMPTY && (thr_req_o.participant !== want.participant ||
+                                      thr_req_o.stream_time !== want.stream_time)) begin
+        fail("throttle request participant or stream time differs from its slot");
+      end
+      if (want.kind == SLOT_COMMAND && thr_req_o.cmd !== want.cmd) begin
+        fail("throttle request command differs from its slot");
+      end
     end
   end
 
@@ -1382,6 +1456,159 @@ module tb_alert #(
     load_now(test_cfg());
   endtask
 
+  // a throttle command passes the engine and reaches the controller's request
+  task automatic throttle_command(input vq_cmd_op_e op, input int participant);
+    vq_slot_t s;
+    s = '0;
+    s.kind = SLOT_COMMAND;
+    s.cmd.op = op;
+    s.cmd.table_id = TBL_THROTTLE;
+    s.cmd.index = 32'(participant);
+    s.cmd.data = {$urandom, $urandom, $urandom, $urandom};
+    s.stream_time = stream_time;
+    drive(s);
+  endtask
+
+  int mark_trigger_count;
+
+  task automatic expect_triggers(input string name, input int triggers);
+    drain();
+    if (exp_triggers - mark_trigger_count != triggers) begin
+      fail($sformatf("%s: %0d triggers, want %0d", name, exp_triggers - mark_trigger_count,
+                     triggers));
+    end
+    mark_trigger_count = exp_triggers;
+  endtask
+
+  // the throttle request of each slot; the monitor compares every slot with
+  // the model, and the hand counts here keep the cases from being vacuous
+  task automatic test_trigger();
+    vq_cfg_t cfg;
+    event_t  e;
+    drain();
+    mark_trigger_count = exp_triggers;
+
+    // THR_CLASS holds rate, fleeting, pair and momentum
+    cfg = test_cfg();
+    cfg.thr_class = 8'b1001_1001;
+    load_now(cfg);
+    mark();
+    e = ev(150);
+    e.messages = 101;
+    send(e);
+    // the state bit stops the alert but not the trigger
+    send(e);
+    e = ev(151);
+    e.cancels = 40;
+    e.executions = 9;
+    send(e);
+    e = ev(152);
+    e.fleeting = 31;
+    e.raised = 3'b001;
+    set_evidence(e);
+    send(e);
+    e = ev(153);
+    e.raised = 3'b100;
+    set_evidence(e);
+    send(e);
+    e = ev(154);
+    e.messages = 101;
+    e.blocked = 1'b1;
+    send(e);
+    send(e);
+    expect_outcome("trigger classes", 4, 2, 0, 0);
+    expect_triggers("trigger classes", 4);
+
+    // CLASS_ENABLE limits the mask too; heartbeats and rejects never trigger
+    cfg.class_enable = 8'hFE;
+    load_now(cfg);
+    mark();
+    e = ev(155);
+    e.messages = 101;
+    send(e);
+    send_other(1'b1, 0, 64'd5);
+    send_other(1'b0, 0, 64'd5);
+    expect_outcome("trigger enables", 0, 0, 0, 0);
+    expect_triggers("trigger enables", 0);
+
+    // neither the rate limit nor a full alert fifo touches the request
+    cfg = test_cfg();
+    cfg.token_ns = 32'd1000;
+    cfg.token_depth = 8'd1;
+    load_now(cfg);
+    mark();
+    e = ev(156);
+    e.advance_ns = 64'd2000;
+    e.raised = 3'b100;
+    set_evidence(e);
+    send(e);
+    e.advance_ns = 64'd100;
+    send(e);
+    expect_outcome("trigger under the rate limit", 1, 0, 1, 0);
+    expect_triggers("trigger under the rate limit", 2);
+
+    load_now(test_cfg());
+    drain();
+    mark();
+    ready_mode = READY_LOW;
+    throttle   = 1'b0;
+    for (int i = 0; i < 9; i++) begin
+      e = ev(160 + i);
+      e.raised = 3'b100;
+      set_evidence(e);
+      send(e);
+    end
+    idle(20);
+    ready_mode = READY_HIGH;
+    throttle   = 1'b1;
+    expect_outcome("trigger with the fifo full", 8, 0, 0, 1);
+    expect_triggers("trigger with the fifo full", 9);
+
+    // the pair class stays out from the restart slot until the pane number
+    // reaches the restart slot's plus 16, while the alert may still report it
+    cfg = test_cfg();
+    load_now(cfg);
+    set_pending(cfg);
+    mark();
+    e = ev(157, 3);
+    e.pair = 51;
+    e.restart = 1'b1;
+    e.epoch = 1'b1;
+    e.pane_step = 1;
+    send(e);
+    e.restart = 1'b0;
+    e.epoch = 1'b0;
+    e.pane_step = 5;
+    e.messages = 101;
+    send(e);
+    table_read(157, 3);
+    throttle_command(CMD_THR_SET, 157);
+    e.pane_step = 10;
+    e.messages = 0;
+    send(e);
+    e.pane_step = 1;
+    send(e);
+    e.pane_step = 0;
+    send(e);
+    throttle_command(CMD_THR_RELEASE, 0);
+    // a second restart opens a new window
+    set_pending(cfg);
+    e.restart = 1'b1;
+    e.epoch = 1'b1;
+    e.pane_step = 1;
+    send(e);
+    e.restart = 1'b0;
+    e.epoch = 1'b0;
+    e.pane_step = 15;
+    send(e);
+    e.pane_step = 1;
+    send(e);
+    throttle_command(CMD_THR_REFRESH, 0);
+    expect_outcome("pair window", 3, 0, 0, 0);
+    expect_triggers("pair window", 4);
+    load_now(test_cfg());
+  endtask
+
   // back-to-back events of one participant through the decision loop
   task automatic test_back_to_back();
     vq_cfg_t cfg;
@@ -1618,6 +1845,7 @@ module tb_alert #(
             32'($urandom_range(10, 3000));
         cfg.token_depth = ($urandom_range(9) == 0) ? 8'd0 : 8'($urandom_range(1, 6));
         cfg.key_mode = vq_key_mode_e'($urandom_range(1));
+        cfg.thr_class = 8'($urandom_range(255));
         set_pending(cfg);
         pending_epoch = 1;
       end
@@ -1754,6 +1982,8 @@ module tb_alert #(
     seen_alert_dropped = 0;
     seen_stats_dropped = 0;
     max_alert_latency = 0;
+    exp_triggers = 0;
+    seen_triggers = 0;
 
     reset_dut(5);
     test_classes();
@@ -1761,6 +1991,7 @@ module tb_alert #(
     test_momentum();
     test_suppression();
     test_pair_keys();
+    test_trigger();
     test_back_to_back();
     test_pane_records();
     test_latency();
@@ -1771,6 +2002,8 @@ module tb_alert #(
     test_reset_in_traffic();
     drain();
     check_counts("end");
+    $display("throttle requests: %0d triggers seen, %0d from the model", seen_triggers,
+             exp_triggers);
     if (errors == 0) begin
       $display("PASS tb_alert");
     end else begin
