@@ -29,6 +29,7 @@ module vq_csr
     output vq_cmd_t                              cmd_o,
     input  logic                                 cmd_ready_i,
     input  logic                                 resync_ready_i,
+    input  logic                                 release_ready_i,
     input  vq_tbl_resp_t                         tbl_resp_i,
     input  vq_slot_t                             end_slot_i,
     input  logic                                 init_done_i,
@@ -47,6 +48,12 @@ module vq_csr
     input  logic                                 eviction_i,
     input  logic                                 momentum_eviction_i,
     input  logic                                 stash_full_i,
+    input  logic                                 thr_cmd_done_i,
+    input  logic                                 thr_raise_i,
+    input  logic                                 thr_release_i,
+    input  logic                                 thr_software_i,
+    input  logic                                 thr_deferred_i,
+    input  logic                                 thr_taken_i,
     input  logic         [PORT_COUNTS-1:0][15:0] port0_count_inc_i,
     input  logic         [PORT_COUNTS-1:0][15:0] port1_count_inc_i,
     output logic                                 irq_o
@@ -61,8 +68,10 @@ module vq_csr
     logic [15:0] udp_port;
   } port_regs_t;
 
-  // apb: ready from the first cycle after reset
+  // apb: ready from the first cycle after reset; the port has its own copy
   logic                 ready_q;
+  (* keep *)
+  logic                 pready_q;
   logic                 access;
   logic                 setup;
   logic                 error;
@@ -75,8 +84,8 @@ module vq_csr
   logic          [31:0] read_data;
   logic          [31:0] read_data_q;
 
-  assign pready_o = ready_q;
-  assign access = psel_i && penable_i && pready_o;
+  assign pready_o = pready_q;
+  assign access = psel_i && penable_i && ready_q;
   assign setup = psel_i && !access;
   assign kind = access_of(paddr_i);
 
@@ -130,6 +139,7 @@ module vq_csr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      pready_q <= 1'b0;
       read_data_q <= '0;
       error_q <= 1'b0;
       strobe_q <= '0;
@@ -137,6 +147,7 @@ module vq_csr
       wdata_q <= '0;
     end else begin
       ready_q <= 1'b1;
+      pready_q <= 1'b1;
       read_data_q <= read_data;
       error_q <= setup && error;
       strobe_q <= strobe_d;
@@ -155,55 +166,78 @@ module vq_csr
   assign port_index  = addr_q[4];
   assign port_offset = addr_q[3:0];
 
+  // CTRL and the port registers feed the read words and, through copies of
+  // their own, the other units
+  logic       [CTRL_W-1:0] ctrl_d;
+  port_regs_t              port_d      [2];
+  (* keep *)
+  logic       [CTRL_W-1:0] ctrl_out_q;
+  (* keep *)
+  port_regs_t              port_out_q  [2];
+
+  always_comb begin
+    ctrl_d = ctrl_q;
+    port_d = port_q;
+    if (strobe_q.ctrl) begin
+      ctrl_d = wdata_q[CTRL_W-1:0];
+    end
+    if (strobe_q.port) begin
+      unique case (port_offset)
+        PORT_MAC_HI: begin
+          port_d[port_index].mac_addr[47:32] = wdata_q[15:0];
+          port_d[port_index].mac_filter = wdata_q[16];
+        end
+        PORT_MAC_LO: port_d[port_index].mac_addr[31:0] = wdata_q;
+        PORT_IP: port_d[port_index].ip_addr = wdata_q;
+        PORT_UDP: port_d[port_index].udp_port = wdata_q[15:0];
+        default: ;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctrl_q <= '0;
+      ctrl_out_q <= '0;
       irq_enable_q <= '0;
-      port_q[0] <= '0;
-      port_q[1] <= '0;
-    end else begin
-      if (strobe_q.ctrl) begin
-        ctrl_q <= wdata_q[CTRL_W-1:0];
+      for (int p = 0; p < 2; p++) begin
+        port_q[p] <= '0;
+        port_out_q[p] <= '0;
       end
+    end else begin
+      ctrl_q <= ctrl_d;
+      ctrl_out_q <= ctrl_d;
       if (strobe_q.irq_enable) begin
         irq_enable_q <= wdata_q[IRQS-1:0];
       end
-      if (strobe_q.port) begin
-        unique case (port_offset)
-          PORT_MAC_HI: begin
-            port_q[port_index].mac_addr[47:32] <= wdata_q[15:0];
-            port_q[port_index].mac_filter <= wdata_q[16];
-          end
-          PORT_MAC_LO: port_q[port_index].mac_addr[31:0] <= wdata_q;
-          PORT_IP: port_q[port_index].ip_addr <= wdata_q;
-          PORT_UDP: port_q[port_index].udp_port <= wdata_q[15:0];
-          default: ;
-        endcase
+      for (int p = 0; p < 2; p++) begin
+        port_q[p] <= port_d[p];
+        port_out_q[p] <= port_d[p];
       end
     end
   end
 
   assign port0_cfg_o = '{
-          enable: ctrl_q[CTRL_PORT0_ENABLE],
-          mac_addr: port_q[0].mac_addr,
-          mac_filter: port_q[0].mac_filter,
-          ip_addr: port_q[0].ip_addr,
-          udp_port: port_q[0].udp_port
+          enable: ctrl_out_q[CTRL_PORT0_ENABLE],
+          mac_addr: port_out_q[0].mac_addr,
+          mac_filter: port_out_q[0].mac_filter,
+          ip_addr: port_out_q[0].ip_addr,
+          udp_port: port_out_q[0].udp_port
       };
   assign port1_cfg_o = '{
-          enable: ctrl_q[CTRL_PORT1_ENABLE],
-          mac_addr: port_q[1].mac_addr,
-          mac_filter: port_q[1].mac_filter,
-          ip_addr: port_q[1].ip_addr,
-          udp_port: port_q[1].udp_port
+          enable: ctrl_out_q[CTRL_PORT1_ENABLE],
+          mac_addr: port_out_q[1].mac_addr,
+          mac_filter: port_out_q[1].mac_filter,
+          ip_addr: port_out_q[1].ip_addr,
+          udp_port: port_out_q[1].udp_port
       };
-  assign pane_stats_en_o = ctrl_q[CTRL_PANE_STATS];
-  assign hh_stats_en_o = ctrl_q[CTRL_HEAVY_STATS];
-  assign pause_o = ctrl_q[CTRL_PAUSE];
+  assign pane_stats_en_o = ctrl_out_q[CTRL_PANE_STATS];
+  assign hh_stats_en_o = ctrl_out_q[CTRL_HEAVY_STATS];
+  assign pause_o = ctrl_out_q[CTRL_PAUSE];
 
   // shadow, pending and active configuration
   localparam int unsigned CFG_BITS = $bits(vq_cfg_t);
-  localparam int unsigned SLICES = 16;
+  localparam int unsigned SLICES = 32;
   localparam int unsigned SLICE_W = (CFG_BITS + SLICES - 1) / SLICES;
 
   logic                   commit;
@@ -211,6 +245,8 @@ module vq_csr
   logic                   settling_q;
   logic                   boot_q;
   logic                   epoch_wait_q;
+  (* keep *)
+  logic                   commit_pending_q;
   logic                   load_q;
   logic                   epoch_apply;
   vq_cfg_t                active_read;
@@ -233,6 +269,7 @@ module vq_csr
       settling_q <= 1'b1;
       boot_q <= 1'b1;
       epoch_wait_q <= 1'b0;
+      commit_pending_q <= 1'b0;
       load_q <= 1'b0;
     end else begin
       load_q <= 1'b0;
@@ -259,6 +296,7 @@ module vq_csr
             boot_q <= 1'b0;
           end else begin
             epoch_wait_q <= 1'b1;
+            commit_pending_q <= 1'b1;
           end
         end
       end
@@ -266,6 +304,7 @@ module vq_csr
         commit_busy_q <= 1'b0;
         busy_slice_q  <= '0;
         epoch_wait_q  <= 1'b0;
+        commit_pending_q <= 1'b0;
       end
     end
   end
@@ -283,14 +322,20 @@ module vq_csr
   // The active copy equals the pending set whenever no commit is busy, so it
   // follows the pending set then and is read from it. It loads one cycle after
   // the commit is applied, and the read selects the pending set in that cycle.
+  // The units take the pending set from a copy that drives nothing else.
+  (* keep *)
+  vq_cfg_t pending_out_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= cfg_reset();
+      pending_out_q <= cfg_reset();
       active_q  <= cfg_reset();
     end else begin
       for (int i = 0; i < CFG_BITS; i++) begin
         if (commit_slice_q[i/SLICE_W]) begin
           pending_q[i] <= shadow_q[i];
+          pending_out_q[i] <= shadow_q[i];
         end
         if (!busy_slice_q[i/SLICE_W]) begin
           active_q[i] <= pending_q[i];
@@ -305,9 +350,9 @@ module vq_csr
     end
   end
 
-  assign cfg_pending_o = pending_q;
+  assign cfg_pending_o = pending_out_q;
   assign cfg_load_o = load_q;
-  assign commit_pending_o = epoch_wait_q;
+  assign commit_pending_o = commit_pending_q;
 
   // table commands and counters
   logic [  TABLE_WORDS-1:0][31:0] table_words;
@@ -325,9 +370,11 @@ module vq_csr
       .cmd_valid_o   (cmd_valid_o),
       .cmd_o         (cmd_o),
       .cmd_ready_i   (cmd_ready_i),
-      .resync_ready_i(resync_ready_i),
-      .tbl_resp_i    (tbl_resp_i),
-      .slot_done_i   (end_slot_i.kind == SLOT_COMMAND)
+      .resync_ready_i (resync_ready_i),
+      .release_ready_i(release_ready_i),
+      .tbl_resp_i     (tbl_resp_i),
+      .slot_done_i    (end_slot_i.kind == SLOT_COMMAND),
+      .thr_done_i     (thr_cmd_done_i)
   );
 
   // two sources of statistics drops may pulse in one cycle
@@ -348,6 +395,11 @@ module vq_csr
     events[EVENT_RELOCATIONS] = 2'(relocation_i);
     events[EVENT_PATTERN_EVICTIONS] = 2'(eviction_i);
     events[EVENT_MOMENTUM_EVICTIONS] = 2'(momentum_eviction_i);
+    events[EVENT_THR_RAISES] = 2'(thr_raise_i);
+    events[EVENT_THR_RELEASES] = 2'(thr_release_i);
+    events[EVENT_THR_SOFTWARE] = 2'(thr_software_i);
+    events[EVENT_THR_DEFERRED] = 2'(thr_deferred_i);
+    events[EVENT_THR_TAKEN] = 2'(thr_taken_i);
   end
 
   // Counters read as zero in the cycle after the clearing write, while their
@@ -396,6 +448,7 @@ module vq_csr
         port1_count_inc_i[PORT_FIFO_FULL] != '0;
     irq_set[IRQ_INIT_DONE] = init_done_i && !init_done_q;
     irq_set[IRQ_CMD_DONE] = cmd_done && !cmd_done_q;
+    irq_set[IRQ_THR_DEFERRED] = thr_deferred_i;
     irq_clear = strobe_q.irq_status ? wdata_q[IRQS-1:0] : '0;
   end
 
@@ -526,10 +579,16 @@ module vq_csr
   `VQ_ASSERT(a_csr_pending_stable, clk_i, rst_ni, commit_busy_q && !commit |=> $stable(pending_q))
   `VQ_ASSERT(a_csr_slice_copies, clk_i, rst_ni,
              commit_slice_q == {SLICES{commit}} && busy_slice_q == {SLICES{commit_busy_q}})
+  `VQ_ASSERT(a_csr_output_copies, clk_i, rst_ni,
+             pready_q == ready_q && ctrl_out_q == ctrl_q && port_out_q[0] == port_q[0] && port_out_q[1] == port_q[1] &&
+             pending_out_q == pending_q && commit_pending_q == epoch_wait_q)
   `VQ_ASSERT_KNOWN(a_csr_apb_known, clk_i, rst_ni, {
                    psel_i, psel_i ? {penable_i, pwrite_i, paddr_i} : 14'h0})
   `VQ_ASSERT_KNOWN(a_csr_irq_known, clk_i, rst_ni, irq_o)
   `VQ_ASSERT_KNOWN(a_csr_outputs_known, clk_i, rst_ni, {pready_o, cfg_load_o, commit_pending_o,
                                                         cmd_valid_o})
+  `VQ_ASSERT_KNOWN(a_csr_thr_known, clk_i, rst_ni, {release_ready_i, thr_cmd_done_i, thr_raise_i,
+                                                    thr_release_i, thr_software_i, thr_deferred_i,
+                                                    thr_taken_i})
 
 endmodule

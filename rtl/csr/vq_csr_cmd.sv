@@ -16,8 +16,10 @@ module vq_csr_cmd
     output vq_cmd_t                              cmd_o,
     input  logic                                 cmd_ready_i,
     input  logic                                 resync_ready_i,
+    input  logic                                 release_ready_i,
     input  vq_tbl_resp_t                         tbl_resp_i,
-    input  logic                                 slot_done_i
+    input  logic                                 slot_done_i,
+    input  logic                                 thr_done_i
 );
 
   localparam int unsigned WDATA_WORDS = CMD_DATA_W / 32;
@@ -62,17 +64,30 @@ module vq_csr_cmd
     end
   end
 
-  // command flow: offered to the merge, carried by its slot, then a short tail
-  // A symbol resync is offered only once the scrubbers of the order table
-  // and the pattern tracker allow it. The offer is registered, so it rises a
-  // cycle after resync_ready_i and then holds until taken.
+  // Command flow: offered to the merge, carried by its slot, then a short
+  // tail that also waits for the throttle controller to pass the command. A
+  // symbol resync is offered only once the scrubbers of the order table and
+  // the pattern tracker allow it, and a throttle release-all only once the
+  // controller's sweep has made a whole pass since the last one. The offer is
+  // registered, so it rises a cycle after the ready and then holds until taken.
+  function automatic logic offer_ready(input vq_cmd_op_e op, input logic resync_ready,
+                                       input logic release_ready);
+    return !(op == CMD_SYMBOL_RESYNC && !resync_ready) &&
+        !(op == CMD_THR_RELEASE && !release_ready);
+  endfunction
+
   state_e               state_q;
   vq_cmd_t              cmd_q;
   logic    [TAIL_W-1:0] tail_q;
   logic                 valid_q;
-  logic                 start_resync;
+  (* keep *)
+  logic                 valid_out_q;
+  logic                 thr_passed_q;
+  logic                 start_ready;
+  logic                 offer_ready_now;
 
-  assign start_resync = vq_cmd_op_e'(write_data_i[2:0]) == CMD_SYMBOL_RESYNC;
+  assign start_ready = offer_ready(vq_cmd_op_e'(write_data_i[2:0]), resync_ready_i, release_ready_i);
+  assign offer_ready_now = offer_ready(cmd_q.op, resync_ready_i, release_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -82,12 +97,16 @@ module vq_csr_cmd
       done_q  <= 1'b0;
       rdata_q <= '0;
       valid_q <= 1'b0;
+      valid_out_q <= 1'b0;
+      thr_passed_q <= 1'b0;
     end else begin
       unique case (state_q)
         CMD_IDLE: begin
           if (start) begin
             state_q <= CMD_OFFER;
-            valid_q <= !start_resync || resync_ready_i;
+            valid_q <= start_ready;
+            valid_out_q <= start_ready;
+            thr_passed_q <= 1'b0;
             cmd_q <= '{
                 op: vq_cmd_op_e'(write_data_i[2:0]),
                 table_id: vq_table_e'(write_data_i[7:4]),
@@ -102,8 +121,10 @@ module vq_csr_cmd
           if (valid_q && cmd_ready_i) begin
             state_q <= CMD_TRAVEL;
             valid_q <= 1'b0;
-          end else if (resync_ready_i) begin
+            valid_out_q <= 1'b0;
+          end else if (offer_ready_now) begin
             valid_q <= 1'b1;
+            valid_out_q <= 1'b1;
           end
         end
         CMD_TRAVEL: begin
@@ -113,22 +134,25 @@ module vq_csr_cmd
           end
         end
         CMD_TAILING: begin
-          if (tail_q == '0) begin
+          if (tail_q != '0) begin
+            tail_q <= tail_q - 1'b1;
+          end else if (thr_passed_q || thr_done_i) begin
             state_q <= CMD_IDLE;
             done_q  <= 1'b1;
-          end else begin
-            tail_q <= tail_q - 1'b1;
           end
         end
         default: state_q <= CMD_IDLE;
       endcase
+      if (state_q != CMD_IDLE && thr_done_i) begin
+        thr_passed_q <= 1'b1;
+      end
       if (state_q != CMD_IDLE && tbl_resp_i.valid) begin
         rdata_q <= rdata_q | tbl_resp_i.data;
       end
     end
   end
 
-  assign cmd_valid_o = valid_q;
+  assign cmd_valid_o = valid_out_q;
   assign cmd_o = cmd_q;
   assign busy_o = state_q != CMD_IDLE;
   assign done_o = done_q;
@@ -155,6 +179,10 @@ module vq_csr_cmd
   `VQ_ASSERT(a_cmd_valid_offer, clk_i, rst_ni, valid_q |-> state_q == CMD_OFFER)
   `VQ_ASSERT(a_cmd_resync_ready, clk_i, rst_ni,
              $rose(valid_q) && cmd_q.op == CMD_SYMBOL_RESYNC |-> $past(resync_ready_i))
+  `VQ_ASSERT(a_cmd_release_ready, clk_i, rst_ni,
+             $rose(valid_q) && cmd_q.op == CMD_THR_RELEASE |-> $past(release_ready_i))
+  `VQ_ASSERT(a_cmd_valid_copy, clk_i, rst_ni, valid_out_q == valid_q)
+  `VQ_ASSERT_NEVER(a_cmd_thr_done_idle, clk_i, rst_ni, thr_done_i && state_q == CMD_IDLE)
   `VQ_ASSERT(a_cmd_valid_hold, clk_i, rst_ni,
              cmd_valid_o && !cmd_ready_i |=> state_q == CMD_OFFER && $stable(cmd_o))
   `VQ_ASSERT_NEVER(a_cmd_response_idle, clk_i, rst_ni, tbl_resp_i.valid && state_q == CMD_IDLE)

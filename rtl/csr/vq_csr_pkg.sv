@@ -4,14 +4,15 @@ package vq_csr_pkg;
   import vq_pkg::*;
 
   localparam logic [31:0] ID_VALUE = 32'h5651_5344;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0300;
 
   // cycles from a commit to the load or epoch request, so that units can
   // derive values from the pending set before they load it
   localparam int unsigned CFG_SETTLE = 4;
 
   // cycles from a command slot at the end of the pipeline to its completion,
-  // for the heavy-hitter tracker beside the pipeline
+  // for the heavy-hitter tracker beside the pipeline; the command also waits
+  // for the throttle controller's done pulse
   localparam int unsigned CMD_TAIL = 8;
 
   typedef enum logic [2:0] {
@@ -85,9 +86,18 @@ package vq_csr_pkg;
   localparam logic [7:0] CFG_IGN_TICKS = 8'h88;
   localparam logic [7:0] CFG_IGN_DRIVES = 8'h8C;
   localparam logic [7:0] CFG_IGN_MIN = 8'h90;
+  localparam logic [7:0] CFG_THR_CTRL = 8'h94;
+  localparam logic [7:0] CFG_THR_CLASS = 8'h98;
+  localparam logic [7:0] CFG_THR_DURATION = 8'h9C;
+  localparam logic [7:0] CFG_THR_HOLD = 8'hA0;
+  localparam logic [7:0] CFG_THR_CAP = 8'hA4;
 
   // words from the first configuration register to the last
-  localparam logic [7:0] CFG_LAST = CFG_IGN_MIN;
+  localparam logic [7:0] CFG_LAST = CFG_THR_CAP + 8'(4 * (THR_LEVELS - 1));
+
+  // THR_CTRL fields
+  localparam int unsigned THR_CTRL_ENABLE = 0;
+  localparam int unsigned THR_CTRL_LEVEL = 4;
   localparam int unsigned CFG_SPAN = int'(CFG_LAST) / 4 + 1;
 
   // CTRL bits
@@ -99,23 +109,28 @@ package vq_csr_pkg;
   localparam int unsigned CTRL_W = 5;
 
   // event counters, in register order
-  typedef enum logic [3:0] {
-    EVENT_GAPS               = 4'd0,
-    EVENT_ALERTS             = 4'd1,
-    EVENT_SUPPRESSED_SYMBOL  = 4'd2,
-    EVENT_SUPPRESSED_RATE    = 4'd3,
-    EVENT_ALERT_DROPPED      = 4'd4,
-    EVENT_STATS_DROPPED      = 4'd5,
-    EVENT_OVERFLOW_FULL      = 4'd6,
-    EVENT_AGG_OVERFLOW       = 4'd7,
-    EVENT_CROSSED            = 4'd8,
-    EVENT_SUSPECT_SYMBOLS    = 4'd9,
-    EVENT_RELOCATIONS        = 4'd10,
-    EVENT_PATTERN_EVICTIONS  = 4'd11,
-    EVENT_MOMENTUM_EVICTIONS = 4'd12
+  typedef enum logic [4:0] {
+    EVENT_GAPS               = 5'd0,
+    EVENT_ALERTS             = 5'd1,
+    EVENT_SUPPRESSED_SYMBOL  = 5'd2,
+    EVENT_SUPPRESSED_RATE    = 5'd3,
+    EVENT_ALERT_DROPPED      = 5'd4,
+    EVENT_STATS_DROPPED      = 5'd5,
+    EVENT_OVERFLOW_FULL      = 5'd6,
+    EVENT_AGG_OVERFLOW       = 5'd7,
+    EVENT_CROSSED            = 5'd8,
+    EVENT_SUSPECT_SYMBOLS    = 5'd9,
+    EVENT_RELOCATIONS        = 5'd10,
+    EVENT_PATTERN_EVICTIONS  = 5'd11,
+    EVENT_MOMENTUM_EVICTIONS = 5'd12,
+    EVENT_THR_RAISES         = 5'd13,
+    EVENT_THR_RELEASES       = 5'd14,
+    EVENT_THR_SOFTWARE       = 5'd15,
+    EVENT_THR_DEFERRED       = 5'd16,
+    EVENT_THR_TAKEN          = 5'd17
   } vq_event_count_e;
 
-  localparam int unsigned EVENT_COUNTS = 13;
+  localparam int unsigned EVENT_COUNTS = 18;
 
   // interrupt status bits
   typedef enum logic [2:0] {
@@ -125,10 +140,11 @@ package vq_csr_pkg;
     IRQ_STASH_FULL     = 3'd3,
     IRQ_FIFO_OVERFLOW  = 3'd4,
     IRQ_INIT_DONE      = 3'd5,
-    IRQ_CMD_DONE       = 3'd6
+    IRQ_CMD_DONE       = 3'd6,
+    IRQ_THR_DEFERRED   = 3'd7
   } vq_irq_e;
 
-  localparam int unsigned IRQS = 7;
+  localparam int unsigned IRQS = 8;
 
   // write strobes, decoded in the setup phase
   typedef struct packed {
@@ -226,6 +242,13 @@ package vq_csr_pkg;
     cfg.ign_ticks = '1;
     cfg.ign_drives = '1;
     cfg.ign_min = '1;
+    cfg.thr_enable = 1'b0;
+    cfg.thr_max_level = THR_LEVEL_W'(THR_LEVELS);
+    cfg.thr_duration_us = 32'd60_000_000;
+    cfg.thr_hold_us = 32'd1_000_000;
+    cfg.thr_cap[0] = THR_CAP_W'(1_000);
+    cfg.thr_cap[1] = THR_CAP_W'(200);
+    cfg.thr_cap[2] = THR_CAP_W'(50);
     return cfg;
   endfunction
 
@@ -269,6 +292,16 @@ package vq_csr_pkg;
       CFG_IGN_TICKS: data[15:0] = cfg.ign_ticks;
       CFG_IGN_DRIVES: data[15:0] = cfg.ign_drives;
       CFG_IGN_MIN: data = cfg.ign_min;
+      CFG_THR_CTRL: begin
+        data[THR_CTRL_ENABLE] = cfg.thr_enable;
+        data[THR_CTRL_LEVEL+:THR_LEVEL_W] = cfg.thr_max_level;
+      end
+      CFG_THR_CLASS: data[CLASSES-1:0] = cfg.thr_class;
+      CFG_THR_DURATION: data = cfg.thr_duration_us;
+      CFG_THR_HOLD: data = cfg.thr_hold_us;
+      CFG_THR_CAP + 8'h0: data[THR_CAP_W-1:0] = cfg.thr_cap[0];
+      CFG_THR_CAP + 8'h4: data[THR_CAP_W-1:0] = cfg.thr_cap[1];
+      CFG_THR_CAP + 8'h8: data[THR_CAP_W-1:0] = cfg.thr_cap[2];
       default: data = '0;
     endcase
     return data;
@@ -336,6 +369,16 @@ package vq_csr_pkg;
       CFG_IGN_TICKS: next.ign_ticks = data[15:0];
       CFG_IGN_DRIVES: next.ign_drives = data[15:0];
       CFG_IGN_MIN: next.ign_min = data;
+      CFG_THR_CTRL: begin
+        next.thr_enable = data[THR_CTRL_ENABLE];
+        next.thr_max_level = data[THR_CTRL_LEVEL+:THR_LEVEL_W];
+      end
+      CFG_THR_CLASS: next.thr_class = data[CLASSES-1:0];
+      CFG_THR_DURATION: next.thr_duration_us = data;
+      CFG_THR_HOLD: next.thr_hold_us = data;
+      CFG_THR_CAP + 8'h0: next.thr_cap[0] = data[THR_CAP_W-1:0];
+      CFG_THR_CAP + 8'h4: next.thr_cap[1] = data[THR_CAP_W-1:0];
+      CFG_THR_CAP + 8'h8: next.thr_cap[2] = data[THR_CAP_W-1:0];
       default: next = cfg;
     endcase
     return next;

@@ -7,8 +7,9 @@ module tb_csr;
   localparam int unsigned CMD_TAIL_CYCLES = 8;
   localparam int unsigned APB_WAIT_MAX = 1;
   localparam longint unsigned WATCHDOG_CYCLES = 400_000;
-  localparam int unsigned EVENT_COUNTERS = 13;
-  localparam logic [31:0] VERSION = 32'h0001_0200;
+  localparam int unsigned EVENT_COUNTERS = 18;
+  localparam logic [31:0] VERSION = 32'h0001_0300;
+  localparam logic [31:0] IRQ_ALL = 32'hFF;
 
   typedef enum int {
     T_RO,
@@ -62,6 +63,7 @@ module tb_csr;
   vq_cmd_t                              cmd_o;
   logic                                 cmd_ready_i;
   logic                                 resync_ready_i;
+  logic                                 release_ready_i;
   vq_tbl_resp_t                         tbl_resp_i;
   vq_slot_t                             end_slot_i;
   logic                                 init_done_i;
@@ -79,6 +81,12 @@ module tb_csr;
   logic                                 eviction_i;
   logic                                 momentum_eviction_i;
   logic                                 stash_full_i;
+  logic                                 thr_cmd_done_i;
+  logic                                 thr_raise_i;
+  logic                                 thr_release_i;
+  logic                                 thr_software_i;
+  logic                                 thr_deferred_i;
+  logic                                 thr_taken_i;
   logic         [PORT_COUNTS-1:0][15:0] port0_count_inc_i;
   logic         [PORT_COUNTS-1:0][15:0] port1_count_inc_i;
   logic                                 irq_o;
@@ -109,6 +117,7 @@ module tb_csr;
       .cmd_o              (cmd_o),
       .cmd_ready_i        (cmd_ready_i),
       .resync_ready_i     (resync_ready_i),
+      .release_ready_i    (release_ready_i),
       .tbl_resp_i         (tbl_resp_i),
       .end_slot_i         (end_slot_i),
       .init_done_i        (init_done_i),
@@ -127,6 +136,12 @@ module tb_csr;
       .eviction_i         (eviction_i),
       .momentum_eviction_i(momentum_eviction_i),
       .stash_full_i       (stash_full_i),
+      .thr_cmd_done_i     (thr_cmd_done_i),
+      .thr_raise_i        (thr_raise_i),
+      .thr_release_i      (thr_release_i),
+      .thr_software_i     (thr_software_i),
+      .thr_deferred_i     (thr_deferred_i),
+      .thr_taken_i        (thr_taken_i),
       .port0_count_inc_i  (port0_count_inc_i),
       .port1_count_inc_i  (port1_count_inc_i),
       .irq_o              (irq_o)
@@ -214,6 +229,13 @@ module tb_csr;
     add_cfg(8'h88, "IGN_TICKS", 32'hFFFF, 32'hFFFF);
     add_cfg(8'h8C, "IGN_DRIVES", 32'hFFFF, 32'hFFFF);
     add_cfg(8'h90, "IGN_MIN", '1, '1);
+    add_cfg(8'h94, "THR_CTRL", 32'h30, 32'h31);
+    add_cfg(8'h98, "THR_CLASS", 32'd0, 32'hFF);
+    add_cfg(8'h9C, "THR_DURATION", 32'd60_000_000, '1);
+    add_cfg(8'hA0, "THR_HOLD", 32'd1_000_000, '1);
+    add_cfg(8'hA4, "THR_CAP1", 32'd1_000, 32'h3FFF);
+    add_cfg(8'hA8, "THR_CAP2", 32'd200, 32'h3FFF);
+    add_cfg(8'hAC, "THR_CAP3", 32'd50, 32'h3FFF);
 
     add(12'h000, "ID", T_RO, 32'h5651_5344, '0);
     add(12'h004, "VERSION", T_RO, VERSION, '0);
@@ -221,7 +243,7 @@ module tb_csr;
     add(12'h00C, "STATUS", T_RO, 0, '0);
     add(12'h010, "COMMIT", T_WO, 0, '0);
     add(12'h014, "IRQ_STATUS", T_W1C, 0, '0);
-    add(12'h018, "IRQ_ENABLE", T_RW, 0, 32'h7F);
+    add(12'h018, "IRQ_ENABLE", T_RW, 0, IRQ_ALL);
     add(12'h01C, "COUNTER_CLEAR", T_WO, 0, '0);
     for (int p = 0; p < 2; p++) begin
       add(12'h040 + 12'(16 * p), $sformatf("P%0d_MAC_HI", p), T_RW, 0, 32'h1_FFFF);
@@ -403,6 +425,35 @@ module tb_csr;
     end
   end
 
+  // Stand-in for the throttle controller, which passes a command a few cycles
+  // after its slot leaves the alert engine. A test can hold the pulse back.
+  localparam int unsigned THR_DONE_DELAY = 5;
+
+  longint unsigned thr_done_due[$];
+  bit              thr_done_manual;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      thr_done_due.delete();
+    end else if (end_slot_i.kind == SLOT_COMMAND && !thr_done_manual) begin
+      thr_done_due.push_back(cycle + THR_DONE_DELAY);
+    end
+  end
+
+  always @(negedge clk_i) begin
+    thr_cmd_done_i = 1'b0;
+    if (thr_done_due.size() > 0 && thr_done_due[0] == cycle) begin
+      thr_cmd_done_i = 1'b1;
+      void'(thr_done_due.pop_front());
+    end
+  end
+
+  // a done pulse in the next cycle, from a test that holds the stand-in back
+  task automatic controller_done();
+    thr_done_due.push_back(cycle + 1);
+    cycles(1);
+  endtask
+
   task automatic send_end_slot(input vq_slot_t s);
     @(negedge clk_i);
     end_slot_i = s;
@@ -481,8 +532,8 @@ module tb_csr;
     // unmapped writes are errors
     write_reg(12'h11C, 32'h1, 1'b1);
     write_reg(12'h21C, 32'h1, 1'b1);
-    write_reg(12'h194, 32'h1, 1'b1);
-    write_reg(12'h294, 32'h1, 1'b1);
+    write_reg(12'h1B0, 32'h1, 1'b1);
+    write_reg(12'h2B0, 32'h1, 1'b1);
     write_reg(12'h600, 32'h1, 1'b1);
     write_reg(12'h00A, 32'h1, 1'b1);
     $display("access types: done");
@@ -565,6 +616,13 @@ module tb_csr;
       8'h88:   return 32'(cfg.ign_ticks);
       8'h8C:   return 32'(cfg.ign_drives);
       8'h90:   return cfg.ign_min;
+      8'h94:   return 32'({cfg.thr_max_level, 3'b000, cfg.thr_enable});
+      8'h98:   return 32'(cfg.thr_class);
+      8'h9C:   return cfg.thr_duration_us;
+      8'hA0:   return cfg.thr_hold_us;
+      8'hA4:   return 32'(cfg.thr_cap[0]);
+      8'hA8:   return 32'(cfg.thr_cap[1]);
+      8'hAC:   return 32'(cfg.thr_cap[2]);
       default: return 32'hDEAD_BEEF;
     endcase
   endfunction
@@ -790,7 +848,7 @@ module tb_csr;
     logic         [255:0] expected;
     int                   waited;
     write_reg(12'h018, 32'h40);
-    write_reg(12'h014, 32'h7F);
+    write_reg(12'h014, IRQ_ALL);
     write_reg(12'h304, 32'h0000_0123);
     write_reg(12'h310, 32'h1111_1111);
     write_reg(12'h314, 32'h2222_2222);
@@ -871,7 +929,7 @@ module tb_csr;
     cycles(CMD_TAIL_CYCLES + 2);
     expect_reg(12'h320, 32'h2, "TBL_STATUS after a session resync");
     resync_ready_i = 1'b1;
-    write_reg(12'h014, 32'h7F);
+    write_reg(12'h014, IRQ_ALL);
     $display("commands: done");
   endtask
 
@@ -904,7 +962,8 @@ module tb_csr;
       end
       end_slot_i = s;
       ev = EVENT_COUNTERS'($urandom) & EVENT_COUNTERS'($urandom);
-      {momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
+      {thr_taken_i, thr_deferred_i, thr_software_i, thr_release_i, thr_raise_i,
+       momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
        overflow_full_i, stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i,
        alert_i, gap_i} = ev;
       for (int i = 0; i < EVENT_COUNTERS; i++) event_model[i] += ev[i];
@@ -916,7 +975,8 @@ module tb_csr;
       end
     end else if (traffic_was_on) begin
       end_slot_i = '0;
-      {momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
+      {thr_taken_i, thr_deferred_i, thr_software_i, thr_release_i, thr_raise_i,
+       momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
        overflow_full_i, stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i,
        alert_i, gap_i} = '0;
       port0_count_inc_i = '0;
@@ -1041,8 +1101,8 @@ module tb_csr;
 
   task automatic test_interrupts();
     logic [31:0] status;
-    write_reg(12'h014, 32'h7F);
-    write_reg(12'h018, 32'h7F);
+    write_reg(12'h014, IRQ_ALL);
+    write_reg(12'h018, IRQ_ALL);
     cycles(2);
     expect_reg(12'h014, 32'h0, "IRQ_STATUS before the interrupt tests");
     pulse(suspect_i);
@@ -1053,6 +1113,8 @@ module tb_csr;
     expect_irq(2, "RECORD_DROPPED from an alert");
     pulse(stats_dropped_i);
     expect_irq(2, "RECORD_DROPPED from statistics");
+    pulse(thr_deferred_i);
+    expect_irq(7, "THR_DEFERRED");
     // the stash interrupt is set once per filling
     @(negedge clk_i);
     stash_full_i = 1'b1;
@@ -1072,12 +1134,12 @@ module tb_csr;
     init_done_i = 1'b1;
     expect_irq(5, "INIT_DONE");
     // a disabled bit is recorded but does not interrupt
-    write_reg(12'h018, 32'h7E);
+    write_reg(12'h018, IRQ_ALL & ~32'h1);
     pulse(suspect_i);
     cycles(2);
     if (irq_o) fail("irq_o high for a disabled bit");
     expect_reg(12'h014, 32'h1, "disabled bit recorded");
-    write_reg(12'h018, 32'h7F);
+    write_reg(12'h018, IRQ_ALL);
     cycles(2);
     if (!irq_o) fail("irq_o low once the bit is enabled");
     // W1C leaves the other bits
@@ -1245,7 +1307,7 @@ module tb_csr;
     expect_reg(12'h320, 32'h2, "TBL_STATUS after the second command");
 
     // W1C, then the status in the next transfer
-    write_reg(12'h014, 32'h7F);
+    write_reg(12'h014, IRQ_ALL);
     pulse(gap_i);
     pulse(suspect_i);
     cycles(2);
@@ -1317,7 +1379,7 @@ module tb_csr;
         write_step(12'h01C, 32'h1),
         read_step(12'h4AC, 32'h0),
         read_step(12'h4B0, 32'h0),
-        read_step(12'h4B4, 32'h0, 1'b1)
+        read_step(12'h4C8, 32'h0, 1'b1)
     };
     run_burst(steps, "COUNTER_CLEAR then PATTERN_EVICTIONS", responses);
     $display("pattern evictions: done");
@@ -1346,7 +1408,7 @@ module tb_csr;
         write_step(12'h01C, 32'h1),
         read_step(12'h4B0, 32'h0),
         write_step(12'h4B0, 32'h1, 1'b1),
-        read_step(12'h4B4, 32'h0, 1'b1)
+        read_step(12'h4C8, 32'h0, 1'b1)
     };
     run_burst(steps, "COUNTER_CLEAR then MOMENTUM_EVICTIONS", responses);
     $display("momentum evictions: done");
@@ -1430,6 +1492,196 @@ module tb_csr;
     end
     cmd_ready_i = 1'b0;
     $display("momentum table read: done");
+  endtask
+
+  // the throttle registers reach the units at the epoch, with their field widths
+  task automatic test_throttle_epoch();
+    vq_slot_t s;
+    accepted_any_i = 1'b1;
+    write_reg(12'h194, 32'hFFFF_FFEE);
+    write_reg(12'h198, 32'hFFFF_FF5A);
+    write_reg(12'h19C, 32'd3_600_000_000);
+    write_reg(12'h1A0, 32'd250_000);
+    write_reg(12'h1A4, 32'hFFFF_FFFF);
+    write_reg(12'h1A8, 32'h0001_2345);
+    write_reg(12'h1AC, 32'd7);
+    expect_reg(12'h194, 32'h0000_0020, "THR_CTRL fields");
+    expect_reg(12'h198, 32'h0000_005A, "THR_CLASS field");
+    expect_reg(12'h1A4, 32'h0000_3FFF, "THR_CAP1 field");
+    expect_reg(12'h1A8, 32'h0000_2345, "THR_CAP2 field");
+    write_reg(12'h010, 32'h1);
+    while (!commit_pending_o) cycles(1);
+    if (cfg_pending_o.thr_enable !== 1'b0 || cfg_pending_o.thr_max_level !== 2'd2 ||
+        cfg_pending_o.thr_class !== 8'h5A || cfg_pending_o.thr_duration_us !== 32'd3_600_000_000 ||
+        cfg_pending_o.thr_hold_us !== 32'd250_000 || cfg_pending_o.thr_cap[0] !== 14'h3FFF ||
+        cfg_pending_o.thr_cap[1] !== 14'h2345 || cfg_pending_o.thr_cap[2] !== 14'd7) begin
+      fail("throttle fields of the pending set differ from the writes");
+    end
+    expect_reg(12'h294, shadow_model[8'h94], "ACTIVE_THR_CTRL before the epoch");
+    s = '0;
+    s.kind = SLOT_EVENT;
+    s.epoch = 1'b1;
+    send_end_slot(s);
+    cycles(1);
+    shadow_model[8'h94] = 32'h20;
+    shadow_model[8'h98] = 32'h5A;
+    shadow_model[8'h9C] = 32'd3_600_000_000;
+    shadow_model[8'hA0] = 32'd250_000;
+    shadow_model[8'hA4] = 32'h3FFF;
+    shadow_model[8'hA8] = 32'h2345;
+    shadow_model[8'hAC] = 32'd7;
+    check_active("ACTIVE after the throttle epoch");
+    // the enable bit alone
+    write_reg(12'h194, 32'h0000_0001);
+    write_reg(12'h010, 32'h1);
+    while (!commit_pending_o) cycles(1);
+    if (cfg_pending_o.thr_enable !== 1'b1 || cfg_pending_o.thr_max_level !== 2'd0) begin
+      fail("THR_CTRL enable bit of the pending set");
+    end
+    send_end_slot(s);
+    cycles(1);
+    shadow_model[8'h94] = 32'h1;
+    check_active("ACTIVE after the throttle enable");
+    $display("throttle epoch: done");
+  endtask
+
+  // one command through offer, slot and the controller's done pulse
+  task automatic start_command(input logic [31:0] ctrl, input logic [31:0] index,
+                               input logic [127:0] data);
+    write_reg(12'h304, index);
+    for (int i = 0; i < 4; i++) write_reg(12'h310 + 12'(4 * i), data[32*i+:32]);
+    write_reg(12'h300, ctrl);
+  endtask
+
+  task automatic take_command(input string what);
+    int waited;
+    waited = 0;
+    while (!cmd_valid_o) begin
+      cycles(1);
+      if (++waited > 20) begin
+        fail({what, ": not offered"});
+        return;
+      end
+    end
+    @(negedge clk_i);
+    cmd_ready_i = 1'b1;
+    @(negedge clk_i);
+    cmd_ready_i = 1'b0;
+  endtask
+
+  task automatic wait_done(input string what);
+    logic [31:0] data;
+    int          waited;
+    waited = 0;
+    do begin
+      read_reg(12'h320, data);
+      waited++;
+    end while (data[0] && waited < 40);
+    if (data !== 32'h2) fail($sformatf("%s: TBL_STATUS %08h, want done", what, data));
+  endtask
+
+  // throttle set, release-all and refresh, and a read of table 12
+  task automatic test_throttle_commands();
+    vq_tbl_resp_t         responses[$];
+    vq_tbl_resp_t         r;
+    logic         [127:0] data;
+    logic         [ 31:0] word;
+    cmd_ready_i = 1'b0;
+    release_ready_i = 1'b1;
+
+    // a set carries its fields, and TBL_STATUS stays busy until the
+    // controller has passed it, however long after the tail
+    data = {32'd0, 32'd500, 32'd60_000_000, 32'd2};
+    start_command(32'h0000_00C5, 32'd77, data);
+    expect_reg(12'h300, 32'h0000_00C5, "TBL_CTRL of a throttle set");
+    take_command("throttle set");
+    if (cmd_o.op != CMD_THR_SET || cmd_o.table_id != TBL_THROTTLE || cmd_o.index != 32'd77 ||
+        cmd_o.data != data) begin
+      fail("throttle set fields differ from the registers");
+    end
+    thr_done_manual = 1'b1;
+    finish_command(responses);
+    cycles(CMD_TAIL_CYCLES + 20);
+    expect_reg(12'h320, 32'h1, "TBL_STATUS before the controller passes the set");
+    expect_reg(12'h00C, 32'h5, "STATUS before the controller passes the set");
+    write_reg(12'h300, 32'h0000_00C7, 1'b1);
+    controller_done();
+    thr_done_manual = 1'b0;
+    expect_reg(12'h320, 32'h2, "TBL_STATUS after the controller passed the set");
+
+    // a done pulse ahead of the tail's end completes the command with the tail
+    start_command(32'h0000_0007, 32'd0, '0);
+    take_command("throttle refresh");
+    if (cmd_o.op != CMD_THR_REFRESH) fail("throttle refresh op");
+    thr_done_manual = 1'b1;
+    finish_command(responses);
+    controller_done();
+    thr_done_manual = 1'b0;
+    cycles(CMD_TAIL_CYCLES - 4);
+    expect_reg(12'h320, 32'h1, "TBL_STATUS in the tail after the controller's pulse");
+    wait_done("throttle refresh");
+
+    // a release-all is held until release_ready_i, and other commands are not
+    release_ready_i = 1'b0;
+    start_command(32'h0000_0006, 32'd0, '0);
+    cycles(10);
+    if (cmd_valid_o) fail("release-all offered before release_ready_i");
+    expect_reg(12'h320, 32'h1, "TBL_STATUS while the release-all waits");
+    @(negedge clk_i);
+    release_ready_i = 1'b1;
+    take_command("throttle release-all");
+    if (cmd_o.op != CMD_THR_RELEASE) fail("throttle release-all op");
+    finish_command(responses);
+    wait_done("throttle release-all");
+
+    release_ready_i = 1'b0;
+    start_command(32'h0000_0007, 32'd0, '0);
+    cycles(1);
+    if (!cmd_valid_o) fail("refresh held by release_ready_i");
+    take_command("refresh while no release-all may go");
+    finish_command(responses);
+    wait_done("refresh while no release-all may go");
+    start_command(32'h0000_00C5, 32'd5, '0);
+    cycles(1);
+    if (!cmd_valid_o) fail("set held by release_ready_i");
+    take_command("set while no release-all may go");
+    finish_command(responses);
+    wait_done("set while no release-all may go");
+    resync_ready_i = 1'b0;
+    release_ready_i = 1'b1;
+    start_command(32'h0000_0006, 32'd0, '0);
+    cycles(1);
+    if (!cmd_valid_o) fail("release-all held by resync_ready_i");
+    take_command("release-all while no resync may go");
+    finish_command(responses);
+    wait_done("release-all while no resync may go");
+    resync_ready_i = 1'b1;
+
+    // a table 12 read takes the controller's response
+    start_command(32'h0000_00C3, 32'd200, '0);
+    take_command("throttle table read");
+    if (cmd_o.op != CMD_TABLE_READ || cmd_o.table_id != TBL_THROTTLE || cmd_o.index != 32'd200) begin
+      fail("table 12 read fields");
+    end
+    r = '0;
+    r.valid = 1'b1;
+    r.data[1:0] = 2'd3;
+    r.data[2] = 1'b1;
+    r.data[15:8] = 8'h91;
+    r.data[127:64] = {$urandom, $urandom};
+    r.data[191:128] = {$urandom, $urandom};
+    responses.push_back(r);
+    finish_command(responses);
+    wait_done("throttle table read");
+    for (int i = 0; i < 8; i++) begin
+      read_reg(12'h340 + 12'(4 * i), word);
+      if (word !== r.data[32*i+:32]) begin
+        fail($sformatf("TBL_RDATA%0d of table 12 reads %08h, want %08h", i, word,
+                       r.data[32*i+:32]));
+      end
+    end
+    release_ready_i = 1'b1;
+    $display("throttle commands: done");
   endtask
 
   // pready low in reset, a full access in the first cycle after it, and reset in mid-command
@@ -1576,9 +1828,12 @@ module tb_csr;
     tbl_resp_i = '0;
     end_slot_i = '0;
     init_done_i = 1'b0;
-    {momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
+    {thr_taken_i, thr_deferred_i, thr_software_i, thr_release_i, thr_raise_i,
+     momentum_eviction_i, eviction_i, relocation_i, suspect_i, crossed_i, agg_overflow_i,
      overflow_full_i, stats_dropped_i, alert_dropped_i, suppressed_rate_i, suppressed_symbol_i,
      alert_i, gap_i} = '0;
+    release_ready_i = 1'b1;
+    thr_done_manual = 1'b0;
     stash_full_i = 1'b0;
     port0_count_inc_i = '0;
     port1_count_inc_i = '0;
@@ -1603,6 +1858,8 @@ module tb_csr;
     test_pattern_epoch();
     test_momentum_epoch();
     test_momentum_table();
+    test_throttle_epoch();
+    test_throttle_commands();
     test_counters();
     test_evictions();
     test_momentum_evictions();
