@@ -1228,9 +1228,9 @@ def live_fields(addr):
         return [(0x3, (0x300,))]
     if addr == 0x014:
         return [(MASK32, (0x014,))]
-    if 0x200 <= addr <= 0x290:
+    if 0x200 <= addr <= 0x2AC:
         return [(MASK32, (0x010,))]
-    if 0x400 <= addr <= 0x4B0 or 0x500 <= addr <= 0x57C:
+    if 0x400 <= addr <= 0x4C4 or 0x500 <= addr <= 0x57C:
         return [(MASK32, (0x01C,))]
     return [(MASK32, None)]
 

@@ -91,6 +91,13 @@ CONFIG = {
     "IGN_TICKS": (0x188, 0xFFFF),
     "IGN_DRIVES": (0x18C, 0xFFFF),
     "IGN_MIN": (0x190, MASK32),
+    "THR_CTRL": (0x194, 0x30),
+    "THR_CLASS": (0x198, 0),
+    "THR_DURATION": (0x19C, 60_000_000),
+    "THR_HOLD": (0x1A0, 1_000_000),
+    "THR_CAP1": (0x1A4, 1_000),
+    "THR_CAP2": (0x1A8, 200),
+    "THR_CAP3": (0x1AC, 50),
 }
 
 CLASS_RATE = 1 << 0

@@ -51,6 +51,7 @@ EVENT_COUNTERS = [
     "GAPS", "ALERTS", "SUPPRESSED_SYMBOL", "SUPPRESSED_RATE", "ALERT_DROPPED",
     "STATS_DROPPED", "OVERFLOW_FULL", "AGG_OVERFLOW", "CROSSED", "SUSPECT_SYMBOLS",
     "RELOCATIONS", "PATTERN_EVICTIONS", "MOMENTUM_EVICTIONS",
+    "THR_RAISES", "THR_RELEASES", "THR_SOFTWARE", "THR_DEFERRED", "THR_TAKEN",
 ]
 PORT_COUNTERS = [
     "MESSAGES", "FRAMES", "NOT_IP_UDP", "FILTERED", "FRAGMENT", "OVERSIZE",
@@ -60,7 +61,7 @@ PORT_COUNTERS = [
 
 # interrupt status bits
 IRQ_SUSPECT, IRQ_GAP, IRQ_RECORD_DROPPED, IRQ_STASH_FULL = 0, 1, 2, 3
-IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE = 4, 5, 6
+IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE, IRQ_THR_DEFERRED = 4, 5, 6, 7
 
 # alert classes, as in the class mask
 RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR, SPOOF, LAYER, MOMENTUM = range(8)
@@ -129,8 +130,15 @@ SHADOWS = [
     (0x188, "IGN_TICKS", 0xFFFF, 0xFFFF),
     (0x18C, "IGN_DRIVES", 0xFFFF, 0xFFFF),
     (0x190, "IGN_MIN", MASK32, MASK32),
+    (0x194, "THR_CTRL", 0x31, 0x30),
+    (0x198, "THR_CLASS", 0xFF, 0),
+    (0x19C, "THR_DURATION", MASK32, 60_000_000),
+    (0x1A0, "THR_HOLD", MASK32, 1_000_000),
+    (0x1A4, "THR_CAP1", 0x3FFF, 1_000),
+    (0x1A8, "THR_CAP2", 0x3FFF, 200),
+    (0x1AC, "THR_CAP3", 0x3FFF, 50),
 ]
-ACTIVE_LAST = 0x290
+ACTIVE_LAST = 0x2AC
 SHADOW_ADDR = {name: addr for addr, name, _, _ in SHADOWS}
 SHADOW_MASK = {addr: mask for addr, _, mask, _ in SHADOWS}
 SHADOW_RESET = {addr: value for addr, _, _, value in SHADOWS}
@@ -139,7 +147,7 @@ SKETCH_FIELDS = ("KEY_MODE", "SEED0", "SEED1", "SEED2", "SEED3")
 # plain read-write registers outside the shadow set
 PLAIN_RW = {
     0x008: 0x1F,        # CTRL
-    0x018: 0x7F,        # IRQ_ENABLE
+    0x018: 0xFF,        # IRQ_ENABLE
     0x040: 0x1FFFF,     # P0_MAC_HI
     0x044: MASK32,      # P0_MAC_LO
     0x048: MASK32,      # P0_IP
@@ -157,7 +165,7 @@ PLAIN_RW = {
 }
 
 ID_VALUE = 0x56515344
-VERSION_VALUE = 0x00010200
+VERSION_VALUE = 0x00010300
 
 
 def crc16(data):
@@ -1938,7 +1946,7 @@ class Model:
             return self.accepted_count, 0
         if 0x404 <= addr <= 0x440 and addr % 4 == 0:
             return self.cause_counts[(addr - 0x400) // 4], 0
-        if 0x480 <= addr <= 0x4B0 and addr % 4 == 0:
+        if 0x480 <= addr <= 0x480 + 4 * (len(EVENT_COUNTERS) - 1) and addr % 4 == 0:
             return self.counters[EVENT_COUNTERS[(addr - 0x480) // 4]], 0
         if 0x500 <= addr <= 0x57C and addr % 4 == 0:
             port, index = divmod((addr - 0x500) // 4, 16)
@@ -1967,7 +1975,7 @@ def register_name(addr):
         return f"TBL_RDATA{(addr - 0x340) // 4}"
     if 0x404 <= addr <= 0x440:
         return CAUSE_NAMES.get((addr - 0x400) // 4, f"0x{addr:03x}")
-    if 0x480 <= addr <= 0x4B0:
+    if 0x480 <= addr <= 0x480 + 4 * (len(EVENT_COUNTERS) - 1):
         return EVENT_COUNTERS[(addr - 0x480) // 4]
     if 0x500 <= addr <= 0x57C:
         port, index = divmod((addr - 0x500) // 4, 16)
