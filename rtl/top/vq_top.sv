@@ -42,6 +42,11 @@ module vq_top
   output logic        dma_tvalid_o,
   input  logic        dma_tready_i,
 
+  output logic [63:0] thr_tdata_o,
+  output logic        thr_tvalid_o,
+  output logic        thr_tlast_o,
+  input  logic        thr_tready_i,
+
   output logic irq_o
 );
 
@@ -158,6 +163,7 @@ module vq_top
   vq_tbl_resp_t heavy_resp;
   vq_tbl_resp_t pattern_resp;
   vq_tbl_resp_t alert_resp;
+  vq_tbl_resp_t throttle_resp;
   vq_tbl_resp_t tbl_resp;
 
   logic front_init_done;
@@ -169,6 +175,7 @@ module vq_top
   logic heavy_init_done;
   logic pattern_init_done;
   logic alert_init_done;
+  logic throttle_init_done;
   logic init_done;
 
   logic gap;
@@ -188,6 +195,15 @@ module vq_top
   logic hh_dropped;
 
   logic [TOTAL_W-1:0] pre_restart;
+
+  vq_thr_req_t thr_req;
+  logic        release_ready;
+  logic        thr_cmd_done;
+  logic        thr_raise;
+  logic        thr_release;
+  logic        thr_software;
+  logic        thr_deferred;
+  logic        thr_taken;
 
   logic       hh_valid;
   vq_hh_rec_t hh_rec;
@@ -325,6 +341,7 @@ module vq_top
     .slot_i             (sketch_slot),
     .pattern_i          (pattern_result),
     .slot_o             (end_slot),
+    .thr_req_o          (thr_req),
     .tbl_resp_o         (alert_resp),
     .init_done_o        (alert_init_done),
     .time_ns_i          (time_ns_i),
@@ -345,14 +362,37 @@ module vq_top
     .stats_dropped_o    (stats_dropped)
   );
 
+  // The throttle controller takes every slot from the alert engine's mask
+  // stage, so its commands reach the gateway before the slot's alert record.
+  vq_throttle u_throttle (
+    .clk_i          (clk_i),
+    .rst_ni         (core_rst_n),
+    .cfg_pending_i  (cfg_pending),
+    .cfg_load_i     (cfg_load),
+    .req_i          (thr_req),
+    .tbl_resp_o     (throttle_resp),
+    .init_done_o    (throttle_init_done),
+    .release_ready_o(release_ready),
+    .cmd_done_o     (thr_cmd_done),
+    .raise_o        (thr_raise),
+    .release_o      (thr_release),
+    .software_o     (thr_software),
+    .deferred_o     (thr_deferred),
+    .taken_o        (thr_taken),
+    .thr_tdata_o    (thr_tdata_o),
+    .thr_tvalid_o   (thr_tvalid_o),
+    .thr_tlast_o    (thr_tlast_o),
+    .thr_tready_i   (thr_tready_i)
+  );
+
   // table responses, each gated by its own valid
-  localparam int unsigned RESPONDERS = 9;
+  localparam int unsigned RESPONDERS = 10;
 
   vq_tbl_resp_t [RESPONDERS-1:0] unit_resp;
 
   assign unit_resp = {
     front_resp, seq_resp, order_resp, book_resp, pdir_resp, sketch_resp, heavy_resp, pattern_resp,
-    alert_resp
+    alert_resp, throttle_resp
   };
 
   always_comb begin
@@ -365,7 +405,8 @@ module vq_top
 
   // initialization sweeps
   assign init_done = front_init_done & seq_init_done & order_init_done & book_init_done
-      & pdir_init_done & sketch_init_done & heavy_init_done & pattern_init_done & alert_init_done;
+      & pdir_init_done & sketch_init_done & heavy_init_done & pattern_init_done & alert_init_done
+      & throttle_init_done;
   assign core_ready = init_done;
 
   // a symbol resync waits for both scrubbers' passes
@@ -397,6 +438,7 @@ module vq_top
     .cmd_o              (cmd),
     .cmd_ready_i        (cmd_ready),
     .resync_ready_i     (resync_ready),
+    .release_ready_i    (release_ready),
     .tbl_resp_i         (tbl_resp),
     .end_slot_i         (end_slot),
     .init_done_i        (init_done),
@@ -415,6 +457,12 @@ module vq_top
     .eviction_i         (eviction),
     .momentum_eviction_i(momentum_eviction),
     .stash_full_i       (stash_full),
+    .thr_cmd_done_i     (thr_cmd_done),
+    .thr_raise_i        (thr_raise),
+    .thr_release_i      (thr_release),
+    .thr_software_i     (thr_software),
+    .thr_deferred_i     (thr_deferred),
+    .thr_taken_i        (thr_taken),
     .port0_count_inc_i  (port0_count_inc),
     .port1_count_inc_i  (port1_count_inc),
     .irq_o              (irq_o)
@@ -427,6 +475,7 @@ module vq_top
             pattern_result.kind == sketch_slot.kind && pattern_result.port == sketch_slot.port &&
             pattern_result.index == sketch_slot.index)
   `VQ_ASSERT_KNOWN(a_dma_valid_known, clk_i, core_rst_n, dma_tvalid_o)
+  `VQ_ASSERT_KNOWN(a_thr_valid_known, clk_i, core_rst_n, thr_tvalid_o)
   `VQ_ASSERT_KNOWN(a_irq_known, clk_i, core_rst_n, irq_o)
 
 endmodule
