@@ -4,7 +4,7 @@
 /* Voltaic-QSD register map, byte offsets from the block's APB base */
 
 #define VQ_ID_VALUE      0x56515344u
-#define VQ_VERSION_VALUE 0x00010200u
+#define VQ_VERSION_VALUE 0x00010300u
 
 /* block control */
 #define VQ_REG_ID            0x000u
@@ -37,7 +37,7 @@
 #define VQ_IRQ_FIFO_OVERFLOW  (1u << 4)
 #define VQ_IRQ_INIT_DONE      (1u << 5)
 #define VQ_IRQ_CMD_DONE       (1u << 6)
-#define VQ_IRQ_ALL            0x7Fu
+#define VQ_IRQ_ALL            0xFFu
 
 /* port registers, writable only while the port is disabled */
 #define VQ_REG_PORT(port, offset) (0x040u + 0x10u * (port) + (offset))
@@ -270,7 +270,7 @@
 #define VQ_EVENT_RELOCATIONS       10u
 #define VQ_EVENT_PATTERN_EVICTIONS  11u
 #define VQ_EVENT_MOMENTUM_EVICTIONS 12u
-#define VQ_EVENT_COUNTERS           13u
+#define VQ_EVENT_COUNTERS           18u
 
 #define VQ_PORT_CNT_MESSAGES     0u
 #define VQ_PORT_CNT_FRAMES       1u
@@ -328,5 +328,74 @@
 #define VQ_ALERT_DRIVES(beat11)      ((unsigned)((beat11) >> 48) & 0xFFFFu)
 #define VQ_ALERT_DIRECTION(beat11)   ((unsigned)((beat11) >> 40) & 0x1u)
 #define VQ_ALERT_SINCE_START(beat11) ((unsigned)(beat11))
+
+/* throttle output: registers, software commands, entry read, counters and
+   the commands on the throttle stream */
+#define VQ_REG_THR_CTRL     0x194u
+#define VQ_REG_THR_CLASS    0x198u
+#define VQ_REG_THR_DURATION 0x19Cu
+#define VQ_REG_THR_HOLD     0x1A0u
+#define VQ_REG_THR_CAP1     0x1A4u
+#define VQ_REG_THR_CAP2     0x1A8u
+#define VQ_REG_THR_CAP3     0x1ACu
+
+#define VQ_THR_CTRL_ENABLE     (1u << 0)
+#define VQ_THR_CTRL_LEVEL_MASK  0x00000030u
+#define VQ_THR_CTRL_LEVEL_SHIFT 4u
+#define VQ_THR_CAP_MASK        0x00003FFFu
+
+#define VQ_THR_CTRL_RESET     0x00000030u
+#define VQ_THR_CLASS_RESET    0u
+#define VQ_THR_DURATION_RESET 60000000u
+#define VQ_THR_HOLD_RESET     1000000u
+#define VQ_THR_CAP1_RESET     1000u
+#define VQ_THR_CAP2_RESET     200u
+#define VQ_THR_CAP3_RESET     50u
+
+#define VQ_IRQ_THR_DEFERRED (1u << 7)
+
+#define VQ_OP_THR_SET         5u
+#define VQ_OP_THR_RELEASE_ALL 6u
+#define VQ_OP_THR_REFRESH     7u
+#define VQ_TABLE_THROTTLE     12u
+
+/* throttle set: TBL_INDEX the participant, TBL_WDATA0 1:0 the level,
+   TBL_WDATA1 the duration and TBL_WDATA2 the guard, both in us */
+#define VQ_THR_SET_LEVEL_MASK    0x00000003u
+#define VQ_THR_SET_DURATION_WORD 1u
+#define VQ_THR_SET_GUARD_WORD    2u
+
+/* throttle entry read: TBL_INDEX the participant; the end and the hold-off
+   end are stream times in ns, each in two words, low word first */
+#define VQ_THR_ENTRY_LEVEL(w0)      ((w0) & 0x3u)
+#define VQ_THR_ENTRY_DEFERRED       (1u << 2)
+#define VQ_THR_ENTRY_CLASSES(w0)    (((w0) >> 8) & 0xFFu)
+#define VQ_THR_ENTRY_END_LO_WORD    2u
+#define VQ_THR_ENTRY_END_HI_WORD    3u
+#define VQ_THR_ENTRY_HOLD_LO_WORD   4u
+#define VQ_THR_ENTRY_HOLD_HI_WORD   5u
+
+#define VQ_EVENT_THR_RAISES   13u
+#define VQ_EVENT_THR_RELEASES 14u
+#define VQ_EVENT_THR_SOFTWARE 15u
+#define VQ_EVENT_THR_DEFERRED 16u
+#define VQ_EVENT_THR_TAKEN    17u
+
+/* one command per beat; the classes use the VQ_CLASS_* bits */
+#define VQ_THR_CODE_RELEASE_ALL 0u
+#define VQ_THR_CODE_CAPS        1u
+#define VQ_THR_CODE_RAISE       2u
+#define VQ_THR_CODE_RELEASE     3u
+#define VQ_THR_CODE_SET         4u
+#define VQ_THR_CODE_RESEND      5u
+
+#define VQ_THR_BEAT_CODE(beat)        ((unsigned)((beat) >> 60) & 0xFu)
+#define VQ_THR_BEAT_LEVEL(beat)       ((unsigned)((beat) >> 56) & 0x3u)
+#define VQ_THR_BEAT_CLASSES(beat)     ((unsigned)((beat) >> 48) & 0xFFu)
+#define VQ_THR_BEAT_PARTICIPANT(beat) ((unsigned)((beat) >> 16) & 0xFFFFu)
+#define VQ_THR_BEAT_SEQUENCE(beat)    ((unsigned)(beat) & 0xFFFFu)
+#define VQ_THR_BEAT_CAP1(beat)        ((unsigned)((beat) >> 44) & 0x3FFFu)
+#define VQ_THR_BEAT_CAP2(beat)        ((unsigned)((beat) >> 30) & 0x3FFFu)
+#define VQ_THR_BEAT_CAP3(beat)        ((unsigned)((beat) >> 16) & 0x3FFFu)
 
 #endif

@@ -42,7 +42,7 @@ TBL_STATUS_BITS = {"BUSY": 0, "DONE": 1}
 KEY_MODES = {"SYMBOL": 0, "SESSION": 1}
 TBL_WDATA_SPAN = (0x310, 0x31C)
 TBL_RDATA_SPAN = (0x340, 0x35C)
-ACTIVE_SPAN = (0x200, 0x290)
+ACTIVE_SPAN = (0x200, 0x2AC)
 
 # Interface specification, Sizes
 SKETCH_ROWS = 4
@@ -54,7 +54,8 @@ EVENT_ADDRESSES = {
     "GAPS": 0x480, "ALERTS": 0x484, "SUPPRESSED_SYMBOL": 0x488, "SUPPRESSED_RATE": 0x48C,
     "ALERT_DROPPED": 0x490, "STATS_DROPPED": 0x494, "OVERFLOW_FULL": 0x498,
     "AGG_OVERFLOW": 0x49C, "CROSSED": 0x4A0, "SUSPECT_SYMBOLS": 0x4A4, "RELOCATIONS": 0x4A8,
-    "PATTERN_EVICTIONS": 0x4AC, "MOMENTUM_EVICTIONS": 0x4B0,
+    "PATTERN_EVICTIONS": 0x4AC, "MOMENTUM_EVICTIONS": 0x4B0, "THR_RAISES": 0x4B4,
+    "THR_RELEASES": 0x4B8, "THR_SOFTWARE": 0x4BC, "THR_DEFERRED": 0x4C0, "THR_TAKEN": 0x4C4,
 }
 PORT_COUNTER_BASE = (0x500, 0x540)
 
@@ -76,6 +77,20 @@ MOMENTUM_RESPONSE = {
     "PARTICIPANT": (31, 16), "SYMBOL": (47, 32), "DRIVES": (63, 48), "DRIVE_REF": (95, 64),
     "EXIT_REF": (127, 96), "PEAK": (159, 128), "EXIT_QTY": (191, 160),
     "SINCE_START": (223, 192), "TO_DEADLINE": (255, 224),
+}
+
+# Interface specification, Throttle output and Registers
+THR_CTRL_FIELDS = {"ENABLE": (0, 0), "LEVEL": (5, 4)}
+THR_CAPS = ("THR_CAP1", "THR_CAP2", "THR_CAP3")
+THR_OPS = {"THR_SET": 5, "THR_RELEASE_ALL": 6, "THR_REFRESH": 7}
+TABLE_THROTTLE = 12
+THR_SET_DATA = {"level": (1, 0), "duration": (63, 32), "guard": (95, 64)}
+THR_ENTRY = {"LEVEL": (1, 0), "DEFERRED": (2, 2), "CLASSES": (15, 8), "END": (127, 64),
+             "HOLD": (191, 128)}
+THR_CODES = {"RELEASE_ALL": 0, "CAPS": 1, "RAISE": 2, "RELEASE": 3, "SET": 4, "RESEND": 5}
+THR_BEAT_FIELDS = {
+    "CODE": (63, 60), "LEVEL": (57, 56), "CLASSES": (55, 48), "PARTICIPANT": (31, 16),
+    "SEQUENCE": (15, 0), "CAP1": (57, 44), "CAP2": (43, 30), "CAP3": (29, 16),
 }
 
 # Interface specification, Records: fields as (beat, high bit, low bit)
@@ -195,7 +210,7 @@ def build():
     irq = {"SUSPECT": model.IRQ_SUSPECT, "GAP": model.IRQ_GAP,
            "RECORD_DROPPED": model.IRQ_RECORD_DROPPED, "STASH_FULL": model.IRQ_STASH_FULL,
            "FIFO_OVERFLOW": model.IRQ_FIFO_OVERFLOW, "INIT_DONE": model.IRQ_INIT_DONE,
-           "CMD_DONE": model.IRQ_CMD_DONE}
+           "CMD_DONE": model.IRQ_CMD_DONE, "THR_DEFERRED": model.IRQ_THR_DEFERRED}
     for name, bit in irq.items():
         expect.value(f"VQ_IRQ_{name}", 1 << bit, model_source)
     expect.value("VQ_IRQ_ALL", model.PLAIN_RW[gen.IRQ_ENABLE], model_source)
@@ -269,6 +284,23 @@ def build():
         expect.value(f"VQ_{register}_RESET", model.SHADOW_RESET[gen.CONFIG[register][0]],
                      model_source)
 
+    # throttle registers
+    thr_ctrl = gen.CONFIG["THR_CTRL"][0]
+    expect.value("VQ_THR_CTRL_ENABLE", field_mask(THR_CTRL_FIELDS["ENABLE"]), spec)
+    expect.value("VQ_THR_CTRL_LEVEL_MASK", field_mask(THR_CTRL_FIELDS["LEVEL"]), spec)
+    expect.value("VQ_THR_CTRL_LEVEL_SHIFT", THR_CTRL_FIELDS["LEVEL"][1], spec)
+    agree(field_mask(THR_CTRL_FIELDS["ENABLE"]) | field_mask(THR_CTRL_FIELDS["LEVEL"]),
+          model.SHADOW_MASK[thr_ctrl], "the THR_CTRL fields")
+    agree(model.SHADOW_MASK[gen.CONFIG["THR_CLASS"][0]],
+          model.SHADOW_MASK[gen.CONFIG["CLASS_ENABLE"][0]], "the THR_CLASS bits")
+    for name in THR_CAPS:
+        expect.value("VQ_THR_CAP_MASK", model.SHADOW_MASK[gen.CONFIG[name][0]],
+                     f"{model_source} {name}")
+    for name in ("THR_CTRL", "THR_CLASS", "THR_DURATION", "THR_HOLD") + THR_CAPS:
+        expect.value(f"VQ_{name}_RESET", model.SHADOW_RESET[gen.CONFIG[name][0]], model_source)
+        agree(gen.CONFIG[name][1], model.SHADOW_RESET[gen.CONFIG[name][0]],
+              f"the reset value of {name}")
+
     # table commands
     wdata_words = (TBL_WDATA_SPAN[1] - TBL_WDATA_SPAN[0]) // 4 + 1
     rdata_words = (TBL_RDATA_SPAN[1] - TBL_RDATA_SPAN[0]) // 4 + 1
@@ -299,6 +331,22 @@ def build():
     expect.value("VQ_OP_SYMBOL_RESYNC", gen.OP_SYMBOL_RESYNC, map_source)
     expect.value("VQ_OP_TABLE_READ", gen.OP_READ, map_source)
     expect.value("VQ_OP_TABLE_WRITE", gen.OP_WRITE, map_source)
+    for name, op in THR_OPS.items():
+        expect.value(f"VQ_OP_{name}", op, spec)
+    expect.value("VQ_TABLE_THROTTLE", TABLE_THROTTLE, spec)
+
+    # throttle set data and entry read
+    expect.value("VQ_THR_SET_LEVEL_MASK", field_mask(THR_SET_DATA["level"]), spec)
+    expect.value("VQ_THR_SET_DURATION_WORD", whole_word(THR_SET_DATA["duration"]), spec)
+    expect.value("VQ_THR_SET_GUARD_WORD", whole_word(THR_SET_DATA["guard"]), spec)
+    for name in ("LEVEL", "CLASSES"):
+        high, low = THR_ENTRY[name]
+        expect.accessor(f"VQ_THR_ENTRY_{name}", "w0", 32, high, low, spec)
+    expect.value("VQ_THR_ENTRY_DEFERRED", field_mask(THR_ENTRY["DEFERRED"]), spec)
+    for name in ("END", "HOLD"):
+        high, low = THR_ENTRY[name]
+        expect.value(f"VQ_THR_ENTRY_{name}_LO_WORD", low // 32, spec)
+        expect.value(f"VQ_THR_ENTRY_{name}_HI_WORD", high // 32, spec)
 
     expect.value("VQ_RESYNC_START_WORD", RESYNC_START_BIT // 32, spec)
     expect.value("VQ_RESYNC_START_FLAG", 1 << (RESYNC_START_BIT % 32), spec)
@@ -363,6 +411,12 @@ def build():
         for index in range(len(model.PORT_COUNTERS)):
             if base + 4 * index not in gen.COUNTERS:
                 fail(f"port {port} counter {index} is not in the testbench's counter list")
+
+    # throttle stream
+    for name, code in THR_CODES.items():
+        expect.value(f"VQ_THR_CODE_{name}", code, spec)
+    for name, (high, low) in THR_BEAT_FIELDS.items():
+        expect.accessor(f"VQ_THR_BEAT_{name}", "beat", 64, high, low, spec)
 
     # records
     expect.value("VQ_REC_ALERT", model.REC_ALERT, model_source)
