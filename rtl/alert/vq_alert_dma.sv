@@ -148,11 +148,12 @@ module vq_alert_dma
 
   // The next beat is formed without dma_tready_i, which only enables the
   // register, so the ready input reaches the data through one multiplexer.
-  // The data register drives the port alone, and without a record it holds.
   logic [63:0] data_next;
 
   always_comb begin
-    if (from_alert) begin
+    if (!have) begin
+      data_next = data_q;
+    end else if (from_alert) begin
       data_next = alert_beat(alert_i, evidence_i, beat);
     end else begin
       data_next = stats_beat(stats_i, beat);
@@ -160,7 +161,7 @@ module vq_alert_dma
   end
 
   always_ff @(posedge clk_i) begin
-    if (advance && have) begin
+    if (advance) begin
       data_q <= data_next;
     end
   end
