@@ -21,7 +21,7 @@ SYN_SDC := syn/vq_top.sdc syn/unplaced.sdc
 
 # unit tops, each synthesized alone at full size once its source is there
 SYN_UNIT_TOPS := vq_port vq_front vq_sequencer vq_order_table vq_book vq_window_bank vq_pdir \
-  vq_sketch vq_heavy vq_pattern vq_alert vq_csr
+  vq_sketch vq_heavy vq_pattern vq_alert vq_csr vq_throttle
 unit_dir = $(patsubst %/,%,$(dir $(firstword $(wildcard rtl/*/$(1).sv))))
 SYN_FOUND := $(foreach top,$(SYN_UNIT_TOPS),$(if $(call unit_dir,$(top)),$(top)))
 SYN_TOP_READY := $(if $(filter-out $(SYN_FOUND),$(SYN_UNIT_TOPS)),,vq_top)

@@ -109,7 +109,8 @@ PNR_TOP=<unit>` takes one unit top of `rtl/vq_reduced.f` through
 synthesis, layout at both corners and the sign-off checks with
 `syn/config.mk` and the constraints in `syn/vq_top.sdc`, for each of
 `vq_port`, `vq_front`, `vq_sequencer`, `vq_order_table`, `vq_book`,
-`vq_pdir`, `vq_sketch`, `vq_heavy`, `vq_pattern`, `vq_alert` and `vq_csr`.
+`vq_pdir`, `vq_sketch`, `vq_heavy`, `vq_pattern`, `vq_alert`, `vq_csr` and
+`vq_throttle`.
 From the clock tree on, each corner is timed in a mode of its own, in which
 the port clocks take that corner's tree latency. `make pnr` without
 `PNR_TOP` takes the whole reduced `vq_top`. `make pnr-gates` and
