@@ -7,5 +7,6 @@
 -f rtl/sketch/sketch.f
 -f rtl/pattern/pattern.f
 -f rtl/alert/alert.f
+-f rtl/throttle/throttle.f
 -f rtl/csr/csr.f
 rtl/top/vq_top.sv
