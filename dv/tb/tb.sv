@@ -127,6 +127,10 @@ module tb;
     .dma_tlast_o  (dma_tlast),
     .dma_tvalid_o (dma_tvalid),
     .dma_tready_i (dma_tready),
+    .thr_tdata_o  (),
+    .thr_tvalid_o (),
+    .thr_tlast_o  (),
+    .thr_tready_i (1'b1),
     .irq_o        (irq)
   );
 
