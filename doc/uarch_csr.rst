@@ -37,11 +37,14 @@ Port                                         Dir Type               Description
 ``cmd_o``                                    out ``vq_cmd_t``       command
 ``cmd_ready_i``                              in  logic              command taken into an empty slot
 ``resync_ready_i``                           in  logic              a symbol resync may be offered (order table and pattern tracker)
+``release_ready_i``                          in  logic              a throttle release-all may be offered (throttle controller)
 ``tbl_resp_i``                               in  ``vq_tbl_resp_t``  OR of every unit's table response
 ``end_slot_i``                               in  ``vq_slot_t``      slot at the end of the pipeline (the alert engine's ``slot_o``)
 ``init_done_i``                              in  logic              every unit's RAM sweep has finished
 ``gap_i`` ... ``momentum_eviction_i``        in  logic              event pulses, one count each
 ``stash_full_i``                             in  logic              order-table stash full, level or pulse
+``thr_cmd_done_i``                           in  logic              pulse, a command slot has passed the throttle controller
+``thr_raise_i`` ... ``thr_taken_i``          in  logic              throttle counter pulses, one count each
 ``port0_count_inc_i``, ``port1_count_inc_i`` in  logic [15:0][15:0] per-cycle increments of the port counters
 ``irq_o``                                    out logic              interrupt, level, from a register
 ============================================ === ================== ===============================================================
@@ -99,21 +102,24 @@ returns zero without an error.
 
 The counter block at 0x400 holds 17 registers, ``ACCEPTED`` and one for each
 of the 16 reject causes, so it ends at 0x440 (``OVER_RESTING``). The event
-counters at 0x480 are 13 and end at 0x4B0 (``MOMENTUM_EVICTIONS``). The
-shadow registers end at 0x190 (``IGN_MIN``) and their active copies at
-0x290. ``VERSION`` reads 0x00010200.
+counters at 0x480 are 18 and end at 0x4C4 (``THR_TAKEN``). The shadow
+registers end at 0x1AC (``THR_CAP3``) and their active copies at 0x2AC.
+``VERSION`` reads 0x00010300.
 
 Configuration
 -------------
 
-The shadow registers (0x100 to 0x190) are written by software. The pattern
+The shadow registers (0x100 to 0x1AC) are written by software. The pattern
 and ignition registers from 0x168 on hold fields narrower than a word
 (``SPOOF_NUM`` and ``SPOOF_DEN`` 16 bits, ``LAYER_LEVELS`` 6, ``LAYER_TICKS`` 5,
 ``PATTERN_NS`` and ``IGN_NS`` 30, ``IGN_TICKS`` and ``IGN_DRIVES`` 16), and
-``CLASS_ENABLE`` holds the eight class enables, momentum in bit 7. Their
-reset values are those of the specification, among them ``IGN_NS``
-1,000,000, ``IGN_TICKS`` and ``IGN_DRIVES`` 0xFFFF and ``IGN_MIN``
-0xFFFFFFFF. A write of 1 to
+``CLASS_ENABLE`` holds the eight class enables, momentum in bit 7. The
+throttle registers from 0x194 on are ``THR_CTRL`` (enable in bit 0, maximum
+level in bits 5:4), ``THR_CLASS`` (eight bits, as ``CLASS_ENABLE``),
+``THR_DURATION`` and ``THR_HOLD`` (whole words, in us) and ``THR_CAP1`` to
+``THR_CAP3`` (14 bits each), and they reach the units as the ``thr_*`` fields
+of ``vq_cfg_t``, ``thr_cap[0]`` being the cap of level 1. Every reset value is
+the specification's. A write of 1 to
 bit 0 of ``COMMIT`` copies all of them into the pending set on
 ``cfg_pending_o`` and sets ``STATUS`` bit 1. The pending set then stays
 unchanged until the commit has been applied, because every unit loads it when
@@ -141,10 +147,11 @@ A commit is applied at the end of the cycle in which it is decided. A read set
 up in that cycle returns the old ``ACTIVE_*`` value with ``STATUS`` bit 1 set,
 and a read set up in the next cycle returns the new value with the bit clear.
 
-The pending and active sets are 920 bits each, and no decision that ends late
-in a cycle may reach all of them. Their enables therefore come from two banks
-of 16 registers, one register for each slice of 58 bits, and each register
-drives about 60 loads. Synthesis is told to keep the copies, which it would
+The pending and active sets are 1,037 bits each, and the pending set is held
+twice (see Outputs from registers), so no decision that ends late in a cycle
+may reach all of them. Their enables therefore come from two banks of 32
+registers, one register for each slice of 33 bits, and each register drives
+about 66 loads. Synthesis is told to keep the copies, which it would
 otherwise merge.
 
 * The commit copies are loaded in the setup phase of a write of 1 to
@@ -171,14 +178,27 @@ command is copied into a register, so later writes to ``TBL_INDEX`` or
 ``cmd_valid_o`` is then held with a stable ``cmd_o`` until ``cmd_ready_i``.
 A symbol resync is offered only once ``resync_ready_i`` is high, which
 ``vq_top`` forms as the AND of the order table's and the pattern tracker's
-``resync_ready_o``, so the resync waits for both scrubbers' passes. The
-offer is a register, so a waiting resync is offered in the cycle after
-``resync_ready_i`` rises, and other commands in the cycle after the
-``TBL_CTRL`` write as before. Once raised, the offer holds until it is taken. Once the
-command has been taken, the next slot of kind command on ``end_slot_i`` is its
-slot, and the command completes 8 cycles after it, which covers the
-heavy-hitter tracker beside the pipeline. Every valid ``tbl_resp_i`` from the
-start to the completion is ORed into ``TBL_RDATA``. The table field of
+``resync_ready_o``, so the resync waits for both scrubbers' passes. A
+throttle release-all (operation 6, whatever the table field) is offered only
+once ``release_ready_i`` is high, so a second release-all waits until the
+throttle controller's sweep has made a whole pass since the first. The
+offer is a register, so a waiting command is offered in the cycle after its
+ready rises, and other commands in the cycle after the ``TBL_CTRL`` write as
+before. Once raised, the offer holds until it is taken.
+
+Once the command has been taken, the next slot of kind command on
+``end_slot_i`` is its slot. The command completes when two things have
+happened: 8 cycles have passed since that slot, which covers the heavy-hitter
+tracker beside the pipeline, and the throttle controller has pulsed
+``thr_cmd_done_i``. The controller takes its slots from the alert engine one
+cycle ahead of ``end_slot_i`` and passes a command some cycles later, after
+its own response, so ``TBL_STATUS`` bit 0 stays set until the command has
+passed every unit, including a release-all or refresh that the controller
+holds at the head of its queue. Only one command is in flight at a time, so
+any done pulse while a command is busy is that command's, and an assertion
+checks that none comes while the engine is idle. Every valid ``tbl_resp_i``
+from the start to the completion is ORed into ``TBL_RDATA``, the
+controller's read of table 12 among them. The table field of
 ``TBL_CTRL`` is four bits and is carried to ``cmd_o`` as written, so a read of
 table 11 (momentum) travels exactly as one of table 10. Both are answered by
 the pattern tracker no later than the cycle in which their slot leaves the
@@ -218,6 +238,11 @@ Input                                      Counter                          Inte
 ``relocation_i``                           ``RELOCATIONS``
 ``eviction_i``                             ``PATTERN_EVICTIONS``
 ``momentum_eviction_i``                    ``MOMENTUM_EVICTIONS``
+``thr_raise_i``                            ``THR_RAISES``
+``thr_release_i``                          ``THR_RELEASES``
+``thr_software_i``                         ``THR_SOFTWARE``
+``thr_deferred_i``                         ``THR_DEFERRED``                 ``THR_DEFERRED``
+``thr_taken_i``                            ``THR_TAKEN``
 ``stash_full_i``, rising                                                    ``STASH_FULL``
 ``port*_count_inc_i``                      port counters, by the increment
 ``port*_count_inc_i[FIFO_FULL]`` not zero                                   ``FIFO_OVERFLOW``
@@ -233,37 +258,45 @@ cycle later. It is high while any enabled status bit is set.
 Outputs from registers
 ----------------------
 
-Every output of the block goes to another unit or to the APB port and is
-driven straight by a flip-flop, with no logic behind it.
+Every output of the block goes to another unit or to the APB port and
+leaves a flip-flop that drives that output and nothing else. Where the block
+reads the same value itself, it keeps a copy of its own that is loaded in the
+same way, and synthesis is told to keep the copies apart. An assertion checks
+that every output copy equals its twin.
 
 ==========================================================  =======================================================
 Output                                                      Register
 ==========================================================  =======================================================
-``prdata_o``, ``pready_o``, ``pslverr_o``                    read data, ready and error registers
-``cfg_pending_o``, ``cfg_load_o``, ``commit_pending_o``      pending set, load pulse and epoch wait registers
-``port0_cfg_o``, ``port1_cfg_o``                             port registers and the enable bits of ``CTRL``
-``pause_o``, ``pane_stats_en_o``, ``hh_stats_en_o``          bits of ``CTRL``
-``cmd_valid_o``, ``cmd_o``                                   offer register and command register
+``prdata_o``, ``pslverr_o``                                  read data and error registers
+``pready_o``                                                 ready register, beside the one that decodes the access
+``cfg_pending_o``                                            output copy of the pending set (1,037 bits)
+``cfg_load_o``                                               load pulse register
+``commit_pending_o``                                         output copy of the epoch wait register
+``port0_cfg_o``, ``port1_cfg_o``                             output copies of the port registers and of ``CTRL``
+``pause_o``, ``pane_stats_en_o``, ``hh_stats_en_o``          bits of the output copy of ``CTRL``
+``cmd_valid_o``                                              output copy of the offer register
+``cmd_o``                                                    command register
 ``irq_o``                                                    interrupt register
 ==========================================================  =======================================================
 
-There is no exception. The command offer was the only output formed by logic
-(the command state and ``resync_ready_i``). Its register costs no cycle on
-the APB protocol or on a latency path, because an ordinary command is still
-offered in the cycle after the ``TBL_CTRL`` write and only a resync that waits
-for the scrubbers is offered one cycle after they allow it.
+There is no exception. The copies cost no cycle: an ordinary command is still
+offered in the cycle after the ``TBL_CTRL`` write, a resync or release-all
+that waits is offered one cycle after its ready rises, and every other output
+changes in the same cycle as before.
 
 Verification
 ------------
 
 The unit testbench (``make test-csr``) drives APB with a bus-functional master
 and checks against a register map and counter model written from the
-specification. It runs again from a random start state.
+specification. It runs again from a random start state. A stand-in for the
+throttle controller pulses ``thr_cmd_done_i`` 5 cycles after each command
+slot on ``end_slot_i``, inside the 8-cycle tail, unless a test holds it back.
 
 =========================================================  ====================================================================
 Test                                                       Result
 =========================================================  ====================================================================
-reset value of every register, by a read of each           165 registers match the specification
+reset value of every register, by a read of each           184 registers match the specification
 every word address read                                    mapped words answer, the rest and misaligned ones are errors
 RW registers written and read back, with a strobe low      writable bits only, strobe errors change nothing
 writes to RO registers and unmapped words                  errors, values unchanged
@@ -274,19 +307,29 @@ shadow writes after a commit                               reach the pending set
 pattern registers written past their fields, committed     field widths kept, pending set on ``cfg_pending_o``,
 and applied at an epoch slot                               ``ACTIVE_*`` at 0x268 to 0x280 change at the epoch only
 ``PATTERN_EVICTIONS`` pulses, back to back, then a clear   4 counted, ``RELOCATIONS`` unchanged, zero in the next
-                                                           transfer, 0x4B4 an error
+                                                           transfer, 0x4C8 an error
 ignition registers and ``CLASS_ENABLE`` written past       field widths kept, pending set on ``cfg_pending_o``,
 their fields, committed and applied at an epoch slot       ``ACTIVE_*`` at 0x284 to 0x290 change at the epoch only
 ``MOMENTUM_EVICTIONS`` pulses beside the pattern ones      3 and 2 counted, zero after a clear, write an error,
-                                                           0x4B4 an error
+                                                           0x4C8 an error
 table read of table 11                                     ``cmd_o`` carries table 11, the 256-bit response fills
                                                            ``TBL_RDATA0-7``
 table read with ``cmd_ready_i`` held low                   command held and stable, responses ORed, done after the tail
 symbol resync with ``resync_ready_i`` low                  not offered until it rises, other commands not held
+throttle registers written past their fields, committed    field widths kept, ``thr_*`` fields of ``cfg_pending_o``,
+and applied at an epoch slot                               ``ACTIVE_*`` at 0x294 to 0x2AC change at the epoch only
+throttle set with the controller's done pulse held back    fields on ``cmd_o``, busy 20 cycles past the tail, done
+                                                           in the cycle after the pulse
+throttle refresh with the done pulse inside the tail       busy until the tail ends
+release-all with ``release_ready_i`` low                   not offered until it rises; refresh, set and a
+                                                           release-all under a low ``resync_ready_i`` not held
+read of table 12                                           ``cmd_o`` carries table 12, the controller's response
+                                                           fills ``TBL_RDATA0-7``
 counters under random traffic, 3,000 cycles                every counter matches the model
 32-bit wrap of a port counter                              wraps
 ``COUNTER_CLEAR``                                          every counter zero
-each interrupt source, enables, W1C                        status, ``irq_o`` and clearing as specified
+each interrupt source, ``THR_DEFERRED`` included,         status, ``irq_o`` and clearing as specified
+enables, W1C
 write then read of each RW register, back to back          the written value, also after two writes in a row
 port enable, then a port register write at once            error and value kept, accepted once the enable clears
 ``COMMIT``, then ``STATUS`` and a second ``COMMIT``        commit pending, second commit refused, a later shadow write
@@ -310,3 +353,20 @@ macros applied to each single-bit value and to four patterns. A script compares 
 testbench's register map and reference model, and with the tables of the
 interface specification where those hold no value. A macro that the script
 does not know fails the test.
+
+Synthesis
+---------
+
+The block was synthesized alone at full size at the slow corner with the
+project's constraints (``make synth-vq_csr``), with the throttle registers and
+every output copy.
+
+=========  =========  ===========  =============  ===============
+Cells      Registers  Area (um2)   Slack, all     Slack, between
+                                   paths (ps)     registers (ps)
+=========  =========  ===========  =============  ===============
+28,432     8,084      4,919        132.0          132.0
+=========  =========  ===========  =============  ===============
+
+The clock is met, and the synthesis tool's estimate after layout leaves 8 ps.
+The worst path is the carry chain of a 32-bit port counter.
