@@ -46,7 +46,7 @@ module vq_alert
 
   vq_slot_t slot_in;
   vq_slot_t stats_slot;
-  vq_slot_t slot_q      [1:ALERT_LATENCY];
+  vq_slot_t slot_q          [1:ALERT_LATENCY];
   vq_cfg_t  pending_q;
   logic     load_q;
   logic     init_done_q;
@@ -112,7 +112,7 @@ module vq_alert
   // classes cost no stage. The evidence moves only behind a raised class,
   // which keeps its registers still on almost every slot.
   logic         [PATTERN_CLASSES-1:0] raised_q  [1:STAGE_DECIDE];
-  vq_evidence_t                       evidence_q[1:STAGE_QUEUE];
+  vq_evidence_t                       evidence_q[ 1:STAGE_QUEUE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -501,8 +501,9 @@ module vq_alert
   `VQ_ASSERT(a_alert_pattern_aligned, clk_i, rst_ni, slot_in.kind != SLOT_EMPTY |-> pattern_aligned)
   `VQ_ASSERT(a_alert_pattern_event, clk_i, rst_ni,
              pattern_i.raised != '0 |-> slot_in.kind == SLOT_EVENT && slot_in.cause == CAUSE_NONE)
-  `VQ_ASSERT_NEVER(a_alert_pattern_one_kind, clk_i, rst_ni,
-                   pattern_i.raised[PATTERN_CLASSES-1] && pattern_i.raised[PATTERN_CLASSES-2:0] != '0)
+  `VQ_ASSERT_NEVER(
+      a_alert_pattern_one_kind, clk_i, rst_ni,
+      pattern_i.raised[PATTERN_CLASSES-1] && pattern_i.raised[PATTERN_CLASSES-2:0] != '0)
   `VQ_ASSERT_KNOWN(a_alert_slot_kind_known, clk_i, rst_ni, slot_i.kind)
   `VQ_ASSERT_KNOWN(a_alert_raised_known, clk_i, rst_ni, pattern_i.raised)
   `VQ_ASSERT_KNOWN(a_alert_load_known, clk_i, rst_ni, load)

@@ -5,25 +5,25 @@ module vq_alert_trigger
   import vq_pkg::*;
   import vq_alert_pkg::*;
 (
-    input  logic                                     clk_i,
-    input  logic                                     rst_ni,
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
     // stage 1
-    input  logic                                     evaluate_i,
-    input  vq_slot_kind_e                            kind_i,
-    input  logic               [         PANE_W-1:0] pane_i,
-    input  logic                                     restart_sketch_i,
-    input  logic               [        CLASSES-1:0] limit_i,
+    input  logic                                evaluate_i,
+    input  vq_slot_kind_e                       kind_i,
+    input  logic          [         PANE_W-1:0] pane_i,
+    input  logic                                restart_sketch_i,
+    input  logic          [        CLASSES-1:0] limit_i,
     // stage 7
-    input  vq_slot_kind_e                            decide_kind_i,
-    input  logic                                     decide_epoch_i,
-    input  logic               [  PARTICIPANT_W-1:0] decide_participant_i,
-    input  logic               [         TIME_W-1:0] decide_time_i,
-    input  vq_cmd_t                                  decide_cmd_i,
-    input  logic                                     blocked_i,
-    input  logic               [   RATE_CLASSES-1:0] on_i,
-    input  logic               [PATTERN_CLASSES-1:0] raised_i,
+    input  vq_slot_kind_e                       decide_kind_i,
+    input  logic                                decide_epoch_i,
+    input  logic          [  PARTICIPANT_W-1:0] decide_participant_i,
+    input  logic          [         TIME_W-1:0] decide_time_i,
+    input  vq_cmd_t                             decide_cmd_i,
+    input  logic                                blocked_i,
+    input  logic          [   RATE_CLASSES-1:0] on_i,
+    input  logic          [PATTERN_CLASSES-1:0] raised_i,
     // stage 8
-    output vq_thr_req_t                              req_o
+    output vq_thr_req_t                         req_o
 );
 
   localparam int unsigned LINE_FIRST = STAGE_READ + 1;
@@ -59,9 +59,9 @@ module vq_alert_trigger
   end
 
   // stage 1 decisions carried to the mask stage
-  logic                evaluate_q [LINE_FIRST:STAGE_DECIDE];
-  logic                pair_out_q [LINE_FIRST:STAGE_DECIDE];
-  logic [CLASSES-1:0]  limit_q    [LINE_FIRST:STAGE_DECIDE];
+  logic               evaluate_q[LINE_FIRST:STAGE_DECIDE];
+  logic               pair_out_q[LINE_FIRST:STAGE_DECIDE];
+  logic [CLASSES-1:0] limit_q   [LINE_FIRST:STAGE_DECIDE];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -91,7 +91,7 @@ module vq_alert_trigger
 
   always_comb begin
     limit = limit_q[STAGE_DECIDE];
-    mask = {raised_i, on_i} & limit;
+    mask  = {raised_i, on_i} & limit;
     if (pair_out_q[STAGE_DECIDE]) begin
       mask[CLASS_PAIR] = 1'b0;
     end

@@ -169,11 +169,11 @@ module vq_csr
   // CTRL and the port registers feed the read words and, through copies of
   // their own, the other units
   logic       [CTRL_W-1:0] ctrl_d;
-  port_regs_t              port_d      [2];
+  port_regs_t              port_d     [2];
   (* keep *)
   logic       [CTRL_W-1:0] ctrl_out_q;
   (* keep *)
-  port_regs_t              port_out_q  [2];
+  port_regs_t              port_out_q [2];
 
   always_comb begin
     ctrl_d = ctrl_q;
@@ -302,8 +302,8 @@ module vq_csr
       end
       if (epoch_apply) begin
         commit_busy_q <= 1'b0;
-        busy_slice_q  <= '0;
-        epoch_wait_q  <= 1'b0;
+        busy_slice_q <= '0;
+        epoch_wait_q <= 1'b0;
         commit_pending_q <= 1'b0;
       end
     end
@@ -330,7 +330,7 @@ module vq_csr
     if (!rst_ni) begin
       pending_q <= cfg_reset();
       pending_out_q <= cfg_reset();
-      active_q  <= cfg_reset();
+      active_q <= cfg_reset();
     end else begin
       for (int i = 0; i < CFG_BITS; i++) begin
         if (commit_slice_q[i/SLICE_W]) begin
@@ -359,17 +359,17 @@ module vq_csr
   logic [COUNTER_WORDS-1:0][31:0] counter_words;
 
   vq_csr_cmd u_cmd (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .write_i       (strobe_q.table_block),
-      .write_addr_i  (addr_q),
-      .write_data_i  (wdata_q),
-      .words_o       (table_words),
-      .busy_o        (cmd_busy),
-      .done_o        (cmd_done),
-      .cmd_valid_o   (cmd_valid_o),
-      .cmd_o         (cmd_o),
-      .cmd_ready_i   (cmd_ready_i),
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .write_i        (strobe_q.table_block),
+      .write_addr_i   (addr_q),
+      .write_data_i   (wdata_q),
+      .words_o        (table_words),
+      .busy_o         (cmd_busy),
+      .done_o         (cmd_done),
+      .cmd_valid_o    (cmd_valid_o),
+      .cmd_o          (cmd_o),
+      .cmd_ready_i    (cmd_ready_i),
       .resync_ready_i (resync_ready_i),
       .release_ready_i(release_ready_i),
       .tbl_resp_i     (tbl_resp_i),
@@ -579,9 +579,9 @@ module vq_csr
   `VQ_ASSERT(a_csr_pending_stable, clk_i, rst_ni, commit_busy_q && !commit |=> $stable(pending_q))
   `VQ_ASSERT(a_csr_slice_copies, clk_i, rst_ni,
              commit_slice_q == {SLICES{commit}} && busy_slice_q == {SLICES{commit_busy_q}})
-  `VQ_ASSERT(a_csr_output_copies, clk_i, rst_ni,
-             pready_q == ready_q && ctrl_out_q == ctrl_q && port_out_q[0] == port_q[0] && port_out_q[1] == port_q[1] &&
-             pending_out_q == pending_q && commit_pending_q == epoch_wait_q)
+  `VQ_ASSERT(
+      a_csr_output_copies, clk_i, rst_ni,
+      pready_q == ready_q && ctrl_out_q == ctrl_q && port_out_q[0] == port_q[0] && port_out_q[1] == port_q[1] && pending_out_q == pending_q && commit_pending_q == epoch_wait_q)
   `VQ_ASSERT_KNOWN(a_csr_apb_known, clk_i, rst_ni, {
                    psel_i, psel_i ? {penable_i, pwrite_i, paddr_i} : 14'h0})
   `VQ_ASSERT_KNOWN(a_csr_irq_known, clk_i, rst_ni, irq_o)

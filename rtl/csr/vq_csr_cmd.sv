@@ -86,15 +86,17 @@ module vq_csr_cmd
   logic                 start_ready;
   logic                 offer_ready_now;
 
-  assign start_ready = offer_ready(vq_cmd_op_e'(write_data_i[2:0]), resync_ready_i, release_ready_i);
+  assign start_ready = offer_ready(
+      vq_cmd_op_e'(write_data_i[2:0]), resync_ready_i, release_ready_i
+  );
   assign offer_ready_now = offer_ready(cmd_q.op, resync_ready_i, release_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= CMD_IDLE;
-      cmd_q   <= '0;
-      tail_q  <= '0;
-      done_q  <= 1'b0;
+      cmd_q <= '0;
+      tail_q <= '0;
+      done_q <= 1'b0;
       rdata_q <= '0;
       valid_q <= 1'b0;
       valid_out_q <= 1'b0;
