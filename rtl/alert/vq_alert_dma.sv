@@ -148,6 +148,9 @@ module vq_alert_dma
 
   // The next beat is formed without dma_tready_i, which only enables the
   // register, so the ready input reaches the data through one multiplexer.
+  // The beat is kept as a net of its own, because synthesis otherwise moved
+  // the enable in front of the beat multiplexer.
+  (* keep *)
   logic [63:0] data_next;
 
   always_comb begin
