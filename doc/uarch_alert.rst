@@ -6,7 +6,8 @@ takes every slot from the sketch engine, tests each evaluated event against
 the enabled rate classes, adds the spoof, layer and momentum classes that the
 pattern tracker raised at the event, applies hysteresis and the per-participant rate
 limit, and builds alert records. It also builds the pane statistics records,
-takes heavy-hitter records from the tracker, and drives the DMA stream. Like
+takes heavy-hitter records from the tracker, drives the DMA stream, and hands
+the throttle controller a request for every slot. Like
 every core unit it passes each slot on after a fixed latency and never stalls
 the pipeline.
 
@@ -29,6 +30,8 @@ Port                    Dir Type                  Description
 ``slot_i``              in  ``vq_slot_t``         slot from the sketch engine
 ``pattern_i``           in  ``vq_pat_result_t``   pattern tracker's result for the slot on ``slot_i``
 ``slot_o``              out ``vq_slot_t``         ``slot_i`` delayed by 9 + ``SLOT_DELAY`` cycles
+``thr_req_o``           out ``vq_thr_req_t``      throttle request of the slot on ``slot_i`` 8 +
+                                                  ``SLOT_DELAY`` cycles earlier
 ``tbl_resp_o``          out ``vq_tbl_resp_t``     alert state read response
 ``init_done_o``         out logic                 RAM sweep after reset finished
 ``time_ns_i``           in  logic [63:0]          time input, for the detection time
@@ -81,10 +84,10 @@ Stage  Work
 6      ratio compares and class tests, state of a source event two or more
        slots ahead
 7      decision, with the previous slot's result forwarded and the tracker's
-       raised classes added to the mask
+       raised classes added to the mask, throttle trigger mask
 8      record queued in the alert FIFO with the episode's evidence, pair-bit row
-       written, event pulses, new schedule time, table read response formed
-9      state RAM written, ``slot_o``, table read response
+       written, new schedule time, table read response formed, ``thr_req_o``
+9      state RAM written, ``slot_o``, table read response, event pulses
 =====  ==========================================================================
 
 With empty FIFOs and ``dma_tready_i`` high, the first beat of an alert record
@@ -210,6 +213,34 @@ gates them with nothing. A pattern alert that is suppressed or dropped is
 counted like any other, and the tracker does not raise it again in its
 episode.
 
+Throttle request
+----------------
+
+Every slot, empty slots and commands included, leaves a request for the
+throttle controller on ``thr_req_o`` from a register loaded at stage 7, so the
+controller sees the slots in order one cycle after their decision and eight
+cycles before the alert record could start. The request carries the slot's
+kind, epoch flag, participant, stream time and command, and the trigger mask.
+
+The mask holds the rate classes whose on test passes, taken before the state
+bits, and the pattern classes that the tracker raised. Both are limited to the
+classes set in ``CLASS_ENABLE`` and ``THR_CLASS`` of the configuration that the
+slot's decision uses, so an epoch slot is already tested with the new classes.
+The mask is zero for a slot that is not an evaluated event, and for a suspect
+or quarantined symbol, with the same flags that suppress its alert. It is
+formed beside the decision and takes nothing from it, so the rate limit, a
+full alert FIFO and the DMA stream never change it.
+
+The pair class is left out of the mask while the sketch pads its estimate
+after a restart. The sketch restarts alone at an event slot with
+``restart_sketch`` set (a change of a seed or of ``KEY_MODE``), and the
+participant directory then pads the pair estimate of every slot whose pane
+number is below the restart slot's plus 16. The engine tracks the same window
+in stage 1, in slot order: the restart slot opens it with its pane number, and
+the first event whose pane number is 16 or more above that closes it. A
+restart inside an open window opens a new one. The pair class may still raise
+an alert in the window.
+
 Pattern classes
 ---------------
 
@@ -311,28 +342,34 @@ all. The FIFO's 8 entries hold those records and the alert itself.
 Outputs from registers
 ----------------------
 
-Every output that goes to another unit or to the block's ports is driven
-straight by a flip-flop, with no logic behind it, so that the load and wiring
-of the receiving unit never shorten a path inside this one.
+Every output that goes to another unit or to the block's ports leaves a
+flip-flop that drives that output and nothing else, so that the load and
+wiring of the receiving unit never reach a path inside this one. Where the
+unit needs the same value itself, it keeps a copy of its own, marked to be
+kept apart by synthesis.
 
 ====================================================  ================================================
 Output                                                Register
 ====================================================  ================================================
 ``slot_o``                                            last register of the slot line (stage 9)
+``thr_req_o``                                         request registers, loaded in stage 7
 ``tbl_resp_o``                                        response register, loaded in stage 8
 ``init_done_o``                                       copy of the two sweeps' end, one cycle after it
-``hh_ready_o``                                        ready register, formed a cycle ahead
-``dma_tdata_o``, ``dma_tlast_o``, ``dma_tvalid_o``    beat registers of the stream
-``alert_o`` to ``alert_dropped_o`` (four pulses)      decision register of stage 8
+``dma_tdata_o``, ``dma_tlast_o``                      beat registers of the stream
+``dma_tvalid_o``                                      copy of the stream's valid register
+``alert_o`` to ``alert_dropped_o`` (four pulses)      pulse registers, loaded from the decision in
+                                                      stage 8
 ``stats_dropped_o``                                   drop register of the statistics writer
+``hh_ready_o``                                        ready register, formed a cycle ahead, which also
+                                                      enables the take of a record
 ====================================================  ================================================
 
-``dma_tkeep_o`` is tied to all ones and the response data bits outside the
-alert state fields are tied to zero, so they carry no logic either. There is
-no exception to the rule. Moving the table response, the sweep flag and the
-ready into registers cost no cycle on the alert path. The response still
-leaves with its slot, the sweep ends one cycle later, and the ready only
-decides in which cycle a heavy-hitter record is taken.
+``hh_ready_o`` is the one exception, because its register also decides the
+take inside the statistics writer. ``dma_tkeep_o`` is tied to all ones and the
+response data bits outside the alert state fields are tied to zero, so they
+carry no logic. The own registers cost no cycle on the alert path. The response still leaves with its
+slot, the sweep ends one cycle later, and the four event pulses reach the
+counters one cycle after the decision.
 
 Table reads
 -----------
@@ -387,6 +424,15 @@ momentum and layer on a full alert FIFO, DMA stalled   8 queued, 2 dropped
 rate limit with a bucket of one, then raised           2 alerts, 2 suppressed
 saturated distances in stream time                     4 alerts
 pair class on two symbols, restart, session keying     per-key bits, table reads match the model
+throttle request of every slot, in every test          kind, epoch, participant, stream time, command
+                                                       and mask match the model in every slot
+trigger mask limited by ``THR_CLASS`` and              4 triggers as counted by hand, a set state bit
+``CLASS_ENABLE``, blocked symbols, heartbeats and      stopping the alert but not the trigger, none for
+rejects                                                a blocked symbol
+triggers under the rate limit and with the alert FIFO  2 and 9 triggers, beside 1 rate-suppressed alert
+full                                                   and 1 dropped
+pair class after two sketch restarts, with throttle    left out up to the restart slot's pane plus 15,
+commands between the events                            4 triggers, commands carried unchanged
 back-to-back events of one participant                 model match, table reads match
 pane and heavy-hitter record formats                   every beat matches the model
 latency with empty FIFOs                               10 cycles, 12 with ``SLOT_DELAY`` 2
@@ -394,9 +440,10 @@ five alerts in consecutive slots behind a pane record  56 cycles for the last
 full alert FIFO, DMA stalled                           8 queued, 4 dropped, the dropped ones raised later
 full statistics FIFO                                   16 queued, 4 dropped
 alert behind queued statistics                         taken at the first record boundary
-random traffic, 2 x 20,000 slots, with epochs and      model match, 2,300 alerts and 2,319 rate-suppressed
-pattern classes on one event in 20, momentum in a      from the start of the test (full build, seed 1)
-third of them
+random traffic, 2 x 20,000 slots, with epochs and      model match, 2,443 alerts and 1,436 rate-suppressed
+pattern classes on one event in 20, momentum in a      from the start of the test, and 4,507 throttle
+third of them, and a random ``THR_CLASS`` at each      triggers over the whole test (full build, seed 1)
+epoch
 reset with records in flight                           ``dma_tvalid_o`` low, state cleared
 class tests alone (``vq_alert_eval``), 200,000 random  every on and off result matches exact 64-bit
 inputs, a third with the two products of a ratio       products
@@ -408,18 +455,20 @@ Synthesis
 
 The unit was synthesized alone at full size at the slow corner with the
 project's constraints (``make synth-vq_alert``), with the three pattern
-classes and every output from a register.
+classes, the throttle request and every output from a register of its own.
 
 =========  =========  ===========  ======  =============  ===============
 Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between
                                            paths (ps)     registers (ps)
 =========  =========  ===========  ======  =============  ===============
-135,808    31,793     403,039      1,664   26.7           26.7
+137,658    32,168     403,194      1,664   30.7           30.7
 =========  =========  ===========  ======  =============  ===============
 
-The clock is met, and the synthesis tool's estimate after layout leaves 30 ps.
-The worst path is a digit product of the rate-limit tolerance, from the
-pending set. The record FIFO holds 4,000 bits and the evidence FIFO 1,536,
-both built from registers. The beat multiplexer of the
-DMA stream, with its 12 alert beats, has 184 ps to spare from
-``dma_tready_i``.
+The clock is met, and the synthesis tool's estimate after layout leaves 37 ps.
+The worst path is ``tau - TOKEN_NS`` of the rate limit in stage 3. The record
+FIFO holds 4,000 bits and the evidence FIFO 1,536, both built from registers.
+The paths from ``dma_tready_i`` have 141 ps to spare (the alert FIFO's count).
+The beat multiplexer of the DMA stream is kept as a net of its own, because
+without it synthesis moved the ready's enable in front of the multiplexer and
+missed the clock by 48 ps from ``dma_tready_i``. The multiplexer now has
+136 ps to spare, and the pair window of the throttle request 149 ps.
