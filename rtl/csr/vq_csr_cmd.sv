@@ -70,26 +70,29 @@ module vq_csr_cmd
   // the pattern tracker allow it, and a throttle release-all only once the
   // controller's sweep has made a whole pass since the last one. The offer is
   // registered, so it rises a cycle after the ready and then holds until taken.
-  function automatic logic offer_ready(input vq_cmd_op_e op, input logic resync_ready,
-                                       input logic release_ready);
-    return !(op == CMD_SYMBOL_RESYNC && !resync_ready) &&
-        !(op == CMD_THR_RELEASE && !release_ready);
-  endfunction
+  // The command register drives cmd_o alone, so the waits of its operation
+  // are kept in flags of their own.
 
-  state_e               state_q;
-  vq_cmd_t              cmd_q;
-  logic    [TAIL_W-1:0] tail_q;
-  logic                 valid_q;
+  state_e                  state_q;
+  vq_cmd_t                 cmd_q;
+  logic       [TAIL_W-1:0] tail_q;
+  logic                    valid_q;
   (* keep *)
-  logic                 valid_out_q;
-  logic                 thr_passed_q;
-  logic                 start_ready;
-  logic                 offer_ready_now;
+  logic                    valid_out_q;
+  logic                    thr_passed_q;
+  logic                    wait_resync_q;
+  logic                    wait_release_q;
+  vq_cmd_op_e              start_op;
+  logic                    start_resync;
+  logic                    start_release;
+  logic                    start_ready;
+  logic                    offer_ready;
 
-  assign start_ready = offer_ready(
-      vq_cmd_op_e'(write_data_i[2:0]), resync_ready_i, release_ready_i
-  );
-  assign offer_ready_now = offer_ready(cmd_q.op, resync_ready_i, release_ready_i);
+  assign start_op = vq_cmd_op_e'(write_data_i[2:0]);
+  assign start_resync = start_op == CMD_SYMBOL_RESYNC;
+  assign start_release = start_op == CMD_THR_RELEASE;
+  assign start_ready = !(start_resync && !resync_ready_i) && !(start_release && !release_ready_i);
+  assign offer_ready = !(wait_resync_q && !resync_ready_i) && !(wait_release_q && !release_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -101,6 +104,8 @@ module vq_csr_cmd
       valid_q <= 1'b0;
       valid_out_q <= 1'b0;
       thr_passed_q <= 1'b0;
+      wait_resync_q <= 1'b0;
+      wait_release_q <= 1'b0;
     end else begin
       unique case (state_q)
         CMD_IDLE: begin
@@ -109,8 +114,10 @@ module vq_csr_cmd
             valid_q <= start_ready;
             valid_out_q <= start_ready;
             thr_passed_q <= 1'b0;
+            wait_resync_q <= start_resync;
+            wait_release_q <= start_release;
             cmd_q <= '{
-                op: vq_cmd_op_e'(write_data_i[2:0]),
+                op: start_op,
                 table_id: vq_table_e'(write_data_i[7:4]),
                 index: index_q,
                 data: wdata_q
@@ -124,7 +131,7 @@ module vq_csr_cmd
             state_q <= CMD_TRAVEL;
             valid_q <= 1'b0;
             valid_out_q <= 1'b0;
-          end else if (offer_ready_now) begin
+          end else if (offer_ready) begin
             valid_q <= 1'b1;
             valid_out_q <= 1'b1;
           end
