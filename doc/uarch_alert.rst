@@ -218,8 +218,8 @@ Throttle request
 
 Every slot, empty slots and commands included, leaves a request for the
 throttle controller on ``thr_req_o`` from a register loaded at stage 7, so the
-controller sees the slots in order one cycle after their decision and eight
-cycles before the alert record could start. The request carries the slot's
+controller sees the slots in order, one cycle after their decision and two
+cycles before the first beat of an alert record could leave. The request carries the slot's
 kind, epoch flag, participant, stream time and command, and the trigger mask.
 
 The mask holds the rate classes whose on test passes, taken before the state
