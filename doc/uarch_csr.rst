@@ -365,8 +365,8 @@ every output copy.
 Cells      Registers  Area (um2)   Slack, all     Slack, between
                                    paths (ps)     registers (ps)
 =========  =========  ===========  =============  ===============
-28,432     8,084      4,919        132.0          132.0
+28,502     8,086      4,921        115.6          115.6
 =========  =========  ===========  =============  ===============
 
-The clock is met, and the synthesis tool's estimate after layout leaves 8 ps.
+The clock is met, and the synthesis tool's estimate after layout leaves 4 ps.
 The worst path is the carry chain of a 32-bit port counter.
