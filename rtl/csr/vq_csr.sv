@@ -372,6 +372,7 @@ module vq_csr
       .cmd_ready_i    (cmd_ready_i),
       .resync_ready_i (resync_ready_i),
       .release_ready_i(release_ready_i),
+      .init_done_i    (init_done_i),
       .tbl_resp_i     (tbl_resp_i),
       .slot_done_i    (end_slot_i.kind == SLOT_COMMAND),
       .thr_done_i     (thr_cmd_done_i)

@@ -17,6 +17,7 @@ module vq_csr_cmd
     input  logic                                 cmd_ready_i,
     input  logic                                 resync_ready_i,
     input  logic                                 release_ready_i,
+    input  logic                                 init_done_i,
     input  vq_tbl_resp_t                         tbl_resp_i,
     input  logic                                 slot_done_i,
     input  logic                                 thr_done_i
@@ -70,6 +71,9 @@ module vq_csr_cmd
   // the pattern tracker allow it, and a throttle release-all only once the
   // controller's sweep has made a whole pass since the last one. The offer is
   // registered, so it rises a cycle after the ready and then holds until taken.
+  // Every command waits for the end of the core's initialization sweep,
+  // because the merge takes commands once its own sweep is done, which can
+  // be before the throttle controller's.
   // The command register drives cmd_o alone, so the waits of its operation
   // are kept in flags of their own.
 
@@ -91,8 +95,10 @@ module vq_csr_cmd
   assign start_op = vq_cmd_op_e'(write_data_i[2:0]);
   assign start_resync = start_op == CMD_SYMBOL_RESYNC;
   assign start_release = start_op == CMD_THR_RELEASE;
-  assign start_ready = !(start_resync && !resync_ready_i) && !(start_release && !release_ready_i);
-  assign offer_ready = !(wait_resync_q && !resync_ready_i) && !(wait_release_q && !release_ready_i);
+  assign start_ready = init_done_i && !(start_resync && !resync_ready_i) &&
+      !(start_release && !release_ready_i);
+  assign offer_ready = init_done_i && !(wait_resync_q && !resync_ready_i) &&
+      !(wait_release_q && !release_ready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
