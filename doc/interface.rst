@@ -1001,8 +1001,8 @@ alert engine's evaluation. Its trigger mask holds:
 
 limited to the classes set in both ``CLASS_ENABLE`` and ``THR_CLASS``. The
 mask is zero when the event's symbol is suspect or quarantined, as for alert
-suppression. From the event slot that restarts the sketch alone (a change of
-a seed or of ``KEY_MODE`` at an epoch that does not also change ``PANE_NS``) up to the last slot whose pair estimate is padded,
+suppression. From the event slot that restarts the sketch (a change of
+a seed or of ``KEY_MODE``, also at an epoch that changes ``PANE_NS``) up to the last slot whose pair estimate is padded,
 that is every slot whose pane number is below the restart slot's plus 16, the
 pair class is left out of the mask, although it can still raise an alert.
 The alert rate limit, the alert FIFO and the DMA stream do not change the
