@@ -4,7 +4,6 @@ module vq_alert_stats
   import vq_cfg_pkg::*;
   import vq_pkg::*;
   import vq_alert_pkg::*;
-  import vq_window_pkg::carry_save, vq_window_pkg::redundant_t;
 #(
     localparam int unsigned COUNT_W = $clog2(STATS_DEPTH + 1)
 ) (
@@ -99,10 +98,22 @@ module vq_alert_stats
   logic [PANE_SUM_LEVELS:0] tree_valid_q;
   vq_pane_rec_t tree_rec_q[PANE_SUM_LEVELS+1];
   logic [PANES-1:0][SUM_W-1:0] tree_panes_q;
-  redundant_t tree_parts_q;
+  logic [1:0][SUM_W-1:0] tree_parts;
+  logic [1:0][SUM_W-1:0] tree_parts_q;
   logic [HALF_W:0] tree_low_q;
   logic [1:0][SUM_W-HALF_W-1:0] tree_high_q;
   logic [SUM_W-1:0] tree_total_q[PANE_SUM_LEVELS-1:PANE_SUM_LEVELS];
+
+  vq_carry_save #(
+      .WIDTH(SUM_W),
+      .ROWS (PANES)
+  ) u_window_sum (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rows_i (tree_panes_q),
+      .sum_o  (tree_parts[0]),
+      .carry_o(tree_parts[1])
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,7 +137,7 @@ module vq_alert_stats
     end
 
     // sum and carry words
-    tree_parts_q <= carry_save(tree_panes_q);
+    tree_parts_q <= tree_parts;
 
     // lower halves and their carry
     tree_low_q <= {1'b0, tree_parts_q[0][HALF_W-1:0]} + {1'b0, tree_parts_q[1][HALF_W-1:0]};

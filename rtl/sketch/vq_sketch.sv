@@ -1,7 +1,7 @@
 `include "vq_assert.svh"
 
 module vq_sketch
-  import vq_pkg::*, vq_cfg_pkg::*, vq_window_pkg::*;
+  import vq_pkg::*, vq_cfg_pkg::*;
 (
     input  logic         clk_i,
     input  logic         rst_ni,
@@ -80,43 +80,75 @@ module vq_sketch
     end
   end
 
-  // low product in carry-save form
-  function automatic redundant_t low_product(input logic [31:0] factor,
-                                             input logic [31:0] multiplier);
-    logic       [SUM_ROWS-1:0][31:0] lower;
-    logic       [SUM_ROWS-1:0][31:0] upper;
-    redundant_t                      lower_sum;
-    redundant_t                      upper_sum;
-    logic       [        31:0]       sum;
-    logic       [        31:0]       carry;
-    for (int i = 0; i < SUM_ROWS; i++) begin
-      lower[i] = factor[i] ? (multiplier << i) : '0;
-      upper[i] = factor[SUM_ROWS+i] ? (multiplier << (SUM_ROWS + i)) : '0;
-    end
-    lower_sum = carry_save(lower);
-    upper_sum = carry_save(upper);
-    sum = lower_sum[0] ^ lower_sum[1] ^ upper_sum[0];
-    carry = ((lower_sum[0] & lower_sum[1]) | (lower_sum[0] & upper_sum[0]) |
-             (lower_sum[1] & upper_sum[0])) << 1;
-    return {
-      ((sum & carry) | (sum & upper_sum[1]) | (carry & upper_sum[1])) << 1,
-      sum ^ carry ^ upper_sum[1]
-    };
-  endfunction
-
   // column hash, two stages: the partial products of the key and the odd
   // seeds reduced to two words, then the carry chain
-  logic                      h1_valid_q;
-  logic                      h1_counted_q;
-  logic       [SKETCH_W-1:0] h1_column_q;
-  logic       [   TAG_W-1:0] h1_pane_q;
-  redundant_t [    ROWS-1:0] h1_product_q;
-  logic       [        31:0] key;
+  localparam int unsigned HALF_ROWS = 16;
+
+  typedef logic [1:0][31:0] parts_t;
+
+  logic                  h1_valid_q;
+  logic                  h1_counted_q;
+  logic   [SKETCH_W-1:0] h1_column_q;
+  logic   [   TAG_W-1:0] h1_pane_q;
+  parts_t [    ROWS-1:0] h1_product_q;
+  parts_t [    ROWS-1:0] product_parts;
+  logic   [        31:0] key;
 
   assign key = {
     slot_i.msg.participant,
     (key_mode == KEY_SESSION) ? {8'd0, slot_i.msg.session} : slot_i.msg.symbol
   };
+
+  // low product of each row in carry-save form, each half of the key reduced
+  // alone and the two halves joined
+  for (genvar r = 0; r < ROWS; r++) begin : g_hash
+    logic [         31:0]       multiplier;
+    logic [HALF_ROWS-1:0][31:0] lower;
+    logic [HALF_ROWS-1:0][31:0] upper;
+    logic [          3:0][31:0] halves;
+
+    assign multiplier = seed[r] | 32'd1;
+
+    always_comb begin
+      for (int i = 0; i < HALF_ROWS; i++) begin
+        lower[i] = key[i] ? (multiplier << i) : '0;
+        upper[i] = key[HALF_ROWS+i] ? (multiplier << (HALF_ROWS + i)) : '0;
+      end
+    end
+
+    vq_carry_save #(
+        .WIDTH(32),
+        .ROWS (HALF_ROWS)
+    ) u_lower (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i (lower),
+        .sum_o  (halves[0]),
+        .carry_o(halves[1])
+    );
+
+    vq_carry_save #(
+        .WIDTH(32),
+        .ROWS (HALF_ROWS)
+    ) u_upper (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i (upper),
+        .sum_o  (halves[2]),
+        .carry_o(halves[3])
+    );
+
+    vq_carry_save #(
+        .WIDTH(32),
+        .ROWS (4)
+    ) u_join (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i (halves),
+        .sum_o  (product_parts[r][0]),
+        .carry_o(product_parts[r][1])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,11 +161,9 @@ module vq_sketch
   end
 
   always_ff @(posedge clk_i) begin
-    h1_column_q <= slot_i.cmd.data[16+:SKETCH_W];
-    h1_pane_q   <= pane + offset;
-    for (int r = 0; r < ROWS; r++) begin
-      h1_product_q[r] <= low_product(key, seed[r] | 32'd1);
-    end
+    h1_column_q  <= slot_i.cmd.data[16+:SKETCH_W];
+    h1_pane_q    <= pane + offset;
+    h1_product_q <= product_parts;
   end
 
   logic [ROWS-1:0][        31:0] product;

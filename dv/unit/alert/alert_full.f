@@ -2,6 +2,5 @@
 rtl/pkg/full/vq_cfg_pkg.sv
 rtl/pkg/vq_pkg.sv
 -f rtl/lib/lib.f
-rtl/window/vq_window_pkg.sv
 -f rtl/alert/alert.f
 dv/unit/alert/tb_alert.sv
