@@ -304,8 +304,8 @@ module vq_top_cover
                            u_pattern.u_pairs.copy_valid[6];
   end
 
-  assign pattern_trade = pattern_update && pattern_event.trade;
-  assign pattern_pull  = pattern_update && pattern_event.pull;
+  assign pattern_trade = pattern_update && pattern_event.opening;
+  assign pattern_pull  = pattern_update && pattern_event.counted;
   assign pattern_read  = pattern_update && pattern_event.read;
 
   // episode steps
@@ -316,11 +316,11 @@ module vq_top_cover
       c_pattern_restart_past_window, clk_i, core_rst_ni,
       pattern_trade && u_pattern.u_pairs.has_own && pattern_side_open && ((u_pattern.u_pairs.own & u_pattern.u_pairs.extend) == '0))
   `VQ_COVER(c_pattern_pull_counted, clk_i, core_rst_ni,
-            u_pattern.u_pairs.access_o.action == vq_pattern_pkg::ACT_PULL)
+            u_pattern.u_pairs.access_o.action == vq_pattern_pkg::ACT_COUNT)
   `VQ_COVER(c_pattern_pull_nothing, clk_i, core_rst_ni,
-            pattern_pull && (u_pattern.u_pairs.pull_way != '0) && (pattern_event.qty == '0))
+            pattern_pull && (u_pattern.u_pairs.counted_way != '0) && (pattern_event.qty == '0))
   `VQ_COVER(c_pattern_pull_no_episode, clk_i, core_rst_ni,
-            pattern_pull && (u_pattern.u_pairs.pull_way == '0))
+            pattern_pull && (u_pattern.u_pairs.counted_way == '0))
   `VQ_COVER(c_pattern_spoof, clk_i, core_rst_ni, u_pattern.result_o.raised[0])
   `VQ_COVER(c_pattern_layer, clk_i, core_rst_ni, u_pattern.result_o.raised[1])
   `VQ_COVER(c_pattern_expiry, clk_i, core_rst_ni, u_pattern.u_pairs.req_q[6] && pattern_expired)
@@ -370,8 +370,8 @@ module vq_top_cover
 
   assign momentum_update = u_pattern.u_momentum_pairs.req_q[7];
   assign momentum_event  = u_pattern.u_momentum_pairs.ev;
-  assign momentum_drive  = momentum_update && momentum_event.trade;
-  assign momentum_exit   = momentum_update && momentum_event.pull;
+  assign momentum_drive  = momentum_update && momentum_event.opening;
+  assign momentum_exit   = momentum_update && momentum_event.counted;
   assign momentum_action = u_pattern.u_momentum_pairs.access8.action;
 
   always_comb begin
@@ -416,13 +416,13 @@ module vq_top_cover
             momentum_drive && u_pattern.u_momentum_pairs.ignore)
   `VQ_COVER(c_momentum_exit_counted, clk_i, core_rst_ni, u_pattern.u_momentum_totals.counted10)
   `VQ_COVER(c_momentum_exit_no_episode, clk_i, core_rst_ni,
-            momentum_exit && (u_pattern.u_momentum_pairs.pull_way == '0))
+            momentum_exit && (u_pattern.u_momentum_pairs.counted_way == '0))
   `VQ_COVER(
       c_momentum_exit_no_reference, clk_i, core_rst_ni,
-      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_PULL) && !u_pattern.u_momentum_totals.base10.exit_valid)
+      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_COUNT) && !u_pattern.u_momentum_totals.base10.exit_valid)
   `VQ_COVER(
       c_momentum_exit_short, clk_i, core_rst_ni,
-      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_PULL) && u_pattern.u_momentum_totals.base10.exit_valid && !u_pattern.u_momentum_totals.beyond10)
+      (u_pattern.u_momentum_totals.access10.action == vq_pattern_pkg::ACT_COUNT) && u_pattern.u_momentum_totals.base10.exit_valid && !u_pattern.u_momentum_totals.beyond10)
   `VQ_COVER(c_momentum_expiry, clk_i, core_rst_ni,
             u_pattern.u_momentum_pairs.req_q[6] && momentum_expired)
   `VQ_COVER(c_momentum_closed_by_generation, clk_i, core_rst_ni,

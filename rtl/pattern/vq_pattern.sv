@@ -143,9 +143,13 @@ module vq_pattern
   assign access = !init_q && (trade || pull || drive_candidate || read || momentum_read);
   assign scrub = !init_q && !access;
 
-  // scrubber, one set of both tables in every slot that leaves them alone
+  // scrubber, one set of both tables in every slot that leaves them alone.
+  // The ready output has a register of its own beside the one that the
+  // scrubber reads.
   logic [PAT_SET_W-1:0] scrub_set_q;
+  logic                 ready;
   logic                 ready_q;
+  logic                 ready_out_q;
   logic                 pass_started_q;
   logic                 pass_first;
   logic                 pass_last;
@@ -153,30 +157,40 @@ module vq_pattern
   assign pass_first = scrub && (scrub_set_q == '0);
   assign pass_last  = scrub && (scrub_set_q == PAT_SET_W'(PAT_SETS - 1));
 
+  // the visit in the resynchronization's own slot does not count, since it
+  // still sees the old generation
+  always_comb begin
+    ready = ready_q;
+    if (resync) begin
+      ready = 1'b0;
+    end else if (!ready_q && !pass_first && pass_started_q && pass_last) begin
+      ready = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_set_q    <= '0;
       ready_q        <= 1'b1;
+      ready_out_q    <= 1'b1;
       pass_started_q <= 1'b0;
     end else begin
       if (scrub) begin
         scrub_set_q <= pass_last ? '0 : scrub_set_q + PAT_SET_W'(1);
       end
-      // the visit in the resynchronization's own slot does not count, since
-      // it still sees the old generation
+      ready_q     <= ready;
+      ready_out_q <= ready;
       if (resync) begin
-        ready_q        <= 1'b0;
         pass_started_q <= 1'b0;
       end else if (!ready_q && pass_first) begin
         pass_started_q <= 1'b1;
       end else if (!ready_q && pass_started_q && pass_last) begin
-        ready_q        <= 1'b1;
         pass_started_q <= 1'b0;
       end
     end
   end
 
-  assign resync_ready_o = ready_q;
+  assign resync_ready_o = ready_out_q;
 
   // idle slots of the pass in progress, for the bound on a pass
   logic               idle;
@@ -310,51 +324,12 @@ module vq_pattern
   localparam logic [15:0] HASH_LOW = 16'h2D51;
   localparam logic [15:0] HASH_HIGH = 16'hCC9E;
 
-  typedef struct packed {
-    logic                     trade;
-    logic                     pull;
-    logic                     drive;
-    logic                     read;
-    logic                     momentum_read;
-    logic                     scrub;
-    logic                     resync;
-    logic [PAT_SET_W-1:0]     scrub_set;
-    logic [PAT_SET_W-1:0]     read_set;
-    logic [PARTICIPANT_W-1:0] participant;
-    logic [SYMBOL_W-1:0]      symbol;
-    vq_side_e                 side;
-    vq_side_e                 momentum_side;
-    logic [PAT_WAY_W-1:0]     read_way;
-    logic [4:0]               level;
-    vq_msg_type_e             msg_type;
-    logic [QTY_W-1:0]         qty;
-    logic [QTY_W-1:0]         resting;
-    logic                     best_valid;
-    logic                     best_is_bid;
-    logic [PRICE_W:0]         best;
-    logic [PRICE_W:0]         best_plus;
-    logic [PRICE_W:0]         old_price;
-    logic [PRICE_W:0]         old_plus;
-    logic [PRICE_W:0]         new_price;
-    logic [PRICE_W:0]         new_plus;
-    logic [QTY_W:0]           remainder;
-    logic [PAT_WINDOW_W-1:0]  window;
-    logic [PAT_WINDOW_W-1:0]  ignition;
-    momentum_event_t          momentum;
-    logic [31:0]              hash_symbol_low;
-    logic [15:0]              hash_symbol_high;
-    logic [15:0]              hash_participant;
-    logic [32:0]              time_low;
-    logic                     time_high_same;
-    logic                     time_high_next;
-  } stage2_t;
-
-  stage2_t              stage2;
-  stage2_t              stage2_q;
-  logic    [TIME_W-1:0] last_time_q;
-  logic    [ PRICE_W:0] ticks;
-  logic    [ PRICE_W:0] ignition_ticks;
-  logic                 improves;
+  pat_slot_t              stage2;
+  pat_slot_t              stage2_q;
+  logic      [TIME_W-1:0] last_time_q;
+  logic      [ PRICE_W:0] ticks;
+  logic      [ PRICE_W:0] ignition_ticks;
+  logic                   improves;
 
   assign ticks = (PRICE_W + 1)'(cfg1.layer_ticks);
   assign ignition_ticks = (PRICE_W + 1)'(cfg1.momentum.ticks);
@@ -423,7 +398,7 @@ module vq_pattern
     stage2_q <= stage2;
   end
 
-  // stage 2: sets, withdrawn quantity and clock step
+  // stage 2: the events of both tables, registered for stage 3
   logic                       req3;
   logic       [PAT_SET_W-1:0] set3;
   pat_event_t                 event3;
@@ -431,120 +406,20 @@ module vq_pattern
   logic       [PAT_SET_W-1:0] momentum_set3;
   pat_event_t                 momentum_event3;
   logic       [   SPAN_W-1:0] step3;
-  logic                       within_old;
-  logic                       within_new;
-  logic       [         15:0] hash_upper;
-  logic       [PAT_SET_W-1:0] pair_set;
-  logic                       step_big;
 
-  assign within_old = stage2_q.best_valid && (stage2_q.best_is_bid ?
-      (stage2_q.old_plus >= stage2_q.best) : (stage2_q.old_price <= stage2_q.best_plus));
-  assign within_new = stage2_q.best_valid && (stage2_q.best_is_bid ?
-      (stage2_q.new_plus >= stage2_q.best) : (stage2_q.new_price <= stage2_q.best_plus));
-  assign hash_upper = stage2_q.hash_symbol_low[31:16] + stage2_q.hash_symbol_high +
-                      stage2_q.hash_participant;
-  assign pair_set = hash_upper[15-:PAT_SET_W];
-  assign step_big = (stage2_q.time_low[32] ? !stage2_q.time_high_next : !stage2_q.time_high_same) ||
-                    (stage2_q.time_low[31:30] != 2'b00);
-
-  always_comb begin
-    logic [QTY_W-1:0] withdrawn;
-    withdrawn = '0;
-    if (within_old) begin
-      unique case (stage2_q.msg_type)
-        MSG_CANCEL: withdrawn = stage2_q.resting;
-        MSG_PARTIAL: withdrawn = stage2_q.qty;
-        MSG_REPLACE: begin
-          if (!within_new) begin
-            withdrawn = stage2_q.resting;
-          end else if (!stage2_q.remainder[QTY_W]) begin
-            withdrawn = stage2_q.remainder[QTY_W-1:0];
-          end
-        end
-        default: ;
-      endcase
-    end
-
-    // spoofing table
-    req3 = arrived_q[2] && (stage2_q.trade || stage2_q.pull || stage2_q.read || stage2_q.scrub);
-    if (stage2_q.trade || stage2_q.pull) begin
-      set3 = pair_set;
-    end else if (stage2_q.read) begin
-      set3 = stage2_q.read_set;
-    end else begin
-      set3 = stage2_q.scrub_set;
-    end
-    event3 = '0;
-    event3.trade = arrived_q[2] && stage2_q.trade;
-    event3.pull = arrived_q[2] && stage2_q.pull;
-    event3.read = arrived_q[2] && stage2_q.read;
-    event3.scrub = arrived_q[2] && stage2_q.scrub;
-    event3.resync = arrived_q[2] && stage2_q.resync;
-    event3.participant = stage2_q.participant;
-    event3.symbol = stage2_q.symbol;
-    event3.side = stage2_q.side;
-    event3.read_way = stage2_q.read_way;
-    event3.level = stage2_q.level;
-    event3.qty = stage2_q.pull ? withdrawn : stage2_q.qty;
-    event3.window = stage2_q.window;
-
-    // momentum table, a drive opening and an exit counting
-    momentum_req3 = arrived_q[2] && (stage2_q.drive || stage2_q.trade || stage2_q.momentum_read ||
-                                     stage2_q.scrub);
-    if (stage2_q.drive || stage2_q.trade) begin
-      momentum_set3 = pair_set;
-    end else if (stage2_q.momentum_read) begin
-      momentum_set3 = stage2_q.read_set;
-    end else begin
-      momentum_set3 = stage2_q.scrub_set;
-    end
-    momentum_event3 = '0;
-    momentum_event3.trade = arrived_q[2] && stage2_q.drive;
-    momentum_event3.pull = arrived_q[2] && stage2_q.trade;
-    momentum_event3.read = arrived_q[2] && stage2_q.momentum_read;
-    momentum_event3.scrub = arrived_q[2] && stage2_q.scrub;
-    momentum_event3.resync = arrived_q[2] && stage2_q.resync;
-    momentum_event3.participant = stage2_q.participant;
-    momentum_event3.symbol = stage2_q.symbol;
-    momentum_event3.side = stage2_q.momentum_side;
-    momentum_event3.read_way = stage2_q.read_way;
-    momentum_event3.qty = stage2_q.qty;
-    momentum_event3.window = stage2_q.ignition;
-
-    if (!arrived_q[2]) begin
-      step3 = '0;
-    end else begin
-      step3 = step_big ? STEP_MAX : SPAN_W'(stage2_q.time_low[29:0]);
-    end
-  end
-
-  logic                       req3_q;
-  logic       [PAT_SET_W-1:0] set3_q;
-  pat_event_t                 event3_q;
-  logic                       momentum_req3_q;
-  logic       [PAT_SET_W-1:0] momentum_set3_q;
-  pat_event_t                 momentum_event3_q;
-  logic       [   SPAN_W-1:0] step3_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req3_q            <= 1'b0;
-      event3_q          <= '0;
-      momentum_req3_q   <= 1'b0;
-      momentum_event3_q <= '0;
-    end else begin
-      req3_q            <= req3;
-      event3_q          <= event3;
-      momentum_req3_q   <= momentum_req3;
-      momentum_event3_q <= momentum_event3;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    set3_q          <= set3;
-    momentum_set3_q <= momentum_set3;
-    step3_q         <= step3;
-  end
+  vq_pattern_events u_events (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .arrived_i       (arrived_q[2]),
+      .slot_i          (stage2_q),
+      .req_o           (req3),
+      .set_o           (set3),
+      .event_o         (event3),
+      .momentum_req_o  (momentum_req3),
+      .momentum_set_o  (momentum_set3),
+      .momentum_event_o(momentum_event3),
+      .step_o          (step3)
+  );
 
   // symbol generations, advanced at stage 5 so that every lookup there sees
   // the resynchronizations of the slots ahead of it
@@ -558,8 +433,8 @@ module vq_pattern
       resync_symbol_q <= '0;
       gen_q           <= '0;
     end else begin
-      resync_q        <= {resync_q[4], event3_q.resync};
-      resync_symbol_q <= {resync_symbol_q[4], event3_q.symbol};
+      resync_q        <= {resync_q[4], event3.resync};
+      resync_symbol_q <= {resync_symbol_q[4], event3.symbol};
       if (resync_q[5]) begin
         gen_q[resync_symbol_q[5]] <= gen_q[resync_symbol_q[5]] + GEN_W'(1);
       end
@@ -581,10 +456,10 @@ module vq_pattern
       .gen_i     (gen_q),
       .init_i    (init_q),
       .init_set_i(init_set_q),
-      .req_i     (req3_q),
-      .set_i     (set3_q),
-      .event_i   (event3_q),
-      .step_i    (step3_q),
+      .req_i     (req3),
+      .set_i     (set3),
+      .event_i   (event3),
+      .step_i    (step3),
       .access_o  (access8),
       .eviction_o(eviction)
   );
@@ -598,10 +473,10 @@ module vq_pattern
       .gen_i     (gen_q),
       .init_i    (init_q),
       .init_set_i(init_set_q),
-      .req_i     (momentum_req3_q),
-      .set_i     (momentum_set3_q),
-      .event_i   (momentum_event3_q),
-      .step_i    (step3_q),
+      .req_i     (momentum_req3),
+      .set_i     (momentum_set3),
+      .event_i   (momentum_event3),
+      .step_i    (step3),
       .access_o  (momentum_access8),
       .eviction_o(momentum_eviction)
   );

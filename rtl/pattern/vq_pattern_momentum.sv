@@ -25,7 +25,7 @@ module vq_pattern_momentum
   typedef logic [PAT_EPISODE_W-1:0] episode_id_t;
 
   function automatic logic writes(input pat_action_e action);
-    return (action == ACT_RESTART) || (action == ACT_EXTEND) || (action == ACT_PULL);
+    return (action == ACT_RESTART) || (action == ACT_EXTEND) || (action == ACT_COUNT);
   endfunction
 
   // slot line
@@ -101,7 +101,7 @@ module vq_pattern_momentum
     beyond10 = !event10.price[PRICE_W] && (up10 ?
         (base10.exit_reference <= event10.price[PRICE_W-1:0]) :
         (event10.price[PRICE_W-1:0] <= base10.exit_reference));
-    counted10 = (access10.action == ACT_PULL) && base10.exit_valid && beyond10;
+    counted10 = (access10.action == ACT_COUNT) && base10.exit_valid && beyond10;
     exited_sum10 = {1'b0, base10.exited} + {1'b0, access10.qty};
 
     totals10 = base10;
@@ -120,7 +120,7 @@ module vq_pattern_momentum
           totals10.peak = event10.price[PRICE_W-1:0];
         end
       end
-      ACT_PULL: begin
+      ACT_COUNT: begin
         if (counted10) begin
           totals10.exited = exited_sum10[QTY_W] ? '1 : exited_sum10[QTY_W-1:0];
         end
@@ -263,7 +263,7 @@ module vq_pattern_momentum
 
   `VQ_ASSERT_KNOWN(a_momentum_action_known, clk_i, rst_ni, {access_i.action, raised_o})
   `VQ_ASSERT(a_momentum_raised_on_exit, clk_i, rst_ni,
-             raised14 |-> (access14.action == ACT_PULL) && access14.open)
+             raised14 |-> (access14.action == ACT_COUNT) && access14.open)
   `VQ_ASSERT_NEVER(a_momentum_counted_closed, clk_i, rst_ni, counted10 && !access10.open)
   `VQ_ASSERT_NEVER(a_momentum_read_closed, clk_i, rst_ni,
                    (access14.action == ACT_READ) && !access14.open && (read_data_o != '0))

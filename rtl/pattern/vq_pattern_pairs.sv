@@ -99,7 +99,8 @@ module vq_pattern_pairs
     clock7_q <= clock6_q;
   end
 
-  // deadline C + W of a trade, the carry into the upper part a cycle late
+  // deadline C + W of an opening event, the carry into the upper part a cycle
+  // late
   logic [CLOCK_LOW_W:0] deadline_low6_q;
   logic [  CLOCK_W-1:0] deadline7_q;
 
@@ -210,14 +211,14 @@ module vq_pattern_pairs
       for (int e = 0; e < 2; e++) begin
         partial5[w][e].live = ram_set[w].episode[e].opened &&
                               (ram_set[w].episode[e].gen == way_gen[w]);
-        {partial5[w][e].borrow, partial5[w][e].left_low} =
-            {1'b0, ram_set[w].episode[e].deadline[CLOCK_LOW_W-1:0]} -
-            {1'b0, clock5[CLOCK_LOW_W-1:0]};
+        {partial5[w][e].borrow, partial5[w][e].left_low} = split_difference(
+            ram_set[w].episode[e].deadline[CLOCK_LOW_W-1:0], clock5[CLOCK_LOW_W-1:0]);
         partial5[w][e].high_same = ram_set[w].episode[e].deadline[CLOCK_W-1:CLOCK_LOW_W] ==
                                    clock_high_q;
         partial5[w][e].high_next = ram_set[w].episode[e].deadline[CLOCK_W-1:CLOCK_LOW_W] ==
                                    clock_high_next_q;
-        partial5[w][e].age = clock5[SPAN_W-1:0] - ram_set[w].episode[e].start[SPAN_W-1:0];
+        partial5[w][e].age = SPAN_W'(split_difference(CLOCK_LOW_W'(clock5[SPAN_W-1:0]), CLOCK_LOW_W
+                                                      '(ram_set[w].episode[e].start[SPAN_W-1:0])));
       end
     end
   end
@@ -373,13 +374,6 @@ module vq_pattern_pairs
     copy_word_q <= copy_word[UPDATE-2:COPY_FIRST];
   end
 
-  // the newest older copy of the set, from a copy or from the read
-  pat_word_t bundle7_q;
-
-  always_ff @(posedge clk_i) begin
-    bundle7_q <= copy_valid[UPDATE-1] ? copy_word[UPDATE-1] : derived6;
-  end
-
   // values of stage 7 formed a cycle early: the fresh deadline seen from
   // the next slot, and whether the next slot has the same key
   logic [SPAN_W:0] fresh6;
@@ -394,17 +388,17 @@ module vq_pattern_pairs
                    (stage_q[UPDATE-1].ev.symbol == stage_q[UPDATE-2].ev.symbol);
   end
 
-  // stage 7: the update. The word ahead comes straight from the write stage
-  // when the slot before touched the same set.
+  // stage 7: the update, of the word that in_word_q selected a cycle before
   vq_side_e  side;
   vq_side_e  other;
   logic      link;
+  pat_word_t in_word_q;
   pat_word_t in_word;
 
   assign side    = ev.side;
   assign other   = vq_side_e'(!ev.side);
   assign link    = same_prev_q[UPDATE];
-  assign in_word = link ? word8_q : bundle7_q;
+  assign in_word = in_word_q;
 
   logic [PAT_WAYS-1:0] free;
   logic [PAT_WAYS-1:0] own;
@@ -412,7 +406,7 @@ module vq_pattern_pairs
   logic [PAT_WAYS-1:0] keep_other;
   logic [PAT_WAYS-1:0] lowest_free;
   logic [PAT_WAYS-1:0] earliest;
-  logic [PAT_WAYS-1:0] pull_way;
+  logic [PAT_WAYS-1:0] counted_way;
   logic [PAT_WAYS-1:0] read_way;
   logic [PAT_WAYS-1:0] take;
   logic [PAT_WAYS-1:0] late;
@@ -431,7 +425,7 @@ module vq_pattern_pairs
                   (in_word.view.way[w].episode[side].age <= SPAN_W'(ev.window));
       late[w] = own[w] && in_word.view.way[w].episode[side].open && !extend[w];
       keep_other[w] = own[w] && in_word.view.way[w].episode[other].open;
-      pull_way[w] = in_word.view.way[w].match && in_word.view.way[w].episode[side].open;
+      counted_way[w] = in_word.view.way[w].match && in_word.view.way[w].episode[side].open;
       read_way[w] = (ev.read_way == PAT_WAY_W'(w));
     end
     lowest_free = free & ~(free - PAT_WAYS'(1));
@@ -446,13 +440,13 @@ module vq_pattern_pairs
     end
     has_own = |own;
     any_free = |free;
-    ignore = ev.trade && !LATE_RESTART && (late != '0);
-    allocate = ev.trade && !has_own;
+    ignore = ev.opening && !LATE_RESTART && (late != '0);
+    allocate = ev.opening && !has_own;
     evict = allocate && !any_free;
-    if (ev.trade) begin
+    if (ev.opening) begin
       take = has_own ? own : any_free ? lowest_free : earliest;
-    end else if (ev.pull) begin
-      take = pull_way;
+    end else if (ev.counted) begin
+      take = counted_way;
     end else if (ev.read) begin
       take = read_way;
     end else begin
@@ -460,7 +454,7 @@ module vq_pattern_pairs
     end
   end
 
-  // deadline compares for the order bits of the way taken by a trade
+  // deadline compares for the order bits of the way taken by an opening event
   logic [PAT_WAYS-1:0]               window_not_later;
   logic [PAT_WAYS-1:0]               window_earlier;
   logic [PAT_WAYS-1:0][PAT_WAYS-1:0] other_not_later;
@@ -497,8 +491,8 @@ module vq_pattern_pairs
                                 (in_word.data[w].symbol == stage_q[UPDATE-1].ev.symbol);
     end
 
-    // trade: restart or extend the episode of the way taken
-    if (ev.trade && !ignore) begin
+    // opening event: restart or extend the episode of the way taken
+    if (ev.opening && !ignore) begin
       for (int w = 0; w < PAT_WAYS; w++) begin
         if (take[w]) begin
           if (!own[w]) begin
@@ -551,7 +545,7 @@ module vq_pattern_pairs
     end
   end
 
-  assign write8 = req_q[UPDATE] && (ev.trade || ev.scrub);
+  assign write8 = req_q[UPDATE] && (ev.opening || ev.scrub);
 
   // the access as the totals see it
   pat_access_t access8;
@@ -566,12 +560,12 @@ module vq_pattern_pairs
     end
     access8 = '0;
     if (req_q[UPDATE]) begin
-      if (ev.trade && ignore) begin
+      if (ev.opening && ignore) begin
         access8.action = ACT_NONE;
-      end else if (ev.trade) begin
+      end else if (ev.opening) begin
         access8.action = (has_own && extend[way]) ? ACT_EXTEND : ACT_RESTART;
-      end else if (ev.pull && (pull_way != '0) && (ev.qty != '0)) begin
-        access8.action = ACT_PULL;
+      end else if (ev.counted && (counted_way != '0) && (ev.qty != '0)) begin
+        access8.action = ACT_COUNT;
       end else if (ev.read) begin
         access8.action = ACT_READ;
       end
@@ -609,6 +603,20 @@ module vq_pattern_pairs
     set8_q  <= stage_q[UPDATE].set;
   end
 
+  // The word of stage 7 is selected in stage 6 and registered: the write
+  // stage's word when the slot ahead touches the same set, else the newest
+  // older copy, else the word read. The select fans out to every bit of the
+  // word, so it is kept out of the loop through stage 7.
+  always_ff @(posedge clk_i) begin
+    if (same_prev_q[UPDATE-1]) begin
+      in_word_q <= word8;
+    end else if (copy_valid[UPDATE-1]) begin
+      in_word_q <= copy_word[UPDATE-1];
+    end else begin
+      in_word_q <= derived6;
+    end
+  end
+
   // checks
   logic shared8;
 
@@ -630,11 +638,11 @@ module vq_pattern_pairs
   `VQ_ASSERT_KNOWN(a_pairs_req_known, clk_i, rst_ni, {req_i, write_q, eviction_o})
   `VQ_ASSERT_NEVER(a_pairs_req_in_init, clk_i, rst_ni, init_i && (req_i || (|req_q) || write_q))
   `VQ_ASSERT(a_pairs_one_own, clk_i, rst_ni, req_q[UPDATE] |-> $onehot0(own))
-  `VQ_ASSERT(a_pairs_one_taken, clk_i, rst_ni, (req_q[UPDATE] && ev.trade) |-> $onehot(take))
+  `VQ_ASSERT(a_pairs_one_taken, clk_i, rst_ni, (req_q[UPDATE] && ev.opening) |-> $onehot(take))
   `VQ_ASSERT_NEVER(a_pairs_one_pair_per_set, clk_i, rst_ni, req8_q && shared8)
   `VQ_ASSERT(a_pairs_copy_before_link, clk_i, rst_ni,
              (req_q[UPDATE] && link) |-> (req8_q && (set8_q == stage_q[UPDATE].set)))
   `VQ_ASSERT_NEVER(a_pairs_closed_counted, clk_i, rst_ni,
-                   (access8.action == ACT_PULL) && !access8.open)
+                   (access8.action == ACT_COUNT) && !access8.open)
 
 endmodule

@@ -80,14 +80,16 @@ package vq_pattern_pkg;
     ACT_NONE    = 3'd0,
     ACT_RESTART = 3'd1,
     ACT_EXTEND  = 3'd2,
-    ACT_PULL    = 3'd3,
+    ACT_COUNT   = 3'd3,
     ACT_READ    = 3'd4
   } pat_action_e;
 
-  // slot fields the tracker keeps once the slot has been classified
+  // slot fields the tracker keeps once the slot has been classified for one
+  // table: an opening event opens or extends the episode of its side, and a
+  // counted event counts into the episode of its side
   typedef struct packed {
-    logic                     trade;
-    logic                     pull;
+    logic                     opening;
+    logic                     counted;
     logic                     read;
     logic                     scrub;
     logic                     resync;
@@ -160,6 +162,46 @@ package vq_pattern_pkg;
     logic               exit_valid;
   } momentum_event_t;
 
+  // a slot in stage 2, before its events of each table are formed
+  typedef struct packed {
+    logic                     trade;
+    logic                     pull;
+    logic                     drive;
+    logic                     read;
+    logic                     momentum_read;
+    logic                     scrub;
+    logic                     resync;
+    logic [PAT_SET_W-1:0]     scrub_set;
+    logic [PAT_SET_W-1:0]     read_set;
+    logic [PARTICIPANT_W-1:0] participant;
+    logic [SYMBOL_W-1:0]      symbol;
+    vq_side_e                 side;
+    vq_side_e                 momentum_side;
+    logic [PAT_WAY_W-1:0]     read_way;
+    logic [4:0]               level;
+    vq_msg_type_e             msg_type;
+    logic [QTY_W-1:0]         qty;
+    logic [QTY_W-1:0]         resting;
+    logic                     best_valid;
+    logic                     best_is_bid;
+    logic [PRICE_W:0]         best;
+    logic [PRICE_W:0]         best_plus;
+    logic [PRICE_W:0]         old_price;
+    logic [PRICE_W:0]         old_plus;
+    logic [PRICE_W:0]         new_price;
+    logic [PRICE_W:0]         new_plus;
+    logic [QTY_W:0]           remainder;
+    logic [PAT_WINDOW_W-1:0]  window;
+    logic [PAT_WINDOW_W-1:0]  ignition;
+    momentum_event_t          momentum;
+    logic [31:0]              hash_symbol_low;
+    logic [15:0]              hash_symbol_high;
+    logic [15:0]              hash_participant;
+    logic [32:0]              time_low;
+    logic                     time_high_same;
+    logic                     time_high_next;
+  } pat_slot_t;
+
   typedef struct packed {
     logic        enable;
     logic [15:0] ticks;
@@ -189,6 +231,31 @@ package vq_pattern_pkg;
     return !earlier[pair_index(j, i)];
   endfunction
 
+  // a + b + carry in, with the carry out on top. The upper half is formed for
+  // either carry of the lower half, which then only selects, because a plain
+  // add or subtract is built as one ripple chain across the whole width.
+  localparam int unsigned SPLIT_W = CLOCK_LOW_W / 2;
+
+  function automatic logic [CLOCK_LOW_W:0] split_sum(
+      input logic [CLOCK_LOW_W-1:0] a, input logic [CLOCK_LOW_W-1:0] b, input logic carry);
+    logic [SPLIT_W:0] low;
+    logic [SPLIT_W:0] high;
+    logic [SPLIT_W:0] high_carried;
+    low = {1'b0, a[SPLIT_W-1:0]} + {1'b0, b[SPLIT_W-1:0]} + (SPLIT_W + 1)'(carry);
+    high = {1'b0, a[CLOCK_LOW_W-1:SPLIT_W]} + {1'b0, b[CLOCK_LOW_W-1:SPLIT_W]};
+    high_carried = {1'b0, a[CLOCK_LOW_W-1:SPLIT_W]} + {1'b0, b[CLOCK_LOW_W-1:SPLIT_W]} +
+                   (SPLIT_W + 1)'(1);
+    return {low[SPLIT_W] ? high_carried : high, low[SPLIT_W-1:0]};
+  endfunction
+
+  // a - b with the borrow on top, in the width of the clock's lower part
+  function automatic logic [CLOCK_LOW_W:0] split_difference(input logic [CLOCK_LOW_W-1:0] a,
+                                                            input logic [CLOCK_LOW_W-1:0] b);
+    logic [CLOCK_LOW_W:0] sum;
+    sum = split_sum(a, ~b, 1'b1);
+    return {!sum[CLOCK_LOW_W], sum[CLOCK_LOW_W-1:0]};
+  endfunction
+
   // the view one slot later: the clock moves by step, and a symbol
   // resynchronization in between closes both episodes of its ways
   function automatic pat_word_t advance(input pat_word_t word, input logic [SPAN_W-1:0] step,
@@ -200,13 +267,16 @@ package vq_pattern_pkg;
     for (int w = 0; w < PAT_WAYS; w++) begin
       killed = kill && (word.data[w].symbol == kill_symbol);
       for (int e = 0; e < 2; e++) begin
-        left = {1'b0, word.view.way[w].episode[e].remaining} - {1'b0, step};
+        left = (SPAN_W + 1)'(split_difference(CLOCK_LOW_W'(word.view.way[w].episode[e].remaining),
+                                              CLOCK_LOW_W'(step)));
         result.view.way[w].episode[e].open = word.view.way[w].episode[e].open && !left[SPAN_W] &&
                                              !killed;
         result.view.way[w].episode[e].remaining = left[SPAN_W-1:0];
-        result.view.way[w].episode[e].age = word.view.way[w].episode[e].age + step;
+        result.view.way[w].episode[e].age = SPAN_W
+            '(split_sum(CLOCK_LOW_W'(word.view.way[w].episode[e].age), CLOCK_LOW_W'(step), 1'b0));
       end
-      result.view.way[w].remaining = word.view.way[w].remaining - step;
+      result.view.way[w].remaining =
+          SPAN_W'(split_difference(CLOCK_LOW_W'(word.view.way[w].remaining), CLOCK_LOW_W'(step)));
     end
     return result;
   endfunction

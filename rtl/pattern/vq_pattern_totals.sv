@@ -32,7 +32,7 @@ module vq_pattern_totals
   endfunction
 
   function automatic logic writes(input pat_action_e action);
-    return (action == ACT_RESTART) || (action == ACT_EXTEND) || (action == ACT_PULL);
+    return (action == ACT_RESTART) || (action == ACT_EXTEND) || (action == ACT_COUNT);
   endfunction
 
   // episode of the access at each stage that looks one up
@@ -103,7 +103,7 @@ module vq_pattern_totals
         totals10.traded = access10.qty;
       end
       ACT_EXTEND: totals10.traded = saturating_add(base10.traded, access10.qty);
-      ACT_PULL: begin
+      ACT_COUNT: begin
         totals10.pulled = saturating_add(base10.pulled, access10.qty);
         totals10.orders = (base10.orders == '1) ? base10.orders : base10.orders + COUNT_W'(1);
         totals10.level_map[access10.level] = 1'b1;
@@ -246,7 +246,7 @@ module vq_pattern_totals
       .read_id_i  (id12),
       .next_id_i  (id13),
       .update_id_i(id14),
-      .write_i    ((access14.action == ACT_RESTART) || (access14.action == ACT_PULL)),
+      .write_i    ((access14.action == ACT_RESTART) || (access14.action == ACT_COUNT)),
       .word_i     (fired_after),
       .word_o     (fired_stored),
       .written_o  ()
@@ -260,7 +260,7 @@ module vq_pattern_totals
     end else begin
       fired_before = fired_stored;
     end
-    tested = (access14.action == ACT_PULL) ? (pass14_q & limits_q[FIRE].enable) : '0;
+    tested = (access14.action == ACT_COUNT) ? (pass14_q & limits_q[FIRE].enable) : '0;
     raised14 = tested & ~fired_before;
     fired_after = fired_before | tested;
   end
@@ -299,7 +299,7 @@ module vq_pattern_totals
 
   `VQ_ASSERT_KNOWN(a_totals_action_known, clk_i, rst_ni, {access_i.action, raised_o})
   `VQ_ASSERT(a_totals_raised_on_pull, clk_i, rst_ni,
-             (raised14 != '0) |-> (access14.action == ACT_PULL) && access14.open)
+             (raised14 != '0) |-> (access14.action == ACT_COUNT) && access14.open)
   `VQ_ASSERT_NEVER(a_totals_read_closed, clk_i, rst_ni,
                    (access14.action == ACT_READ) && !access14.open && (read_data_o != '0))
 
