@@ -190,7 +190,7 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_pdir``           163,845    22,544     566,577      2,368   191.2     191.2       \-      98
 ``vq_sketch``         124,749    20,332     429,267      1,792   -60.5     120.9       \-      15
 ``vq_heavy``          228,223    40,872     47,816       66      110.0     110.0       \-      54
-``vq_pattern``        225,528    36,575     564,692      2,316   98.4      98.4        \-      -35
+``vq_pattern``        227,818    36,574     564,640      2,316   100.2     100.2       \-      44
 ``vq_alert``          135,808    31,793     403,039      1,664   26.7      26.7        \-      30
 ``vq_csr``            22,758     6,289      3,923        0       139.9     139.9       \-      25
 ``vq_top``            1,726,170  250,068    4,656,371    19,228  -7.1      -7.1        244.8   \-

@@ -273,8 +273,8 @@ the pane number, and the accepted and rejected counts since reset. The
 advancing slot first clears the panes that leave the window (all of them for a
 step of 16), and the window total in its record is the sum of the remaining
 counters, taken before its own event is counted. The sum takes four cycles.
-The counters are reduced to a sum word and a carry word by 3:2 counters, the
-lower halves of the two words are added with the carry registered, then the
+The counters are reduced to a sum word and a carry word by the library's
+carry-save reducer (``vq_carry_save``), the lower halves of the two words are added with the carry registered, then the
 upper halves, and the last cycle only delays the total. The accepted and rejected counts in the record are those before
 the slot. Every write to the statistics FIFO is registered once on its way,
 and the entries in use count a write in flight.

@@ -21,9 +21,15 @@ which updates the episode totals and fired bits and makes the class tests
 (``vq_pattern_totals`` for spoofing, ``vq_pattern_momentum`` for momentum).
 Both keep their totals and fired bits in the same episode store
 (``vq_pattern_store``), instantiated once for each kind of word.
-The top (``vq_pattern``) classifies the slot, forms the set, the withdrawn
-quantity, the exit limit and the clock step, keeps the symbol generations,
-runs the initialization sweep and the scrubber, and forms the result.
+The top (``vq_pattern``) classifies the slot, forms the hash products and
+the exit limit, keeps the symbol generations, runs the initialization sweep
+and the scrubber, and forms the result. The event stage
+(``vq_pattern_events``, instance ``u_events``) turns the slot into one event
+of each table in stage 2, with its set, the withdrawn quantity and the clock
+step. The event (``pat_event_t``) names its kind for what both tables do: an
+``opening`` event, a ``counted`` event, a read, a scrub or a
+resynchronization. The access that a counted event passes to the totals is
+``ACT_COUNT``.
 
 =====================  =============  ===========================  ===================
 Table                  Opening event  Counted event                Episode side
@@ -61,9 +67,12 @@ Port                     Dir  Description
 =======================  ===  ==============================================================
 
 Every output is driven straight from a register, with no logic between the
-register and the port. The result and the response are merged from both
-tables in stage 14 and registered in stage 15. ``init_done_o`` has a register
-of its own beside the sweep flag.
+register and the port, and that register drives only the output. Where the
+tracker's own logic needs the same value, it reads a copy of its own. The
+result and the response are merged from both tables in stage 14 and
+registered in stage 15. ``init_done_o`` has a register of its own beside the
+sweep flag, and ``resync_ready_o`` one beside the ready flag that the
+scrubber reads.
 
 ``result_o.raised`` holds spoof (bit 0), layer (bit 1) and momentum (bit 2).
 One event raises classes of one kind at most, because pulls raise spoof and
@@ -100,12 +109,14 @@ Stage  Work
        distance, resting less new quantity, stream-time difference in a low
        and a high part, the drive's price test and the exit limit
 2      set of each table, withdrawn quantity, clamped clock step
+       (``vq_pattern_events``)
 3      set addresses to the control RAMs, lower part of the clock
 4      reads in flight, upper part of the clock
 5      control words from the RAMs, generations of their symbols, ``D - C``
        and ``C - S`` of every episode
-6      open bit of every episode, deadline of every way, eviction order, and
-       the values that stage 7 needs from the next slot
+6      open bit of every episode, deadline of every way, eviction order, the
+       values that stage 7 needs from the next slot, and the word that stage
+       7 updates, selected and registered
 7      update (way taken, restart, extension or late drive, scrub clearing),
        and the word as the next slot sees it
 8      control RAM writes, totals RAM addresses of the episodes
@@ -231,10 +242,14 @@ per pair of ways, give the eviction order. A view belongs to one slot's clock.
 The view of the word read from the RAM is formed in stages 5 and 6 for the
 slot's own clock. A word in flight is held as seen from the slot in stage 7,
 and moves on to the next slot's clock each cycle. ``D - C`` falls by the
-next slot's clock step and ``C - S`` grows by it. An episode whose ``D - C``
-would go below zero closes, and so do both episodes of a way whose symbol is
-resynchronized by the slot in stage 7. The order bits need no change,
-because every deadline moves by the same step. A way whose later deadline
+next slot's clock step and ``C - S`` grows by it. These subtracts and adds,
+and ``D - C`` and ``C - S`` of the word read, are each split at bit 16: the
+upper half is formed for both carries of the lower half, which only selects
+it (``split_sum`` and ``split_difference`` of the package), so no carry runs
+across all 32 bits. An episode whose ``D - C`` would go below zero closes,
+and so do both episodes of a way whose symbol is resynchronized by the slot
+in stage 7. The order bits need no change, because every deadline moves by
+the same step. A way whose later deadline
 passes is free and is never evicted, and a way becomes held again only by
 an allocation, which sets its order bits.
 
@@ -242,12 +257,16 @@ The control RAM is written in stage 8, and a read in stage 3 sees only the
 writes of earlier cycles, so five updates ahead of a read are not yet in the
 RAM. The update one ahead reaches stage 7 straight from the write stage. The
 updates two to five ahead are copied from the write stage while the read is
-in flight (stages 3 to 6), each copy moved on with the write stage. Stage 7
-takes the write stage when the slot ahead used the same set, else the newest
-copy, else the word read. An event therefore sees the access of its set that
-lies one, two, three, four or five slots ahead of it. Every access (opening
-event, counted event, read or scrub) passes its word through the write stage,
-so a read or a scrub is also seen by the slots behind it.
+in flight (stages 3 to 6), each copy moved on with the write stage. The word
+of stage 7 (``in_word_q``) is selected in stage 6 and registered: the word
+that the write stage is forming when the slot ahead uses the same set, else
+the newest copy, else the word read. The select drives every bit of the word
+and its view (1,774 bits at full size, 1,742 reduced), so it is kept off the
+loop through stage 7. The register holds the same word that a select at the
+start of stage 7 would give. An event therefore sees the access of its set
+that lies one, two, three, four or five slots ahead of it. Every access
+(opening event, counted event, read or scrub) passes its word through the
+write stage, so a read or a scrub is also seen by the slots behind it.
 
 The totals are read in stage 8, after the way is known, and updated in
 stage 10. The totals of the three updates ahead are taken from the stage 11
@@ -451,23 +470,22 @@ the slow corner by ``make synth-vq_pattern``, with the figures below.
 =================================  ====================================
 Figure                             Full size, slow corner
 =================================  ====================================
-cells                              225,528
-registers                          36,575
-area                               564,692 um2, of which 531,114 um2 in
+cells                              227,818
+registers                          36,574
+area                               564,640 um2, of which 531,114 um2 in
                                    2,316 register-file macros
-worst slack at 1,739 ps            98.4 ps, register to register
-slack by synthesis's estimate of   -35 ps
+worst slack at 1,739 ps            100.2 ps, register to register
+slack by synthesis's estimate of   44 ps
 the layout
 =================================  ====================================
 
-The latest register-to-register path runs from the spoof settings through
-the carry-save reduction of the margin in stage 11. The estimate of the
-layout misses the period on two 31-bit subtracts that synthesis builds as
-ripple chains: ``D - C`` less the next clock step where a copy of a control
-word moves on in stage 6, and ``D - C`` of the word read in stage 5. Both
-paths are the same in the two tables.
+The latest register-to-register path runs from the clock step of stage 3
+into the lower part of the tracker clock. The estimate of the layout is
+worst from the clock step through a view's subtract and the select into
+``in_word_q``, in both tables, and next on the deadline ``C + W`` of
+stage 5.
 
-Three paths were changed after synthesis showed them. The final adds of the
+Five paths were changed after synthesis showed them. The final adds of the
 spoof margin have their carries from a prefix network (``vq_prefix_adder``),
 because synthesis built them as ripple chains that missed the period by
 0.7 ps. The epoch strobe, the load strobe and the pending configuration are
@@ -478,11 +496,22 @@ therefore belongs to stage 1, and its outcome is unchanged. The copies of a
 control word in flight take the write stage's word already moved on to the
 next clock, and the set compare selects after the subtracts. With the
 compare ahead of them, its fan-out and a subtract made the longest path of
-the tracker with both tables (56.1 ps).
+the tracker with both tables (56.1 ps). The subtracts and adds of the views
+are split at bit 16, because synthesis built each as one ripple chain of 31
+or 32 full adders, and the estimate of the layout missed the period by
+35.2 ps on the way's later deadline less the next step in a copy, and by
+27.6 ps on ``C - S`` of the word read. The word of stage 7 is registered
+after its select, because in the layout of the whole reduced ``vq_top`` the
+path from the same-set flag through that fan-out into the access register
+was one of the two worst. With both changes the estimate went from -35 ps to
+44 ps, and the register-to-register slack from 98.4 ps to 100.2 ps (``make
+synth-vq_pattern``).
 
 The reduced build of the unit alone, with both tables, passes ``make pnr
 PNR_TOP=vq_pattern`` at both corners with the layout configuration and
 constraints of the chapter Synthesis and layout, which gives the results.
+That layout was made on the RTL before the split subtracts of the views and
+the registered word of stage 7, and has not been repeated on the present RTL.
 
 Assertions
 ----------
@@ -505,6 +534,7 @@ Assertion                         Checks
 ``a_momentum_counted_closed``     an exit is never counted on a closed episode
 ``a_momentum_raised_on_exit``     momentum is raised only by an exit on an open episode
 ``a_pairs_req_in_init``           no access and no write while the sweep runs
+``a_events_open_and_count``       no event is both an opening and a counted event of one table
 ``a_pattern_outputs_known``       outputs are never unknown outside reset
 ================================  =============================================================
 

@@ -19,8 +19,10 @@ session`` in session keying, with the key mode of the active configuration.
 Row ``r`` takes the top bits of the low 32 bits of ``key * (seed_r | 1)``.
 The multiply takes two stages. The first forms the 32 partial products of the
 low 32 bits from the slot's key and the odd seeds, with the pending set for
-an epoch slot, and reduces them with 3:2 counters to a sum word and a carry
-word. The second adds the two words and takes the column.
+an epoch slot, and reduces them to a sum word and a carry word with the
+library's carry-save reducer (``vq_carry_save``): the 16 partial products of
+each half of the key in one instance each, and the four words of the two
+halves in a third. The second stage adds the two words and takes the column.
 
 Conservative update
 -------------------
@@ -120,8 +122,11 @@ Port                      Dir  Description
 
 Every output is driven straight from a register, because a gate behind the
 last register is sized by the unit's own synthesis for the load of the unit
-alone. ``init_done_o`` is registered a cycle after the last of the four banks
-finishes its sweep.
+alone. Each of these registers drives only its output, and where the unit's
+own logic needs the same value it reads a copy of its own. The registers of
+``slot_o``, of the table response and of ``init_done_o`` are read by nothing
+else in the unit. ``init_done_o`` is registered a cycle after the last of the
+four banks finishes its sweep.
 
 Requests that meet
 ------------------

@@ -122,7 +122,8 @@ the same bound, so that sum is 29 bits wide.
 
 The 3:2 counters of cycle 4 are instances of the library reducer
 ``vq_carry_save``, two of 16 rows for the two sources of the word and two of
-3 rows for the bias and the current counter. The sum of cycle 5 is the
+3 rows for the bias and the current counter. The sketch engine's hash
+products and the alert engine's window total use the same module. The sum of cycle 5 is the
 library's ``vq_prefix_adder`` at 32 bits with no carry in, which combines
 generate and propagate bits over spans of 1, 2, 4, 8 and 16 bits. Only its
 low 29 sum bits are used. Synthesis builds a plain sum of that width as a

@@ -165,10 +165,6 @@ The chapter Synthesis and layout of the documentation describes both.
   execute result. Synthesized against a 120 fF load on its slot output, the
   same RTL missed by 120.3 ps on that path, so the whole design is timed
   with the unit netlists synthesized against the block's 2 fF load.
-- The pattern tracker meets 575 MHz at full size by 98.4 ps before layout,
-  but the synthesis tool's own estimate after layout misses by 35 ps, on
-  the `D - C` subtracts of the pair tables' views (`make synth-vq_pattern`).
-  Its reduced layout meets both corners.
 - The pattern tracker's proof does not reach five back-to-back events into
   one set. After three attempts (24 steps with six events, narrowed clock
   steps, and each control word checked against one reference step from the
@@ -186,13 +182,8 @@ The chapter Synthesis and layout of the documentation describes both.
   symbol resynchronization waits for the order table's longer scrubber pass,
   so the tracker's own bound of one pass in 64 idle slots (reduced) is
   checked only by the assertion of the unit test (`make test-pattern`).
-- `rtl/pattern/vq_pattern.sv` holds 644 lines of logic, past the split
-  guide of about 600.
 - The momentum totals word is 145 bits, three tile columns of 64, so 47
   bits of each of its rows are unused.
-- The sketch engine's hash products and the alert engine's window total
-  still use the carry-save function of the window package, which repeats
-  the library's reducer.
 - CI on a clean clone with an empty HOME (`.ci/run`, which runs `make ci`)
   took 24.6 minutes on the 8-core machine with nothing else running, within
   the half-hour aim. Its last 5 minutes hold only the alert engine's unit
