@@ -165,6 +165,11 @@ The chapter Synthesis and layout of the documentation describes both.
   execute result. Synthesized against a 120 fF load on its slot output, the
   same RTL missed by 120.3 ps on that path, so the whole design is timed
   with the unit netlists synthesized against the block's 2 fF load.
+- The pattern tracker's layouts, alone and in the whole reduced `vq_top`,
+  were made before its views' subtracts were split and its stage 7 word was
+  registered, and have not been repeated. Those changes took the synthesis
+  tool's own estimate after layout from -35 ps to +44 ps at full size
+  (`make synth-vq_pattern`).
 - The pattern tracker's proof does not reach five back-to-back events into
   one set. After three attempts (24 steps with six events, narrowed clock
   steps, and each control word checked against one reference step from the
