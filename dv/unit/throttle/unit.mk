@@ -1,0 +1,20 @@
+UNIT_TESTS += test-throttle
+
+THROTTLE_F := dv/unit/throttle/throttle.f
+
+# directed cases at 8 and 16 entries, random traffic over 8 and 16 entries
+# with the gateway taking every beat, taking beats at random and stalling for
+# long stretches, the same at the reduced size, core resets in mid-traffic,
+# and the reset case again from a random start state
+.PHONY: test-throttle
+test-throttle:
+	$(call sim_run,$(THROTTLE_F),tb_throttle,1,+test=directed -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,2,+test=directed -GENTRIES=16)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,3,+test=random +ready=steady -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,4,+test=random +ready=random -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,5,+test=random +ready=long -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,6,+test=random +ready=long -GENTRIES=16)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,7,+test=random +ready=random -GENTRIES=16)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,8,+test=reset -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,9,+test=random +ready=long +slots=20000)
+	$(call sim_run_random,$(THROTTLE_F),tb_throttle,10,vq_throttle,+test=reset +slots=10000 -GENTRIES=16)
