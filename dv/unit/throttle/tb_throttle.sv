@@ -75,8 +75,13 @@ module tb_throttle;
   assert property (@(posedge clk) disable iff (!rst_n) thr_tvalid |-> thr_tlast)
   else $error("tb_throttle: a beat without tlast");
 
+  // from a random start state the reset takes effect at the first edge
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !thr_tvalid)
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !thr_tvalid)
   else $error("tb_throttle: tvalid high in reset");
 
   a_init_quiet :
@@ -358,7 +363,19 @@ module tb_throttle;
         flight.push_back(command);
         if (command.release_all) release_all_flying = 1'b1;
       end
-      u_ref.step(req, cfg_pending, cfg_load, init_done, cycle);
+      if (verbose) begin
+        int unsigned caps_before;
+        caps_before = u_ref.caps_events.size();
+        u_ref.step(req, cfg_pending, cfg_load, init_done, cycle);
+        for (int unsigned k = caps_before; k < u_ref.caps_events.size(); k++) begin
+          $display("%0d caps event %0d: %0d %0d %0d", cycle, k, u_ref.caps_events[k].caps[0],
+                   u_ref.caps_events[k].caps[1], u_ref.caps_events[k].caps[2]);
+        end
+        if (req.kind == SLOT_COMMAND) $display("%0d command %0d index %0d", cycle, req.cmd.op, req.cmd.index);
+        if (req.epoch && req.kind != SLOT_EMPTY) $display("%0d epoch", cycle);
+      end else begin
+        u_ref.step(req, cfg_pending, cfg_load, init_done, cycle);
+      end
     end
     cycle <= cycle + 1;
   end
@@ -566,15 +583,25 @@ module tb_throttle;
     end
     caps_compared = seen_caps.size() < u_ref.caps_events.size() ? seen_caps.size() :
         u_ref.caps_events.size();
+    // A caps command that waited may carry caps loaded while it waited.
     for (int unsigned k = 0; k < caps_compared; k++) begin
-      if (seen_caps[k].caps != u_ref.caps_events[k].caps) begin
-        fail($sformatf("%s: caps command %0d carries %0d %0d %0d, expected %0d %0d %0d", name, k,
+      if (!u_ref.caps_in_force(seen_caps[k].caps, u_ref.caps_events[k].cycle, seen_caps[k].cycle)) begin
+        for (int unsigned n = k > 3 ? k - 3 : 0; n < k + 3 && n < caps_compared; n++) begin
+          $display("  caps %0d: slot %0d %0d %0d %0d, seen at cycle %0d %0d %0d %0d", n,
+                   u_ref.caps_events[n].cycle, u_ref.caps_events[n].caps[0],
+                   u_ref.caps_events[n].caps[1], u_ref.caps_events[n].caps[2], seen_caps[n].cycle,
+                   seen_caps[n].caps[0], seen_caps[n].caps[1], seen_caps[n].caps[2]);
+        end
+        fail($sformatf("%s: caps command %0d carries %0d %0d %0d, expected %0d %0d %0d or later caps", name, k,
                        seen_caps[k].caps[0], seen_caps[k].caps[1], seen_caps[k].caps[2],
                        u_ref.caps_events[k].caps[0], u_ref.caps_events[k].caps[1],
                        u_ref.caps_events[k].caps[2]));
       end
     end
     if (!drained) return;
+    if (seen_caps.size() != 0 && seen_caps[$].caps != u_ref.active.thr_cap) begin
+      fail($sformatf("%s: the last caps command does not carry the present caps", name));
+    end
 
     // counters
     applied = raise_count + release_count + u_ref.sets;
@@ -618,9 +645,11 @@ module tb_throttle;
     return r;
   endfunction
 
+  // Only a message slot can advance the pane number, so the epoch goes on the
+  // next event slot.
   task automatic present(input vq_thr_req_t r);
     r.stream_time = now;
-    if (r.kind != SLOT_EMPTY && epoch_next) begin
+    if (r.kind == SLOT_EVENT && epoch_next) begin
       r.epoch = 1'b1;
       epoch_next = 1'b0;
     end
@@ -790,14 +819,14 @@ module tb_throttle;
       r.participant = PARTICIPANT_W'(1);
       r.mask = 8'h01;
     end
+    // The load comes in the first cycle, well inside the initialization sweep
+    // at every size.
     req = r;
+    cfg_load = 1'b1;
     rst_n = 1'b1;
     @(posedge clk);
     @(negedge clk);
-    idle(3);
-    cfg_load <= 1'b1;
-    idle(1);
-    cfg_load <= 1'b0;
+    cfg_load = 1'b0;
     wait_init();
   endtask
 
@@ -1183,6 +1212,33 @@ module tb_throttle;
     drain("disabled, out of range and other commands");
   endtask
 
+  // many release-all and caps commands behind a stalled gateway
+  task automatic case_stall();
+    vq_cfg_t c;
+    c = base_config();
+    c.thr_hold_us = 0;
+    new_config(c);
+    ready_mode = READY_STALLED;
+    for (int unsigned n = 0; n < 8; n++) begin
+      for (int unsigned p = 0; p < 4; p++) trigger(p, 8'(1 << n));
+      release_all();
+      refresh();
+      c.thr_cap[n % 3] = 14'(100 + n);
+      new_config(c);
+      trigger(n % ENTRIES, 8'h01);
+      refresh();
+      idle(ENTRIES);
+    end
+    ready_mode = READY_STEADY;
+    drain("release-all and caps behind a stalled gateway");
+  endtask
+
+  // release-all and caps commands on their way to the gateway
+  function automatic int unsigned waiting_heads();
+    return u_ref.release_alls.size() - seen_release_alls + u_ref.caps_events.size() -
+        seen_caps.size();
+  endfunction
+
   // random traffic over few participants, so that they meet often
   task automatic random_traffic(input int unsigned slots);
     vq_cfg_t     c;
@@ -1203,7 +1259,9 @@ module tb_throttle;
         c.thr_max_level = 2'($urandom_range(3, 0));
         c.thr_duration_us = $urandom_range(100, 1);
         c.thr_hold_us = $urandom_range(2, 0) == 0 ? 0 : $urandom_range(30, 1);
-        if ($urandom_range(3, 0) == 0) c.thr_cap[$urandom_range(2, 0)] = 14'($urandom);
+        if ($urandom_range(3, 0) == 0 && (unbounded || waiting_heads() == 0)) begin
+          c.thr_cap[$urandom_range(2, 0)] = 14'($urandom);
+        end
         new_config(c);
         next_epoch = n + $urandom_range(900, 150);
       end
@@ -1220,10 +1278,14 @@ module tb_throttle;
         set_level($urandom_range(49, 0) == 0 ? PARTICIPANTS : p, $urandom_range(3, 0),
                   $urandom_range(80, 0), $urandom_range(20, 0));
       end else if (pick < 93) begin
-        if (release_ready && !release_all_flying) command(CMD_THR_RELEASE, TBL_LIMITS, 0, '0);
-        else idle(1);
+        if (release_ready && !release_all_flying && (unbounded || waiting_heads() == 0)) begin
+          command(CMD_THR_RELEASE, TBL_LIMITS, 0, '0);
+        end else begin
+          idle(1);
+        end
       end else if (pick < 94) begin
-        refresh();
+        if (unbounded || waiting_heads() == 0) refresh();
+        else idle(1);
       end else begin
         command($urandom_range(1, 0) ? CMD_SESSION_RESYNC : CMD_TABLE_READ,
                 vq_table_e'($urandom_range(11, 0)), p, '0);
@@ -1234,6 +1296,8 @@ module tb_throttle;
   string       test;
   string       ready;
   int unsigned slots;
+  bit          early;
+  bit          unbounded;
 
   initial begin
     errors = 0;
@@ -1248,6 +1312,8 @@ module tb_throttle;
     cfg_load = 1'b0;
     rst_n = 1'b0;
     verbose = $test$plusargs("verbose");
+    early = $test$plusargs("early");
+    unbounded = 1'b0;
     if (!$value$plusargs("test=%s", test)) test = "directed";
     if (!$value$plusargs("ready=%s", ready)) ready = "steady";
     if (!$value$plusargs("slots=%d", slots)) slots = RANDOM_SLOTS;
@@ -1265,9 +1331,16 @@ module tb_throttle;
       case_refresh();
       case_caps_at_trigger();
       case_max_level();
-      case_long_times();
       case_disabled_and_others();
       case_fifo_full();
+    end else if (test == "long") begin
+      case_long_times();
+    end else if (test == "stall") begin
+      case_stall();
+      unbounded = 1'b1;
+      ready_mode = READY_LONG;
+      random_traffic(slots);
+      drain("random with heads unbounded");
     end else if (test == "random") begin
       case (ready)
         "steady": ready_mode = READY_STEADY;
@@ -1285,14 +1358,14 @@ module tb_throttle;
       ready_mode = READY_STALLED;
       random_traffic(200);
       if (!thr_tvalid) fail("no beat held at the reset");
-      core_reset(base_config(), 1'b1);
+      core_reset(base_config(), early);
       ready_mode = READY_STEADY;
       read(1);
       drain("after reset");
       if (count_seen(1, THR_KIND_RAISE) != 0) fail("the request before the end of the initialization sweep raised");
       ready_mode = READY_LONG;
       random_traffic(slots);
-      core_reset(base_config(), 1'b1);
+      core_reset(base_config(), early);
       ready_mode = READY_RANDOM;
       random_traffic(slots / 4);
       drain("random after reset");

@@ -27,6 +27,7 @@ module tb_throttle_ref
   // what the controller must show
   change_t               changes     [ENTRIES] [$];
   caps_t                 caps_events [$];
+  caps_t                 caps_history[$];
   longint unsigned       release_alls[$];
   read_t                 reads       [$];
   refresh_t              refreshes   [$];
@@ -63,6 +64,7 @@ module tb_throttle_ref
       changes[p].delete();
     end
     caps_events.delete();
+    caps_history.delete();
     release_alls.delete();
     reads.delete();
     refreshes.delete();
@@ -135,6 +137,7 @@ module tb_throttle_ref
     end
   endfunction
 
+  // a load during the initialization sweep only sets what the first caps command carries
   function automatic void load_config(input vq_cfg_t pending, input longint unsigned cycle);
     caps_t event_caps;
     if (started && pending.thr_cap != active.thr_cap) begin
@@ -142,8 +145,21 @@ module tb_throttle_ref
       event_caps.cycle = cycle;
       event_caps.position = 0;
       caps_events.push_back(event_caps);
+      caps_history.push_back(event_caps);
     end
     active = pending;
+  endfunction
+
+  // whether the caps were in force at some slot from first to last
+  function automatic bit caps_in_force(input logic [THR_LEVELS-1:0][THR_CAP_W-1:0] caps,
+                                       input longint unsigned first, input longint unsigned last);
+    foreach (caps_history[k]) begin
+      if (caps_history[k].caps == caps && caps_history[k].cycle <= last &&
+          (k + 1 == caps_history.size() || caps_history[k+1].cycle > first)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void trigger(input int unsigned p, input logic [7:0] mask,
@@ -342,6 +358,7 @@ module tb_throttle_ref
       event_caps.cycle = cycle;
       event_caps.position = 0;
       caps_events.push_back(event_caps);
+      caps_history.push_back(event_caps);
     end
     apply(req, pending, cycle);
   endfunction

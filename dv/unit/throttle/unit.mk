@@ -1,4 +1,5 @@
-UNIT_TESTS += test-throttle
+UNIT_TESTS += test-throttle test-throttle-limits
+KNOWN_FAIL += test-throttle-limits
 
 THROTTLE_F := dv/unit/throttle/throttle.f
 
@@ -6,7 +7,7 @@ THROTTLE_F := dv/unit/throttle/throttle.f
 # with the gateway taking every beat, taking beats at random and stalling for
 # long stretches, the same at the reduced size, core resets in mid-traffic,
 # and the reset case again from a random start state
-.PHONY: test-throttle
+.PHONY: test-throttle test-throttle-limits
 test-throttle:
 	$(call sim_run,$(THROTTLE_F),tb_throttle,1,+test=directed -GENTRIES=8)
 	$(call sim_run,$(THROTTLE_F),tb_throttle,2,+test=directed -GENTRIES=16)
@@ -18,3 +19,10 @@ test-throttle:
 	$(call sim_run,$(THROTTLE_F),tb_throttle,8,+test=reset -GENTRIES=8)
 	$(call sim_run,$(THROTTLE_F),tb_throttle,9,+test=random +ready=long +slots=20000)
 	$(call sim_run_random,$(THROTTLE_F),tb_throttle,10,vq_throttle,+test=reset +slots=10000 -GENTRIES=16)
+
+# durations and hold-offs of over an hour, many release-all and caps commands
+# behind a stalled gateway, and a request in the first cycle after a reset
+test-throttle-limits:
+	$(call sim_run,$(THROTTLE_F),tb_throttle,11,+test=long -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,12,+test=stall -GENTRIES=8)
+	$(call sim_run,$(THROTTLE_F),tb_throttle,13,+test=reset +early -GENTRIES=8)
