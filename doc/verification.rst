@@ -632,3 +632,37 @@ In ``stash`` 80 adds are accepted and 8 refused, then 8 accepted and 1
 refused after 8 cancels, as the shared buckets fix. The relocating share of
 ``throughput`` and ``throughput_full`` is the design's ``RELOCATIONS`` over
 the adds accepted between the read after the preload and the last read.
+
+Unit tests
+----------
+
+A unit test drives one unit at its own ports from a module-based testbench
+and checks it against a reference of its own, written from the
+specification. The units with a chapter describe their tests there. The
+table lists the unit tests that have none.
+
+=========================  ======  ============================================================
+Target                     Result  Runs
+=========================  ======  ============================================================
+``test-throttle``          pass    Directed cases at 8 and 16 entries, random traffic over 8,
+                                   16 and 256 entries with the gateway taking every beat,
+                                   taking beats at random and stalling for up to 3,000
+                                   cycles, core resets in mid-traffic with a beat held, and
+                                   the reset case from a random start state, each on a fixed
+                                   seed
+``test-throttle-limits``   fail    Durations and hold-offs of over an hour, eight release-all
+                                   and 17 caps commands behind a stalled gateway, and a
+                                   request in the first cycle after a core reset
+=========================  ======  ============================================================
+
+The throttle testbench applies every slot to a reference table of entries
+in slot order and checks the stream per participant. Commands of one
+participant must follow its level changes in order, with changes missing
+only where they were deferred, and a resend must carry a level that the
+entry held after its last command. A release at the end may be missing only
+where a later update of the entry came within one sweep pass of free slots
+after the end. After the stream drains, the last command of every
+participant must carry its level, and ``THR_DEFERRED`` must equal the level
+changes applied less the raise, release and set commands sent. Table reads
+are compared exactly except for the deferred bit. A caps command that waited
+at the head of the line may carry caps loaded while it waited.
