@@ -651,7 +651,7 @@ Target                     Result  Runs
                                    the reset case from a random start state, each on a fixed
                                    seed
 ``test-throttle-limits``   fail    Durations and hold-offs of over an hour, eight release-all
-                                   and 17 caps commands behind a stalled gateway, and a
+                                   and 24 caps commands behind a stalled gateway, and a
                                    request in the first cycle after a core reset
 =========================  ======  ============================================================
 

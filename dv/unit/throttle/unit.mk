@@ -1,5 +1,4 @@
 UNIT_TESTS += test-throttle test-throttle-limits
-KNOWN_FAIL += test-throttle-limits
 
 THROTTLE_F := dv/unit/throttle/throttle.f
 

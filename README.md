@@ -151,6 +151,15 @@ The chapter Synthesis and layout of the documentation describes both.
 
 ## Known issues
 
+- The throttle controller fails its limits test (`make test-throttle-limits`).
+  A `THR_DURATION`, `THR_HOLD` or software duration or guard of 3,700,000,000
+  us or more comes out 2^36 ns (68.7 s) too long in the entry's times, while
+  2,147,483,648 us and less are exact. With the gateway stalled while eight
+  release-all and 24 caps commands are requested, 5 caps commands are never
+  sent, and the controller's own assertions report its counts of waiting
+  release-all and caps commands saturated. A request in the first cycle after a core reset trips the
+  controller's assertion that no slot arrives before its initialization
+  sweep ends.
 - The whole `vq_top` at full size, timed from the unit netlists, misses
   575 MHz by 7.1 ps on one path between units (`make synth-top`, two
   attempts). A bit of the book's slot, which 136 inputs of the participant
