@@ -44,7 +44,7 @@ RUN_MEMORY = 1 << 30
 # Rows of the longest tests start first, so that none runs alone at the end.
 # A waived or equivalent row runs its whole test, and goes first among them.
 TEST_ORDER = ["test-pattern", "test-order", "test-book", "test-window", "test-heavy",
-              "test-sketch", "test-pdir", "test-csr", "test-alert"]
+              "test-sketch", "test-pdir", "test-csr", "test-alert", "test-throttle"]
 
 # rtl directory -> unit test that must catch its mutants; files whose path
 # starts with a key of PREFIX_TESTS have a test of their own
@@ -59,6 +59,7 @@ UNIT_TESTS = {
     "alert": "test-alert",
     "csr": "test-csr",
     "pattern": "test-pattern",
+    "throttle": "test-throttle",
 }
 PREFIX_TESTS = {
     "rtl/window/vq_pdir.sv": "test-pdir",
