@@ -48,6 +48,12 @@ module vq_throttle_queue
   logic                push_caps;
   logic                take;
 
+  // credits after the waiting commands and the beat taken, so that the
+  // decision's own push adds last
+  logic [CREDIT_W-1:0] used_next;
+
+  assign used_next = used_q + CREDIT_W'(push_release) + CREDIT_W'(push_caps) - CREDIT_W'(take);
+
   always_comb begin
     caps_add = refresh_i || (caps_change_i && started_q);
     release_total = (WAIT_W + 1)'(release_wait_q) + (WAIT_W + 1)'(release_all_i);
@@ -98,7 +104,7 @@ module vq_throttle_queue
       if (start_i && release_left == '0 && caps_left == '0) begin
         started_q <= 1'b1;
       end
-      used_q <= used_q + CREDIT_W'(push_count) - CREDIT_W'(take);
+      used_q <= push_i ? used_next + 1'b1 : used_next;
       push_count_q <= push_count;
     end
   end

@@ -18,7 +18,6 @@ module vq_throttle_times
 );
 
   localparam int unsigned LANES = 2;
-  localparam int unsigned X24_W = US_W + 4;
 
   logic [TIME_W-1:0] time_q[STAGE_SCALE:STAGE_DATA];
 
@@ -36,42 +35,45 @@ module vq_throttle_times
 
   assign us = {hold_us_i, end_us_i};
 
-  // the carries out of 24 x, 1000 x and the high half are zero or dropped
+  // the carries out of 1000 x and of the high half are dropped
   // verilator lint_off PINCONNECTEMPTY
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    // stage 1: 24 x
-    logic [X24_W-1:0] x24;
-    logic [ US_W-1:0] us_q;
-    logic [X24_W-1:0] x24_q;
-
-    vq_prefix_adder #(
-        .WIDTH(X24_W)
-    ) u_x24 (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .left_i ({us[lane], 4'b0}),
-        .right_i({1'b0, us[lane], 3'b0}),
-        .carry_i(1'b0),
-        .sum_o  (x24),
-        .carry_o()
-    );
-
-    always_ff @(posedge clk_i) begin
-      us_q  <= us[lane];
-      x24_q <= x24;
-    end
-
-    // stage 2: 1000 x = 1024 x - 24 x
+    // stage 2: 1000 x = 1024 x - 16 x - 8 x, the three rows reduced to two.
+    // The two's complements of the subtrahends need 2 more, which enter as
+    // the free low bit of the carry row and the adder's carry.
+    logic [US_W-1:0] us_q;
+    logic [NS_W-1:0] row_shift10;
+    logic [NS_W-1:0] row_shift4;
+    logic [NS_W-1:0] row_shift3;
+    logic [NS_W-1:0] row_sum;
+    logic [NS_W-1:0] row_carry;
     logic [NS_W-1:0] ns;
     logic [NS_W-1:0] ns_q;
+
+    always_ff @(posedge clk_i) begin
+      us_q <= us[lane];
+    end
+
+    always_comb begin
+      row_shift10 = NS_W'(us_q) << 10;
+      row_shift4 = ~(NS_W'(us_q) << 4);
+      row_shift3 = ~(NS_W'(us_q) << 3);
+      row_sum = row_shift10 ^ row_shift4 ^ row_shift3;
+      row_carry = {
+        (row_shift10[NS_W-2:0] & row_shift4[NS_W-2:0]) |
+            (row_shift10[NS_W-2:0] & row_shift3[NS_W-2:0]) |
+            (row_shift4[NS_W-2:0] & row_shift3[NS_W-2:0]),
+        1'b1
+      };
+    end
 
     vq_prefix_adder #(
         .WIDTH(NS_W)
     ) u_ns (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .left_i ({us_q, 10'b0}),
-        .right_i(~NS_W'(x24_q)),
+        .left_i (row_sum),
+        .right_i(row_carry),
         .carry_i(1'b1),
         .sum_o  (ns),
         .carry_o()
@@ -84,7 +86,7 @@ module vq_throttle_times
     // stage 3: low half of t + ns
     logic [HALF_W-1:0] low;
     logic low_carry;
-    logic [HALF_W-1:0] low_q[STAGE_HIGH:STAGE_HIGH];
+    logic [HALF_W-1:0] low_q;
     logic low_carry_q;
     logic [NS_W-HALF_W-1:0] ns_high_q;
 
@@ -101,7 +103,7 @@ module vq_throttle_times
     );
 
     always_ff @(posedge clk_i) begin
-      low_q[STAGE_HIGH] <= low;
+      low_q <= low;
       low_carry_q <= low_carry;
       ns_high_q <= ns_q[NS_W-1:HALF_W];
     end
@@ -123,7 +125,7 @@ module vq_throttle_times
     );
 
     always_ff @(posedge clk_i) begin
-      sum_q <= {high, low_q[STAGE_HIGH]};
+      sum_q <= {high, low_q};
     end
 
     assign sum[lane] = sum_q;
