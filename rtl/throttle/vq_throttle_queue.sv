@@ -115,23 +115,33 @@ module vq_throttle_queue
 
   assign started_o = started_q;
 
-  // store
-  vq_thr_command_t           store_q     [DEPTH];
-  logic            [PTR_W:0] write_ptr_q;
-  logic            [PTR_W:0] read_ptr_q;
-  logic            [PTR_W:0] stored;
-
-  assign stored = write_ptr_q - read_ptr_q;
+  // Store, with one-hot write and read positions so that no pointer is
+  // decoded on the way to the entries.
+  vq_thr_command_t             store_q     [DEPTH];
+  logic            [DEPTH-1:0] write_pos_q;
+  logic            [DEPTH-1:0] read_pos_q;
+  logic            [  PTR_W:0] stored_q;
+  vq_thr_command_t             head;
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k < PUSHES; k++) begin
-      if (k < 32'(push_count_q)) begin
-        store_q[write_ptr_q[PTR_W-1:0]+PTR_W'(k)] <= push_command_q[k];
+    for (int i = 0; i < DEPTH; i++) begin
+      for (int k = 0; k < PUSHES; k++) begin
+        if (k < 32'(push_count_q) && write_pos_q[(i+DEPTH-k)%DEPTH]) begin
+          store_q[i] <= push_command_q[k];
+        end
       end
     end
   end
 
-  // output register; the valid copy inside is kept apart from the port's
+  always_comb begin
+    head = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      head = head | (read_pos_q[i] ? store_q[i] : '0);
+    end
+  end
+
+  // Output register; the valid copy inside is kept apart from the port's.
+  // The next sequence number is kept ready, so that tready_i only selects.
   logic                 load;
   logic                 full_q;
   logic [         63:0] tdata_q;
@@ -139,25 +149,35 @@ module vq_throttle_queue
   logic                 tlast_q;
   logic                 taken_q;
   logic [THR_SEQ_W-1:0] seq_q;
+  logic [THR_SEQ_W-1:0] seq_next_q;
 
   assign take = full_q && tready_i;
-  assign load = (!full_q || take) && stored != '0;
+  assign load = (!full_q || take) && stored_q != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_ptr_q <= '0;
-      read_ptr_q <= '0;
+      write_pos_q <= DEPTH'(1);
+      read_pos_q <= DEPTH'(1);
+      stored_q <= '0;
       full_q <= 1'b0;
       tvalid_q <= 1'b0;
       tlast_q <= 1'b0;
       taken_q <= 1'b0;
       seq_q <= '0;
+      seq_next_q <= THR_SEQ_W'(1);
     end else begin
-      write_ptr_q <= write_ptr_q + (PTR_W + 1)'(push_count_q);
-      taken_q <= take;
+      unique case (push_count_q)
+        PUSH_W'(1): write_pos_q <= {write_pos_q[DEPTH-2:0], write_pos_q[DEPTH-1]};
+        PUSH_W'(2): write_pos_q <= {write_pos_q[DEPTH-3:0], write_pos_q[DEPTH-1:DEPTH-2]};
+        PUSH_W'(3): write_pos_q <= {write_pos_q[DEPTH-4:0], write_pos_q[DEPTH-1:DEPTH-3]};
+        default: ;
+      endcase
+      stored_q <= stored_q + (PTR_W + 1)'(push_count_q) - (PTR_W + 1)'(load);
+      taken_q  <= take;
       if (load) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
-        seq_q <= seq_q + 1'b1;
+        read_pos_q <= {read_pos_q[DEPTH-2:0], read_pos_q[DEPTH-1]};
+        seq_q <= seq_next_q;
+        seq_next_q <= seq_next_q + 1'b1;
         full_q <= 1'b1;
         tvalid_q <= 1'b1;
         tlast_q <= 1'b1;
@@ -171,7 +191,7 @@ module vq_throttle_queue
 
   always_ff @(posedge clk_i) begin
     if (load) begin
-      tdata_q <= {store_q[read_ptr_q[PTR_W-1:0]], seq_q};
+      tdata_q <= {head, seq_q};
     end
   end
 
@@ -200,13 +220,15 @@ module vq_throttle_queue
 
   `VQ_ASSERT(a_queue_hold, clk_i, rst_ni, tvalid_o && !tready_i |=> tvalid_o && $stable(tdata_o))
   `VQ_ASSERT(a_queue_last, clk_i, rst_ni, tlast_o == tvalid_o)
+  `VQ_ASSERT(a_queue_seq_ready, clk_i, rst_ni, seq_next_q == seq_q + 1'b1)
   `VQ_ASSERT(a_queue_valid_copy, clk_i, rst_ni, tvalid_o == full_q)
   `VQ_ASSERT(a_queue_valid_started, clk_i, rst_ni, tvalid_o |-> started_q)
-  `VQ_ASSERT(a_queue_no_overflow, clk_i, rst_ni, 32'(stored) + 32'(push_count_q) <= DEPTH)
-  `VQ_ASSERT(a_queue_no_underflow, clk_i, rst_ni, load |-> stored != '0 && 32'(stored) <= DEPTH)
+  `VQ_ASSERT(a_queue_no_overflow, clk_i, rst_ni, 32'(stored_q) + 32'(push_count_q) <= DEPTH)
+  `VQ_ASSERT(a_queue_no_underflow, clk_i, rst_ni, load |-> stored_q != '0)
+  `VQ_ASSERT(a_queue_positions, clk_i, rst_ni, $onehot(write_pos_q) && $onehot(read_pos_q))
   `VQ_ASSERT(a_queue_credit_range, clk_i, rst_ni, used_q <= CREDIT_W'(DEPTH))
   `VQ_ASSERT(a_queue_credits, clk_i, rst_ni,
-             32'(used_q) == 32'(push_count_q) + 32'(stored) + 32'(full_q))
+             32'(used_q) == 32'(push_count_q) + 32'(stored_q) + 32'(full_q))
   `VQ_ASSERT(a_queue_push_room, clk_i, rst_ni, push_i |-> room_o)
   `VQ_ASSERT(a_queue_room_blocked, clk_i, rst_ni,
              (release_left != '0 || caps_left != '0) |-> !room_o)
