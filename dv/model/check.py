@@ -11,10 +11,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vq_ingest_model as ingest  # noqa: E402
 from vq_exact import ExactCounts  # noqa: E402
 from vq_model import (  # noqa: E402
-    CAUSES, IRQ_FIFO_OVERFLOW, IRQ_STASH_FULL, MASK32, PORT_COUNTERS, REC_ALERT, REC_HEAVY,
+    ACTIVE_LAST, CAUSES, EVENT_COUNTERS_LAST, IRQ_FIFO_OVERFLOW, IRQ_STASH_FULL, MASK32, PORT_COUNTERS,
+    REC_ALERT, REC_HEAVY,
     REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_OVERFLOW, TBL_SYMBOL,
     register_name,
 )
+from vq_throttle_check import FREE_COUNTERS, ThrottleChecker, ThrottleLogError, live_throttle_mask  # noqa: E402
 
 READ_LAG = 400
 PORT_COUNT_LEAD = 40
@@ -174,6 +176,7 @@ class Checker:
         if len(written) != len(a_entries):
             raise LogError(f"apb.log has {len(written)} writes, merge.log {len(a_entries)}")
         self.writes_logged = written
+        self.throttle = ThrottleChecker(self)
 
     def after_write(self, count):
         """Merge-log position just after the count-th APB write."""
@@ -563,6 +566,7 @@ class Checker:
             self.apply_reset(position)
         kind = entry[0]
         self.model.slot_cycle = entry[1]
+        self.model.slot_position = position
         if kind == "E":
             _, cycle, port, index, time_ns, wire, crc_ok = entry
             cut = self.cut_of_entry.get(position)
@@ -575,6 +579,7 @@ class Checker:
                     self.fail(f"merge.log cycle {cycle}: port {port} index {index:08x} CRC verdict "
                               f"{int(crc_ok)}, model {int(message.crc_ok)}", "crc")
             self.model.message(port, index, message, time_ns)
+            self.throttle.note_slot(cycle, self.model.slot_busy)
         elif kind == "C":
             _, cycle, op, table, index, data = entry
             started = self.model.table_start
@@ -586,6 +591,7 @@ class Checker:
             self.model.table_start = None
             self.model.command(op, table, index, data)
             self.last_command = (op, table)
+            self.throttle.note_slot(cycle, self.model.slot_busy)
         elif kind == "A":
             _, cycle, addr, data = entry
             error = self.model.apb_write(addr, data)
@@ -614,8 +620,12 @@ class Checker:
             return
         if error:
             return
+        if addr in FREE_COUNTERS:
+            self.throttle.take_read(cycle, addr, data)
+            return
         mask = MASK32
         if addr == 0x014:
+            mask &= self.throttle.irq_mask()
             # STASH_FULL is certain only where a closed group has filled the stash
             if not (expected >> IRQ_STASH_FULL) & 1 and model.stash_full_free:
                 mask &= ~(1 << IRQ_STASH_FULL)
@@ -643,6 +653,7 @@ class Checker:
             if op == 3 and table == TBL_OVERFLOW:
                 self.compare_overflow_read(where, word, data)
                 return
+            mask &= live_throttle_mask(op, table, word)
         if (data & mask) != (expected & mask):
             self.fail(f"{where}: {data:08x}, model {expected:08x}", "read")
 
@@ -1108,9 +1119,11 @@ class Checker:
                 done_after = command_at
             if 0x340 <= addr <= 0x35C:
                 # the response is defined once the command is seen done
-                if done_after == command_at and command & 7 in (1, 2, 3, 4) and not error:
+                if done_after == command_at and command & 7 in (1, 2, 3, 4, 5, 6, 7) and not error:
                     checked += 1
-                    if data != expected:
+                    word = (addr - 0x340) // 4
+                    mask = live_throttle_mask(command & 7, (command >> 4) & 0xF, word)
+                    if data & mask != expected & mask:
                         self.fail(f"{where}: {data:08x} after the command was seen done, model {expected:08x}",
                                   "live")
                 else:
@@ -1119,7 +1132,7 @@ class Checker:
             if error:
                 checked += 1
                 continue
-            for mask, resets in live_fields(addr):
+            for mask, resets in live_fields(addr, self.throttle.irq_mask()):
                 if resets is None:
                     if data & mask != expected & mask:
                         self.fail(f"{where}: {data & mask:08x} under mask {mask:08x}, model {expected & mask:08x}",
@@ -1156,8 +1169,11 @@ class Checker:
             _, write_cycle, _ = last_write((0x014, 0x018), done)
             if done - write_cycle >= 4:
                 start = max(first, last_write((0x014, 0x018), done)[0])
-                levels = {int(views[position][0x014][0] & views[position][0x018][0] != 0)
+                irq_mask = self.throttle.irq_mask()
+                levels = {int(views[position][0x014][0] & views[position][0x018][0] & irq_mask != 0)
                           for position in range(start, last + 1)}
+                if any(views[position][0x018][0] & ~irq_mask for position in range(start, last + 1)):
+                    levels |= {0, 1}
                 if irq not in levels:
                     self.fail(f"{where}: irq_o {irq}, model {' or '.join(map(str, sorted(levels)))}", "live")
 
@@ -1180,7 +1196,7 @@ class Checker:
             self.align()
             self.watch_live()
             self.run()
-        except (LogError, ingest.FrameFileError, ingest.StimError, OSError) as error:
+        except (LogError, ThrottleLogError, ingest.FrameFileError, ingest.StimError, OSError) as error:
             self.fail(str(error))
             return
         self.model_alerts = self.model.alerts
@@ -1192,6 +1208,7 @@ class Checker:
         self.check_sketch()
         self.check_live()
         self.check_resync_wait()
+        self.throttle.check()
         self.report_table()
         self.report_window()
 
@@ -1219,7 +1236,7 @@ def parse_live(path):
     return reads, summary
 
 
-def live_fields(addr):
+def live_fields(addr, irq_mask=MASK32):
     """Fields of a register read during traffic, each with the writes after
     which its value is certain, or None where only writes change it."""
     if addr == 0x00C:
@@ -1227,10 +1244,13 @@ def live_fields(addr):
     if addr == 0x320:
         return [(0x3, (0x300,))]
     if addr == 0x014:
-        return [(MASK32, (0x014,))]
-    if 0x200 <= addr <= 0x290:
+        return [(MASK32 & irq_mask, (0x014,))]
+    if 0x200 <= addr <= ACTIVE_LAST:
         return [(MASK32, (0x010,))]
-    if 0x400 <= addr <= 0x4B0 or 0x500 <= addr <= 0x57C:
+    if addr in FREE_COUNTERS:
+        # counted from the throttle stream, which the views do not hold
+        return []
+    if 0x400 <= addr <= EVENT_COUNTERS_LAST or 0x500 <= addr <= 0x57C:
         return [(MASK32, (0x01C,))]
     return [(MASK32, None)]
 

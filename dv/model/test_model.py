@@ -8,7 +8,8 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vq_exact  # noqa: E402
 import vq_ingest_model as ingest  # noqa: E402
 from vq_model import (  # noqa: E402
-    ADD, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, CAUSES, SHADOW_ADDR, Episode, Model,
+    ADD, CANCEL, EXECUTE, HEARTBEAT, PARTIAL, REPLACE, CAUSES, SHADOW_ADDR, THR_CAPS, THR_ENDED, THR_RAISE,
+    THR_KIND_NAMES, THR_REFRESH, THR_RELEASE, THR_RELEASE_ALL, THR_RESEND, THR_SET, Episode, Model,
     PatternTracker, Symbol, crc16, crc16_fast, encode_message, order_bucket, order_buckets,
     pattern_set, sketch_column,
 )
@@ -572,19 +573,23 @@ def test_cancel_ratio_cross_multiplied():
 
 def test_reset_values_and_errors():
     model = Model()
-    expected = {0x000: 0x56515344, 0x004: 0x00010200, 0x100: 6_250_000, 0x104: 1_000_000,
+    expected = {0x000: 0x56515344, 0x004: 0x00010300, 0x100: 6_250_000, 0x104: 1_000_000,
                 0x160: 1000, 0x164: 4, 0x13C: 1, 0x148: 1, 0x130: 0xFFFFFFFF, 0x140: 0xFFFFFFFF,
                 0x138: 0xFFFFFFFF, 0x264: 4, 0x00C: 1, 0x014: 0x20, 0x008: 0,
                 0x168: 0xFFFFFFFF, 0x16C: 0xFFFF, 0x170: 1, 0x174: 63, 0x178: 0xFFFFFFFF, 0x17C: 0,
                 0x180: 1_000_000, 0x268: 0xFFFFFFFF, 0x26C: 0xFFFF, 0x270: 1, 0x274: 63,
                 0x278: 0xFFFFFFFF, 0x27C: 0, 0x280: 1_000_000, 0x4AC: 0,
                 0x184: 1_000_000, 0x188: 0xFFFF, 0x18C: 0xFFFF, 0x190: 0xFFFFFFFF,
-                0x284: 1_000_000, 0x288: 0xFFFF, 0x28C: 0xFFFF, 0x290: 0xFFFFFFFF, 0x4B0: 0}
+                0x284: 1_000_000, 0x288: 0xFFFF, 0x28C: 0xFFFF, 0x290: 0xFFFFFFFF, 0x4B0: 0,
+                0x194: 0x30, 0x198: 0, 0x19C: 60_000_000, 0x1A0: 1_000_000, 0x1A4: 1000, 0x1A8: 200,
+                0x1AC: 50, 0x294: 0x30, 0x2AC: 50, 0x4B4: 0, 0x4C4: 0}
     for addr, value in expected.items():
         assert model.apb_read(addr) == (value, 0), hex(addr)
     assert model.apb_read(0x020)[1] == 1
-    for addr in (0x194, 0x294, 0x4B4):
+    for addr in (0x1B0, 0x2B0, 0x4C8):
         assert model.apb_read(addr)[1] == 1, hex(addr)
+    assert model.apb_write(0x2AC, 1) == 1
+    assert model.apb_write(0x4C4, 1) == 1
     assert model.apb_write(0x280, 1) == 1
     assert model.apb_write(0x290, 1) == 1
     assert model.apb_write(0x4AC, 1) == 1
@@ -743,35 +748,91 @@ def frame_lines(data):
 
 def write_loopback_test(directory, messages, writes, reads):
     """Writes stimulus, frames and the logs that a design equal to the model would give."""
-    frames = [messages[i:i + 4] for i in range(0, len(messages), 4)]
-    stim = [f"APBW {addr:x} {data:x}" for addr, data in writes]
-    for number, frame in enumerate(frames):
-        name = f"frame{number}.txt"
-        (directory / name).write_text("\n".join(frame_lines(udp_frame(b"".join(frame)))) + "\n")
-        stim.append(f"SEND 0 {name}")
-    stim += ["DRAIN"] + [f"APBR {addr:x}" for addr in reads] + ["END"]
-    (directory / "stim.txt").write_text("\n".join(stim) + "\n")
+    script = [("W", addr, data) for addr, data in writes] + [("T", 1000)] + [("M", data) for data in messages]
+    return write_script_test(directory, script, reads)
+
+
+def command_writes(op, table, index, data):
+    writes = [(0x304, index)] + [(0x310 + 4 * i, (data >> (32 * i)) & 0xFFFFFFFF) for i in range(4)]
+    return writes + [(0x300, op | (table << 4))]
+
+
+def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 12):
+    """Writes the stimulus and logs of a script of APB writes ("W", addr, data),
+    messages ("M", bytes), table commands ("C", op, table, index, data) and idle
+    cycles ("T", cycles), as a design equal to the model would give them with a
+    gateway that takes every beat."""
+    stim = []
+    frames = []
+    pending = []
+
+    def flush():
+        if pending:
+            name = f"frame{len(frames)}.txt"
+            (directory / name).write_text("\n".join(frame_lines(udp_frame(b"".join(pending)))) + "\n")
+            frames.append(name)
+            stim.append(f"SEND 0 {name}")
+            pending.clear()
 
     model = Model()
-    merge, apb = [], []
+    merge, apb, arrivals = [], [], []
     cycle = 10
-    for addr, data in writes:
+    index = 0
+
+    def write(addr, data):
+        nonlocal cycle
+        model.slot_cycle = cycle
+        model.slot_position = len(merge)
         error = model.apb_write(addr, data)
         merge.append(f"A {cycle:x} {addr:x} {data:x}")
         apb.append(f"W {cycle:x} {addr:03x} {data:08x} {error}")
+        stim.append(f"APBW {addr:x} {data:x}")
         cycle += 10
-    cycle += 1000
-    time_ns = 10 ** 12
-    for index, data in enumerate(messages):
-        wire = bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
-        result = model.message(0, index, data, time_ns)
-        crc_ok = int(result.cause != CAUSES["CRC"])
-        merge.append(f"E {cycle:x} 0 {index:08x} {time_ns:016x} {wire.hex()} {crc_ok}")
-        cycle += 3
+
+    for step in script:
+        if step[0] == "W":
+            flush()
+            write(step[1], step[2])
+        elif step[0] == "T":
+            cycle += step[1]
+        elif step[0] == "C":
+            flush()
+            _, op, table, command_index, data = step
+            for addr, value in command_writes(op, table, command_index, data):
+                write(addr, value)
+            model.slot_cycle = cycle
+            model.slot_position = len(merge)
+            model.table_start = None
+            model.command(op, table, command_index, data)
+            merge.append(f"C {cycle:x} {op} {table} {command_index:08x} {data:032x}")
+            cycle += 3
+        else:
+            data = step[1]
+            pending.append(data)
+            if len(pending) == 4:
+                flush()
+            wire = bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+            model.slot_cycle = cycle
+            model.slot_position = len(merge)
+            result = model.message(0, index, data, time_ns)
+            crc_ok = int(result.cause != CAUSES["CRC"])
+            merge.append(f"E {cycle:x} 0 {index:08x} {time_ns:016x} {wire.hex()} {crc_ok}")
+            arrivals.append(f"{cycle:x} {cycle - 20:x}")
+            index += 1
+            cycle += 3
+    flush()
     model.port_counts[0][1] = len(frames)
+    stim += ["DRAIN"] + [f"APBR {addr:x}" for addr in reads] + ["END"]
+    (directory / "stim.txt").write_text("\n".join(stim) + "\n")
+
+    beats = throttle_beats(model)
     cycle += 2000
     for addr in reads:
         data, error = model.apb_read(addr)
+        if addr == 0x4B8:
+            data = sum(1 for _, beat in beats if beat >> 60 == THR_RELEASE)
+        if addr == 0x4C4:
+            data = len(beats)
         apb.append(f"R {cycle:x} {addr:03x} {data:08x} {error}")
         cycle += 3
     (directory / "merge.log").write_text("\n".join(merge) + "\n")
@@ -781,7 +842,52 @@ def write_loopback_test(directory, messages, writes, reads):
     (directory / "dma.log").write_text("\n".join(dma) + ("\n" if dma else ""))
     lat = [f"L {record[1] >> 56:x} {record[1] & 0xFFFFFFFF:x} 3c" for record in model.alerts]
     (directory / "lat.log").write_text("\n".join(lat) + ("\n" if lat else ""))
+    throttle = [f"# gateway {gateway}"] + [f"{beat_cycle:x} {beat:016x}" for beat_cycle, beat in beats]
+    (directory / "throttle.log").write_text("\n".join(throttle) + "\n")
+    (directory / "arrival.log").write_text("\n".join(arrivals) + ("\n" if arrivals else ""))
     return model
+
+
+def level_beat(code, participant=0, level=0, classes=0):
+    return (code << 60) | (level << 56) | (classes << 48) | (participant << 16)
+
+
+def caps_beat(caps):
+    return (THR_CAPS << 60) | (caps[0] << 44) | (caps[1] << 30) | (caps[2] << 16)
+
+
+def throttle_beats(model, path=30):
+    """The beats of a steady gateway for the model's commands: each command path
+    cycles after its slot, a release one slot after the end, and a refresh pass
+    resending every throttled entry at once."""
+    timed = []
+    levels = {}
+    for order, item in enumerate(model.throttle_log):
+        cycle = (item.cycle or 0) + path
+        if item.kind == THR_RELEASE_ALL:
+            levels = {}
+            timed.append((cycle, order, level_beat(THR_RELEASE_ALL)))
+        elif item.kind == THR_CAPS:
+            timed.append((cycle, order, caps_beat(item.caps)))
+        elif item.kind in (THR_RAISE, THR_SET):
+            levels[item.participant] = (item.level, item.classes)
+            timed.append((cycle, order, level_beat(item.kind, item.participant, item.level, item.classes)))
+        elif item.kind == THR_ENDED:
+            following = next((other for other in model.throttle_log[order + 1:]
+                              if other.kind == THR_RELEASE_ALL or other.participant == item.participant
+                              and other.kind in (THR_RAISE, THR_SET)), None)
+            if following is None or following.cycle != item.cycle:
+                levels[item.participant] = (0, item.classes)
+                timed.append((cycle + 1, order, level_beat(THR_RELEASE, item.participant)))
+        elif item.kind == THR_REFRESH:
+            for participant, (level, classes) in sorted(levels.items()):
+                if level:
+                    timed.append((cycle + 1, order, level_beat(THR_RESEND, participant, level, classes)))
+    timed.sort(key=lambda entry: (entry[0], entry[1]))
+    beats = []
+    for number, (cycle, _, data) in enumerate(timed):
+        beats.append((max(cycle, beats[-1][0] + 1) if beats else cycle, data | (number & 0xFFFF)))
+    return beats
 
 
 def loopback_case(directory):
@@ -2329,3 +2435,290 @@ def test_checker_holds_the_momentum_targets(tmp_path):
     assert any("0 momentum alerts in the model" in problem for problem in problems)
     assert any("MOMENTUM_EVICTIONS is 0" in problem for problem in problems)
     assert any("momentum_alert is not a target" in problem for problem in problems)
+
+
+# throttle controller
+
+T0 = 1_000_000_000
+MASK64 = (1 << 64) - 1
+
+
+class ThrottleFeed(Feed):
+    """A feed in which every add passes the rate on test and the rate class can throttle."""
+
+    def __init__(self, build="reduced", duration_us=1000, hold_us=100, max_level=3, enable=1, classes=1):
+        super().__init__(build)
+        self.order = 0
+        for addr, data in ((0x114, 0xFF), (0x130, 0), (0x198, classes), (0x194, enable | (max_level << 4)),
+                           (0x19C, duration_us), (0x1A0, hold_us)):
+            self.write(addr, data)
+        self.write(0x010, 1)
+
+    def add(self, participant, time_ns, symbol=1):
+        self.order += 1
+        return self.send(ADD, order_id=self.order, participant=participant, symbol=symbol, price=10, qty=1,
+                         timestamp=time_ns, time=max(time_ns, NOW))
+
+    def commit(self, *writes):
+        for addr, data in writes:
+            self.write(addr, data)
+        self.write(0x010, 1)
+
+    def history(self, participant):
+        return [(THR_KIND_NAMES[item.kind], item.level, item.classes)
+                for item in self.model.throttle_history(participant)]
+
+    def entry(self, participant):
+        value = self.table(12, participant)
+        return value & 3, (value >> 8) & 0xFF, (value >> 64) & MASK64, (value >> 128) & MASK64
+
+
+RA = ("release-all", 0, 0)
+
+
+def test_throttle_level_table_rows():
+    feed = ThrottleFeed(duration_us=1000, hold_us=100)
+    feed.add(5, T0)
+    assert feed.entry(5) == (1, 0x01, T0 + 1_000_000, T0 + 100_000)
+    # before the hold-off ends a trigger only extends the end
+    feed.add(5, T0 + 50_000)
+    assert feed.entry(5) == (1, 0x01, T0 + 1_050_000, T0 + 100_000)
+    feed.add(5, T0 + 100_000)
+    assert feed.entry(5) == (2, 0x01, T0 + 1_100_000, T0 + 200_000)
+    feed.add(5, T0 + 200_000)
+    assert feed.entry(5) == (3, 0x01, T0 + 1_200_000, T0 + 300_000)
+    # at the maximum level past the hold-off: extension only
+    feed.add(5, T0 + 300_000)
+    assert feed.entry(5) == (3, 0x01, T0 + 1_300_000, T0 + 300_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("raise", 2, 1), ("raise", 3, 1)]
+    assert feed.read(0x4B4) == 3 and feed.read(0x4BC) == 0
+
+
+def test_throttle_classes_are_limited_by_class_enable_and_thr_class():
+    feed = ThrottleFeed(classes=0xFF)
+    feed.write(0x114, 0xFE)
+    feed.write(0x010, 1)
+    feed.add(5, T0)
+    assert feed.history(5) == [RA]
+    feed = ThrottleFeed(classes=0x03)
+    feed.add(5, T0)
+    assert feed.history(5) == [RA, ("raise", 1, 0x01)]
+
+
+def test_throttle_end_and_hold_off_rows_for_level_zero():
+    feed = ThrottleFeed(duration_us=100, hold_us=1000)
+    feed.add(5, T0)
+    # another participant's message brings stream time to the end
+    feed.add(6, T0 + 100_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("end", 1, 1)]
+    # an ended entry reads level 0 with its stored times and classes
+    assert feed.entry(5) == (0, 0x01, T0 + 100_000, T0 + 1_000_000)
+    # ended, before the hold-off: nothing
+    feed.add(5, T0 + 500_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("end", 1, 1)]
+    assert feed.entry(5) == (0, 0x01, T0 + 100_000, T0 + 1_000_000)
+    # ended, at the hold-off end: the rows for level 0 raise it to level 1
+    feed.add(5, T0 + 1_000_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("end", 1, 1), ("raise", 1, 1)]
+    assert feed.entry(5) == (1, 0x01, T0 + 1_100_000, T0 + 2_000_000)
+
+
+def test_throttle_end_is_reached_at_equality():
+    feed = ThrottleFeed(duration_us=100, hold_us=10)
+    feed.add(5, T0)
+    feed.add(6, T0 + 99_999)
+    assert feed.entry(5)[0] == 1
+    feed.add(6, T0 + 100_000)
+    assert feed.entry(5)[0] == 0
+    # a trigger at its end starts a new throttle rather than raising the old one
+    feed.add(5, T0 + 100_000)
+    assert feed.history(5)[-2:] == [("end", 1, 1), ("raise", 1, 1)]
+
+
+def test_throttle_lower_maximum_level_lowers_no_present_level():
+    feed = ThrottleFeed(duration_us=50_000, hold_us=100)
+    feed.add(5, T0)
+    feed.add(5, T0 + 100_000)
+    assert feed.entry(5)[0] == 2
+    feed.commit((0x194, 0x11))
+    assert feed.add(7, T0 + PANE).epoch
+    assert feed.read(0x294) == 0x11
+    feed.add(5, T0 + PANE + 1)
+    assert feed.entry(5)[:3] == (2, 0x01, T0 + PANE + 1 + 50_000_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("raise", 2, 1)]
+    # a maximum of 0 acts as 1
+    feed.commit((0x194, 0x01))
+    assert feed.add(8, T0 + 2 * PANE).epoch
+    feed.add(8, T0 + 2 * PANE + 200_000)
+    assert feed.history(8) == [RA, ("raise", 1, 1)]
+
+
+def test_throttle_duration_lowered_between_raises():
+    # a raise keeps the later end, so more abuse never ends sooner
+    hour_us = 3_600_000_000
+    feed = ThrottleFeed(duration_us=hour_us, hold_us=1000)
+    feed.add(5, T0)
+    assert feed.entry(5)[2] == T0 + hour_us * 1000
+    feed.commit((0x19C, 60_000_000))
+    assert feed.add(7, T0 + PANE).epoch
+    feed.add(5, T0 + PANE + 1000)
+    assert feed.entry(5) == (2, 0x01, T0 + hour_us * 1000, T0 + PANE + 1000 + 1_000_000)
+
+
+def test_throttle_software_release_with_guard():
+    feed = ThrottleFeed(duration_us=1_000_000, hold_us=100)
+    feed.add(5, T0)
+    feed.add(6, T0 + 400_000)
+    now = T0 + 400_000
+    feed.model.command(5, 0, 5, 50 << 64)
+    assert feed.entry(5) == (0, 0, now, now + 50_000)
+    # the windowed counts still pass the on test, but the guard holds
+    feed.add(5, now + 10_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("set", 0, 0)]
+    feed.add(5, now + 50_000)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("set", 0, 0), ("raise", 1, 1)]
+    # participant 6 was raised too
+    assert feed.read(0x4BC) == 1 and feed.read(0x4B4) == 3
+
+
+def test_throttle_software_set_ignores_maximum_and_enable():
+    feed = ThrottleFeed(enable=0, max_level=1)
+    feed.add(6, T0)
+    assert feed.model.slot_busy == "maybe"
+    feed.model.command(5, 0, 5, 3 | (200 << 32) | (20 << 64))
+    assert feed.model.slot_busy == "command"
+    assert feed.entry(5) == (3, 0, T0 + 200_000, T0 + 20_000)
+    assert feed.history(5) == [RA, ("set", 3, 0)]
+    # an index out of range changes nothing, sends nothing and is not counted
+    feed.model.command(5, 0, 256, 2)
+    assert feed.read(0x4BC) == 1
+    assert len(feed.model.throttle_log) == 3
+    # the end still comes while the throttle is disabled
+    feed.add(6, T0 + 200_000)
+    assert feed.history(5) == [RA, ("set", 3, 0), ("end", 3, 0)]
+    assert feed.history(6) == [RA]
+
+
+def test_throttle_set_for_no_time_ends_in_its_slot():
+    feed = ThrottleFeed()
+    feed.add(6, T0)
+    feed.model.command(5, 0, 5, 2)
+    assert feed.history(5) == [RA, ("set", 2, 0), ("end", 2, 0)]
+    assert feed.entry(5) == (0, 0, T0, T0)
+
+
+def test_throttle_release_all_and_refresh():
+    feed = ThrottleFeed(duration_us=1000, hold_us=100)
+    feed.add(5, T0)
+    feed.add(6, T0 + 1)
+    feed.model.command(6, 0, 0, 0)
+    assert feed.entry(5) == (0, 0, 0, 0) and feed.entry(6) == (0, 0, 0, 0)
+    assert feed.history(5) == [RA, ("raise", 1, 1), RA]
+    # the cleared hold-off lets the next trigger raise at once
+    feed.add(5, T0 + 2)
+    assert feed.history(5) == [RA, ("raise", 1, 1), RA, ("raise", 1, 1)]
+    feed.model.command(7, 0, 0, 0)
+    last = feed.model.throttle_log[-2:]
+    assert [item.kind for item in last] == [THR_CAPS, THR_REFRESH]
+    assert last[0].caps == (1000, 200, 50)
+    assert feed.read(0x4BC) == 2
+    feed.table(12, 5)
+    assert feed.read(0x340) == 0x101
+    feed.model.command(7, 0, 0, 0)
+    assert feed.read(0x340) == 0
+
+
+def test_throttle_pair_class_left_out_after_a_seed_switch():
+    feed = Feed("reduced")
+    for addr, data in ((0x114, 1 << 4), (0x158, 0), (0x198, 1 << 4), (0x194, 0x31), (0x19C, 10), (0x1A0, 1)):
+        feed.write(addr, data)
+    feed.write(0x010, 1)
+    order = iter(range(1, 100))
+
+    def add(participant, time_ns):
+        feed.send(ADD, order_id=next(order), participant=participant, symbol=1, price=10, qty=1,
+                  timestamp=time_ns, time=max(time_ns, NOW))
+        return [item.kind for item in feed.model.throttle_history(participant)][1:]
+
+    # a seed committed before the first message is no restart at a slot
+    assert add(1, T0) == [THR_RAISE]
+    feed.write(0x120, 12345)
+    feed.write(0x010, 1)
+    alerts = len(feed.model.alerts)
+    assert add(2, T0 + PANE) == []
+    assert feed.model.pane == 1 and len(feed.model.alerts) == alerts + 1
+    assert add(3, T0 + 16 * PANE) == []
+    assert feed.model.pane == 16
+    assert add(4, T0 + 17 * PANE) == [THR_RAISE]
+
+
+def test_throttle_caps_at_an_epoch():
+    feed = ThrottleFeed(duration_us=100_000, hold_us=100)
+    for step in range(3):
+        feed.add(5, T0 + step * 100_000)
+    assert feed.entry(5)[0] == 3
+    feed.commit((0x1AC, 10))
+    assert feed.add(5, T0 + PANE).epoch
+    caps = [item for item in feed.model.throttle_log if item.kind == THR_CAPS]
+    assert [item.caps for item in caps] == [(1000, 200, 50), (1000, 200, 10)]
+    assert caps[-1].cycle is None and feed.history(5)[-1] == ("raise", 3, 1)
+    # the epoch slot is decided with the new settings
+    feed.commit((0x1A8, 100), (0x198, 0))
+    assert feed.add(9, T0 + 2 * PANE).epoch
+    assert feed.history(9) == [RA]
+    assert feed.model.throttle_log[-1].caps == (1000, 100, 10)
+    # a commit that changes no cap sends none
+    feed.commit((0x198, 1))
+    feed.add(9, T0 + 3 * PANE)
+    assert [item.kind for item in feed.model.throttle_log[-1:]] == [THR_RAISE]
+
+
+def test_throttle_disabled_triggers_have_no_effect():
+    feed = ThrottleFeed(enable=0)
+    feed.add(5, T0)
+    feed.add(5, T0 + 200_000)
+    assert feed.history(5) == [RA]
+    assert feed.entry(5) == (0, 0, 0, 0)
+    assert feed.read(0x4B4) == 0
+
+
+def test_throttle_suspect_symbol_gives_no_trigger():
+    feed = ThrottleFeed()
+    feed.send(ADD, order_id=1000, participant=6, symbol=2, price=10, qty=1, timestamp=T0)
+    assert feed.cause(feed.send(ADD, order_id=1000, participant=6, symbol=2, price=10, qty=1,
+                                timestamp=T0)) == "DUP_ORDER"
+    assert feed.model.symbols[2].suspect
+    feed.add(7, T0 + 1, symbol=2)
+    assert feed.history(7) == [RA] and feed.model.slot_busy is None
+    feed.add(7, T0 + 2, symbol=3)
+    assert feed.history(7) == [RA, ("raise", 1, 1)]
+
+
+def test_throttle_silence_over_an_hour_then_one_jump():
+    hour_ns = 3_600_000_000_000
+    feed = ThrottleFeed(duration_us=hour_ns // 1000, hold_us=1000)
+    feed.add(5, T0)
+    feed.send(HEARTBEAT, timestamp=T0 + hour_ns - 1, time=T0 + hour_ns)
+    assert feed.entry(5)[0] == 1
+    # two hours of silence end in one message: the throttle ends at that slot
+    jump = T0 + 3 * hour_ns
+    feed.send(HEARTBEAT, timestamp=jump, time=jump)
+    assert feed.history(5) == [RA, ("raise", 1, 1), ("end", 1, 1)]
+    assert feed.entry(5) == (0, 0x01, T0 + hour_ns, T0 + 1_000_000)
+    assert feed.model.throttle_log[-1].time == jump
+    feed.add(6, jump)
+    assert feed.entry(6) == (1, 0x01, jump + hour_ns, jump + 1_000_000)
+
+
+def test_throttle_read_and_core_reset():
+    feed = ThrottleFeed()
+    feed.add(5, T0)
+    assert feed.model.slot_busy == "trigger"
+    assert feed.table(12, 256) == 0
+    assert feed.model.slot_busy == "command"
+    feed.table(5, 5)
+    assert feed.model.slot_busy is None
+    feed.model.reset_core()
+    assert feed.entry(5) == (0, 0, 0, 0)
+    assert [(item.kind, item.epoch) for item in feed.model.throttle_log[-2:]] == [(THR_RELEASE_ALL, 1),
+                                                                                 (THR_CAPS, 1)]

@@ -1,4 +1,5 @@
 import bisect
+import heapq
 from dataclasses import dataclass
 
 MASK32 = 0xFFFFFFFF
@@ -50,8 +51,10 @@ CAUSE_NAMES = {code: name for name, code in CAUSES.items()}
 EVENT_COUNTERS = [
     "GAPS", "ALERTS", "SUPPRESSED_SYMBOL", "SUPPRESSED_RATE", "ALERT_DROPPED",
     "STATS_DROPPED", "OVERFLOW_FULL", "AGG_OVERFLOW", "CROSSED", "SUSPECT_SYMBOLS",
-    "RELOCATIONS", "PATTERN_EVICTIONS", "MOMENTUM_EVICTIONS",
+    "RELOCATIONS", "PATTERN_EVICTIONS", "MOMENTUM_EVICTIONS", "THR_RAISES", "THR_RELEASES",
+    "THR_SOFTWARE", "THR_DEFERRED", "THR_TAKEN",
 ]
+EVENT_COUNTERS_LAST = 0x480 + 4 * (len(EVENT_COUNTERS) - 1)
 PORT_COUNTERS = [
     "MESSAGES", "FRAMES", "NOT_IP_UDP", "FILTERED", "FRAGMENT", "OVERSIZE",
     "IP_CHECKSUM", "RUNT", "NOT_READY", "DISABLED", "UDP_CHECKSUM", "FRAME_ERROR",
@@ -60,7 +63,7 @@ PORT_COUNTERS = [
 
 # interrupt status bits
 IRQ_SUSPECT, IRQ_GAP, IRQ_RECORD_DROPPED, IRQ_STASH_FULL = 0, 1, 2, 3
-IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE = 4, 5, 6
+IRQ_FIFO_OVERFLOW, IRQ_INIT_DONE, IRQ_CMD_DONE, IRQ_THR_DEFERRED = 4, 5, 6, 7
 
 # alert classes, as in the class mask
 RATE, CANCEL_RATIO, ORDER_RATIO, FLEETING, PAIR, SPOOF, LAYER, MOMENTUM = range(8)
@@ -75,6 +78,18 @@ TBL_LIMITS, TBL_SESSION, TBL_SYMBOL, TBL_ORDER, TBL_LEVEL = 0, 1, 2, 3, 4
 TBL_PARTICIPANT, TBL_SKETCH, TBL_HEAVY, TBL_ALERT = 5, 6, 7, 8
 TBL_PATTERN = 10
 TBL_MOMENTUM = 11
+TBL_THROTTLE = 12
+CMD_THR_SET, CMD_THR_RELEASE_ALL, CMD_THR_REFRESH = 5, 6, 7
+
+# throttle commands by code, and the marks the model adds to a participant's history
+THR_RELEASE_ALL, THR_CAPS, THR_RAISE, THR_RELEASE, THR_SET, THR_RESEND = range(6)
+THR_ENDED, THR_REFRESH = 8, 9
+THR_KIND_NAMES = {THR_RELEASE_ALL: "release-all", THR_CAPS: "caps", THR_RAISE: "raise",
+                  THR_RELEASE: "release", THR_SET: "set", THR_RESEND: "resend",
+                  THR_ENDED: "end", THR_REFRESH: "refresh"}
+THR_LEVELS = 4
+THR_CAP_MASK = 0x3FFF
+THR_SEQ_MASK = 0xFFFF
 
 REC_ALERT, REC_PANE, REC_HEAVY = 0x01, 0x02, 0x03
 ALERT_BEATS, PANE_BEATS, HEAVY_BEATS = 12, 5, 4
@@ -129,17 +144,25 @@ SHADOWS = [
     (0x188, "IGN_TICKS", 0xFFFF, 0xFFFF),
     (0x18C, "IGN_DRIVES", 0xFFFF, 0xFFFF),
     (0x190, "IGN_MIN", MASK32, MASK32),
+    (0x194, "THR_CTRL", 0x31, 0x30),
+    (0x198, "THR_CLASS", 0xFF, 0),
+    (0x19C, "THR_DURATION", MASK32, 60_000_000),
+    (0x1A0, "THR_HOLD", MASK32, 1_000_000),
+    (0x1A4, "THR_CAP1", THR_CAP_MASK, 1_000),
+    (0x1A8, "THR_CAP2", THR_CAP_MASK, 200),
+    (0x1AC, "THR_CAP3", THR_CAP_MASK, 50),
 ]
-ACTIVE_LAST = 0x290
+ACTIVE_LAST = 0x2AC
 SHADOW_ADDR = {name: addr for addr, name, _, _ in SHADOWS}
 SHADOW_MASK = {addr: mask for addr, _, mask, _ in SHADOWS}
 SHADOW_RESET = {addr: value for addr, _, _, value in SHADOWS}
 SKETCH_FIELDS = ("KEY_MODE", "SEED0", "SEED1", "SEED2", "SEED3")
+CAP_FIELDS = ("THR_CAP1", "THR_CAP2", "THR_CAP3")
 
 # plain read-write registers outside the shadow set
 PLAIN_RW = {
     0x008: 0x1F,        # CTRL
-    0x018: 0x7F,        # IRQ_ENABLE
+    0x018: 0xFF,        # IRQ_ENABLE
     0x040: 0x1FFFF,     # P0_MAC_HI
     0x044: MASK32,      # P0_MAC_LO
     0x048: MASK32,      # P0_IP
@@ -157,7 +180,7 @@ PLAIN_RW = {
 }
 
 ID_VALUE = 0x56515344
-VERSION_VALUE = 0x00010200
+VERSION_VALUE = 0x00010300
 
 
 def crc16(data):
@@ -1021,6 +1044,40 @@ class MomentumTable(PairTable):
                 | (((episode.deadline - self.clock) & MASK32) << 224))
 
 
+class ThrottleEntry:
+    __slots__ = ("level", "end", "hold", "classes", "version", "ended")
+
+    def __init__(self):
+        self.level = 0
+        self.end = 0
+        self.hold = 0
+        self.classes = 0
+        self.version = 0
+        self.ended = False
+
+
+class ThrottleItem:
+    """A throttle command of the model, or a mark in a participant's history,
+    with the slot that caused it."""
+    __slots__ = ("kind", "participant", "level", "classes", "caps", "time", "cycle", "position", "epoch")
+
+    def __init__(self, kind, participant, level, classes, caps, time, cycle, position, epoch):
+        self.kind = kind
+        self.participant = participant
+        self.level = level
+        self.classes = classes
+        self.caps = caps
+        self.time = time
+        self.cycle = cycle
+        self.position = position
+        self.epoch = epoch
+
+    def __repr__(self):
+        what = f"caps {self.caps}" if self.kind == THR_CAPS else \
+            f"participant {self.participant} level {self.level} classes {self.classes:02x}"
+        return f"{THR_KIND_NAMES[self.kind]} {what} at cycle {self.cycle}"
+
+
 class Result:
     """What became of one message slot."""
     __slots__ = ("cause", "pane", "advanced", "epoch", "gap", "estimate", "alert",
@@ -1058,6 +1115,8 @@ class Model:
         self.table_full_free = None
         self.alerts = []
         self.stats = []
+        self.throttle_log = []
+        self.throttle_epoch = -1
         self.reset_core()
 
     # core reset
@@ -1108,6 +1167,7 @@ class Model:
         self.alert_time = {}
         self.tracker = PatternTracker(sizes.pattern_bits, self.symbols)
         self.momentum = MomentumTable(sizes.pattern_bits, self.symbols, self.tracker)
+        self.throttle_reset()
 
     # configuration helpers
     def cfg(self, name):
@@ -1138,6 +1198,9 @@ class Model:
     def apply_config(self, new):
         old = self.active
         self.active = dict(new)
+        if any(old[SHADOW_ADDR[name]] != new[SHADOW_ADDR[name]] for name in CAP_FIELDS):
+            self.throttle_note(THR_CAPS, caps=self.throttle_caps())
+            self.slot_busy = self.slot_busy or "maybe"
         pane_changed = old[SHADOW_ADDR["PANE_NS"]] != new[SHADOW_ADDR["PANE_NS"]]
         sketch_changed = any(old[SHADOW_ADDR[name]] != new[SHADOW_ADDR[name]] for name in SKETCH_FIELDS)
         return pane_changed, sketch_changed
@@ -1153,7 +1216,9 @@ class Model:
     # message slot
     def message(self, port, index, data, time_ns):
         msg = data if isinstance(data, Message) else Message(data)
+        self.slot_busy = None
         result = self.check_message(port, msg, time_ns)
+        self.throttle_expire()
         self.heavy_slot(result.key is not None, result.key, result.estimate, result.key_mode_changed)
         return result
 
@@ -1266,6 +1331,7 @@ class Model:
         result.advanced = True
         if sketch_changed:
             self.restart_sketch()
+            self.thr_pair_pane = self.pane
         elif pane_changed:
             self.pair_bits = set()
         if self.on_pane_advance:
@@ -1501,6 +1567,8 @@ class Model:
     # the cycle by which a move of so many steps from a cycle has run, and the
     # design's outcome of an add that the timing leaves free
     slot_cycle = None
+    slot_position = None
+    slot_busy = None
     step_schedule = None
     overflow_full_free = None
 
@@ -1691,6 +1759,7 @@ class Model:
         self.store_alert_bits(msg.participant, key, bits)
         raised, evidence = pattern
         mask |= raised
+        self.throttle_trigger(msg.participant, on, raised, excluded)
         if not mask:
             return
 
@@ -1736,6 +1805,8 @@ class Model:
     # table commands
     def command(self, op, table, index, data):
         response = None
+        throttle = op in (CMD_THR_SET, CMD_THR_RELEASE_ALL, CMD_THR_REFRESH)
+        self.slot_busy = "command" if throttle or (op == CMD_TABLE_READ and table == TBL_THROTTLE) else None
         if op == CMD_SESSION_RESYNC:
             if index < self.sizes.sessions:
                 session = self.sessions[index]
@@ -1761,6 +1832,12 @@ class Model:
                 symbol.min_price = data & MASK32
                 symbol.max_price = (data >> 32) & MASK32
                 symbol.max_qty = (data >> 64) & MASK32
+        elif op == CMD_THR_SET:
+            self.throttle_set(index, data)
+        elif op == CMD_THR_RELEASE_ALL:
+            self.throttle_release_all()
+        elif op == CMD_THR_REFRESH:
+            self.throttle_refresh()
         self.heavy_slot()
         # every command other than a read leaves zero
         words = 0 if response is None else response
@@ -1858,7 +1935,143 @@ class Model:
             return self.tracker.read(index, data)
         if table == TBL_MOMENTUM:
             return self.momentum.read(index, data)
+        if table == TBL_THROTTLE:
+            return self.throttle_read(index)
         return 0
+
+    # throttle
+    def throttle_reset(self):
+        self.throttle = {}
+        self.throttle_ends = []
+        self.thr_pair_pane = None
+        self.throttle_epoch += 1
+        self.throttle_note(THR_RELEASE_ALL)
+        self.throttle_note(THR_CAPS, caps=self.throttle_caps())
+
+    def throttle_caps(self):
+        return tuple(self.cfg(name) for name in CAP_FIELDS)
+
+    def throttle_note(self, kind, participant=0, level=0, classes=0, caps=None):
+        item = ThrottleItem(kind, participant, level, classes, caps, self.stream_time, self.slot_cycle,
+                            self.slot_position, self.throttle_epoch)
+        self.throttle_log.append(item)
+        return item
+
+    def throttle_entry(self, participant):
+        entry = self.throttle.get(participant)
+        if entry is None:
+            entry = self.throttle[participant] = ThrottleEntry()
+        return entry
+
+    def throttle_store(self, participant, entry, level, end, hold, classes):
+        entry.level = level
+        entry.end = end & MASK64
+        entry.hold = hold & MASK64
+        entry.classes = classes
+        entry.version += 1
+        entry.ended = False
+        if level:
+            heapq.heappush(self.throttle_ends, (entry.end, participant, entry.version))
+
+    def throttle_expire(self):
+        """Marks every entry whose end the stream time has reached, once."""
+        ends = self.throttle_ends
+        while ends and ends[0][0] <= self.stream_time:
+            _, participant, version = heapq.heappop(ends)
+            entry = self.throttle.get(participant)
+            if entry is None or entry.version != version or not entry.level or entry.ended:
+                continue
+            entry.ended = True
+            self.throttle_note(THR_ENDED, participant, entry.level, entry.classes)
+
+    def throttle_trigger(self, participant, on, raised, excluded):
+        self.throttle_expire()
+        mask = raised
+        for cls, passed in enumerate(on):
+            if passed:
+                mask |= 1 << cls
+        mask &= self.cfg("CLASS_ENABLE") & self.cfg("THR_CLASS")
+        if excluded:
+            mask = 0
+        if self.thr_pair_pane is not None and ((self.pane - self.thr_pair_pane) & MASK32) < PANES:
+            mask &= ~(1 << PAIR)
+        if not mask:
+            return
+        control = self.cfg("THR_CTRL")
+        if not control & 1:
+            # a trigger while disabled; whether the sweep may use its slot is left open
+            self.slot_busy = self.slot_busy or "maybe"
+            return
+        self.slot_busy = "trigger"
+        now = self.stream_time
+        duration = self.cfg("THR_DURATION") * 1000
+        hold = self.cfg("THR_HOLD") * 1000
+        top = max((control >> 4) & 3, 1)
+        entry = self.throttle_entry(participant)
+        if not (entry.level and entry.end > now):
+            if now >= entry.hold:
+                self.throttle_raise(participant, entry, 1, now + duration, now + hold, mask)
+        elif now >= entry.hold and entry.level < top:
+            self.throttle_raise(participant, entry, entry.level + 1, max(entry.end, now + duration),
+                                now + hold, mask)
+        else:
+            self.throttle_store(participant, entry, entry.level, max(entry.end, now + duration), entry.hold,
+                                entry.classes)
+        self.throttle_expire()
+
+    def throttle_raise(self, participant, entry, level, end, hold, mask):
+        self.throttle_store(participant, entry, level, end, hold, mask)
+        self.count("THR_RAISES")
+        self.throttle_note(THR_RAISE, participant, level, mask)
+
+    def throttle_set(self, participant, data):
+        if participant >= self.sizes.participants:
+            return
+        self.count("THR_SOFTWARE")
+        now = self.stream_time
+        level = data & (THR_LEVELS - 1)
+        duration = ((data >> 32) & MASK32) * 1000
+        guard = ((data >> 64) & MASK32) * 1000
+        entry = self.throttle_entry(participant)
+        self.throttle_store(participant, entry, level, now + duration if level else now, now + guard, 0)
+        self.throttle_note(THR_SET, participant, level, 0)
+        self.throttle_expire()
+
+    def throttle_release_all(self):
+        self.count("THR_SOFTWARE")
+        self.throttle = {}
+        self.throttle_ends = []
+        self.throttle_note(THR_RELEASE_ALL)
+
+    def throttle_refresh(self):
+        self.count("THR_SOFTWARE")
+        self.throttle_note(THR_CAPS, caps=self.throttle_caps())
+        self.throttle_note(THR_REFRESH)
+
+    def throttle_level(self, participant):
+        """The level as it reads now: 0 for an entry that has ended."""
+        entry = self.throttle.get(participant)
+        if entry is None or entry.end <= self.stream_time:
+            return 0
+        return entry.level
+
+    def throttle_read(self, participant):
+        if participant >= self.sizes.participants:
+            return 0
+        entry = self.throttle.get(participant)
+        if entry is None:
+            return 0
+        # the deferred bit depends on the FIFO and reads as zero here
+        return (self.throttle_level(participant) | (entry.classes << 8) | (entry.end << 64)
+                | (entry.hold << 128))
+
+    def throttle_history(self, participant, epoch=None):
+        """The participant's raises, sets and ends in order, with the release-alls
+        and refresh passes that concern every entry."""
+        return [item for item in self.throttle_log
+                if (epoch is None or item.epoch == epoch)
+                and (item.kind in (THR_RELEASE_ALL, THR_REFRESH)
+                     or (item.participant == participant and item.kind in (THR_RAISE, THR_SET, THR_ENDED)))]
 
     # apb
     def apb_write(self, addr, data):
@@ -1938,7 +2151,7 @@ class Model:
             return self.accepted_count, 0
         if 0x404 <= addr <= 0x440 and addr % 4 == 0:
             return self.cause_counts[(addr - 0x400) // 4], 0
-        if 0x480 <= addr <= 0x4B0 and addr % 4 == 0:
+        if 0x480 <= addr <= EVENT_COUNTERS_LAST and addr % 4 == 0:
             return self.counters[EVENT_COUNTERS[(addr - 0x480) // 4]], 0
         if 0x500 <= addr <= 0x57C and addr % 4 == 0:
             port, index = divmod((addr - 0x500) // 4, 16)
@@ -1967,7 +2180,7 @@ def register_name(addr):
         return f"TBL_RDATA{(addr - 0x340) // 4}"
     if 0x404 <= addr <= 0x440:
         return CAUSE_NAMES.get((addr - 0x400) // 4, f"0x{addr:03x}")
-    if 0x480 <= addr <= 0x4B0:
+    if 0x480 <= addr <= EVENT_COUNTERS_LAST:
         return EVENT_COUNTERS[(addr - 0x480) // 4]
     if 0x500 <= addr <= 0x57C:
         port, index = divmod((addr - 0x500) // 4, 16)
