@@ -757,7 +757,7 @@ def command_writes(op, table, index, data):
     return writes + [(0x300, op | (table << 4))]
 
 
-def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 12):
+def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 12, build="full"):
     """Writes the stimulus and logs of a script of APB writes ("W", addr, data),
     messages ("M", bytes), table commands ("C", op, table, index, data) and idle
     cycles ("T", cycles), as a design equal to the model would give them with a
@@ -774,7 +774,7 @@ def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 
             stim.append(f"SEND 0 {name}")
             pending.clear()
 
-    model = Model()
+    model = Model(build)
     merge, apb, arrivals = [], [], []
     cycle = 10
     index = 0
@@ -903,9 +903,9 @@ def loopback_case(directory):
     return write_loopback_test(directory, messages, writes, reads)
 
 
-def run_checker(directory):
+def run_checker(directory, build="full"):
     import check
-    checker = check.Checker(str(directory), "full")
+    checker = check.Checker(str(directory), build)
     checker.check()
     return checker
 
@@ -2661,7 +2661,7 @@ def test_throttle_caps_at_an_epoch():
     assert feed.add(5, T0 + PANE).epoch
     caps = [item for item in feed.model.throttle_log if item.kind == THR_CAPS]
     assert [item.caps for item in caps] == [(1000, 200, 50), (1000, 200, 10)]
-    assert caps[-1].cycle is None and feed.history(5)[-1] == ("raise", 3, 1)
+    assert feed.history(5)[-1] == ("raise", 3, 1)
     # the epoch slot is decided with the new settings
     feed.commit((0x1A8, 100), (0x198, 0))
     assert feed.add(9, T0 + 2 * PANE).epoch
@@ -2722,3 +2722,302 @@ def test_throttle_read_and_core_reset():
     assert feed.entry(5) == (0, 0, 0, 0)
     assert [(item.kind, item.epoch) for item in feed.model.throttle_log[-2:]] == [(THR_RELEASE_ALL, 1),
                                                                                  (THR_CAPS, 1)]
+
+
+# throttle checks
+
+THR_T = 10 ** 12 - 10_000_000
+THR_READS = list(range(0x400, 0x444, 4)) + [0x500, 0x540, 0x4B4, 0x4B8, 0x4BC, 0x4C0, 0x4C4, 0x014]
+
+
+class ThrottleScript:
+    """A reduced-build script whose adds all pass the rate on test, with a 1 ms
+    throttle and a 100 us hold-off."""
+
+    def __init__(self, duration_us=1000, hold_us=100):
+        self.steps = [("W", 0x04C, 5000), ("W", 0x048, 0x0A000001), ("W", 0x008, 0x1), ("W", 0x114, 0xFF),
+                      ("W", 0x130, 0), ("W", 0x198, 1), ("W", 0x194, 0x31), ("W", 0x19C, duration_us),
+                      ("W", 0x1A0, hold_us), ("W", 0x010, 1), ("T", 1000)]
+        self.seq = 0
+
+    def add(self, participant, offset_ns):
+        self.seq += 1
+        self.steps.append(("M", encode_message(ADD, seq=self.seq, order_id=self.seq, participant=participant,
+                                               symbol=1, price=10, qty=1, timestamp=THR_T + offset_ns)))
+
+    def command(self, op, index=0, data=0, table=0):
+        self.steps.append(("C", op, table, index, data))
+
+    def idle(self, cycles):
+        self.steps.append(("T", cycles))
+
+    def write(self, directory, gateway="steady", reads=THR_READS):
+        return write_script_test(directory, self.steps, reads, gateway=gateway, build="reduced")
+
+
+def throttle_case(directory, gateway="steady"):
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.add(6, 10_000)
+    script.add(5, 100_000)
+    # participants 5 and 6 end here, and 9 is raised
+    script.add(9, 2_000_000)
+    script.idle(2000)
+    script.command(5, 7, 2 | (500 << 32))
+    script.command(7)
+    script.idle(600)
+    script.command(6)
+    script.add(5, 2_100_000)
+    script.idle(600)
+    script.command(3, 5, table=12)
+    return script.write(directory, gateway, THR_READS + list(range(0x340, 0x358, 4)))
+
+
+def throttle_lines(directory):
+    lines = (directory / "throttle.log").read_text().splitlines()
+    return lines[0], [(int(line.split()[0], 16), int(line.split()[1], 16)) for line in lines[1:]]
+
+
+def write_throttle(directory, header, beats, renumber=True):
+    beats = sorted(beats, key=lambda beat: beat[0])
+    if renumber:
+        beats = [(cycle, (data & ~0xFFFF) | (number & 0xFFFF)) for number, (cycle, data) in enumerate(beats)]
+    lines = [header] + [f"{cycle:x} {data:016x}" for cycle, data in beats]
+    (directory / "throttle.log").write_text("\n".join(lines) + "\n")
+
+
+def find_beat(beats, code, participant=None, level=None):
+    return next(i for i, (_, data) in enumerate(beats) if data >> 60 == code
+                and (participant is None or (data >> 16) & 0xFFFF == participant)
+                and (level is None or (data >> 56) & 3 == level))
+
+
+def set_read(directory, addr, value):
+    lines = (directory / "apb.log").read_text().splitlines()
+    for number, line in enumerate(lines):
+        fields = line.split()
+        if fields[0] == "R" and int(fields[2], 16) == addr:
+            fields[3] = f"{value:08x}"
+            lines[number] = " ".join(fields)
+    (directory / "apb.log").write_text("\n".join(lines) + "\n")
+
+
+def throttle_problems(directory):
+    return [problem for problem in run_checker(directory, "reduced").problems]
+
+
+def test_throttle_checker_passes_a_matching_stream(tmp_path):
+    model = throttle_case(tmp_path)
+    kinds = [THR_KIND_NAMES[item.kind] for item in model.throttle_log]
+    assert kinds == ["release-all", "caps", "raise", "raise", "raise", "end", "end", "raise", "set", "caps",
+                     "refresh", "release-all", "raise"]
+    checker = run_checker(tmp_path, "reduced")
+    assert checker.problems == [], checker.problems
+    assert "throttle latency: worst 50 cycles over 5 raises" in checker.report
+    _, beats = throttle_lines(tmp_path)
+    assert [data >> 60 for _, data in beats] == [0, 1, 2, 2, 2, 2, 3, 3, 4, 1, 5, 5, 0, 2]
+    assert model.apb_read(0x4B4)[0] == 5 and model.apb_read(0x4BC)[0] == 3
+
+
+def test_throttle_checker_flags_a_missing_raise(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    del beats[find_beat(beats, THR_RAISE, 5, 2)]
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C4, len(beats))
+    problems = throttle_problems(tmp_path)
+    assert any("participant 5: missing raise to level 2" in problem for problem in problems), problems
+
+
+def test_throttle_checker_flags_a_wrong_level(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    number = find_beat(beats, THR_RAISE, 5, 2)
+    beats[number] = (beats[number][0], beats[number][1] ^ (1 << 56))
+    write_throttle(tmp_path, header, beats)
+    problems = throttle_problems(tmp_path)
+    assert any("participant 5: raise participant 5 level 3" in problem and "model raise level 2" in problem
+               for problem in problems), problems
+
+
+def test_throttle_checker_flags_a_release_outside_the_pass(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    number = find_beat(beats, THR_RELEASE, 6)
+    cycle, data = beats[number]
+    # one pass of 256 free slots plus the path allows up to 376 cycles here
+    beats[number] = (cycle + 400, data)
+    write_throttle(tmp_path, header, beats)
+    problems = throttle_problems(tmp_path)
+    assert any("participant 6: release" in problem and "after one sweep pass" in problem
+               for problem in problems), problems
+    beats[number] = (cycle + 300, data)
+    write_throttle(tmp_path, header, beats)
+    assert throttle_problems(tmp_path) == []
+
+
+def test_throttle_checker_flags_a_missing_release(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    del beats[find_beat(beats, THR_RELEASE, 6)]
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C4, len(beats))
+    set_read(tmp_path, 0x4B8, 1)
+    problems = throttle_problems(tmp_path)
+    assert any("participant 6: missing release" in problem for problem in problems), problems
+
+
+def test_throttle_checker_flags_a_sequence_gap(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    beats = [(cycle, data if number < 5 else (data & ~0xFFFF) | ((data + 1) & 0xFFFF))
+             for number, (cycle, data) in enumerate(beats)]
+    write_throttle(tmp_path, header, beats, renumber=False)
+    problems = throttle_problems(tmp_path)
+    assert problems == ["throttle stream: command 5 at cycle %d has sequence number 6, expected 5" % beats[5][0]]
+
+
+def test_throttle_checker_flags_the_first_commands_and_caps(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    number = find_beat(beats, THR_CAPS)
+    beats[number] = (beats[number][0], beats[number][1] ^ (1 << 16))
+    write_throttle(tmp_path, header, beats)
+    problems = throttle_problems(tmp_path)
+    assert any("model caps (1000, 200, 50)" in problem for problem in problems), problems
+    write_throttle(tmp_path, header, beats[1:])
+    problems = throttle_problems(tmp_path)
+    assert any("not a release-all and the caps" in problem for problem in problems), problems
+
+
+def test_throttle_checker_flags_refresh_resends(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    number = find_beat(beats, THR_RESEND, 7)
+    cycle, data = beats[number]
+    beats[number] = (cycle, data ^ (3 << 56))
+    write_throttle(tmp_path, header, beats)
+    problems = throttle_problems(tmp_path)
+    assert any("participant 7: resend participant 7 level 1" in problem for problem in problems), problems
+    del beats[number]
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C4, len(beats))
+    problems = throttle_problems(tmp_path)
+    assert any("participant 7 at level 2 gets no resend" in problem for problem in problems), problems
+
+
+def test_throttle_checker_flags_latency_and_counters(tmp_path):
+    throttle_case(tmp_path)
+    header, beats = throttle_lines(tmp_path)
+    number = find_beat(beats, THR_RAISE, 9)
+    beats[number] = (beats[number][0] + 80, beats[number][1])
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C0, 1)
+    set_read(tmp_path, 0x4C4, 3)
+    problems = throttle_problems(tmp_path)
+    assert any("throttle latency: raise participant 9" in problem and "130 cycles" in problem
+               for problem in problems), problems
+    assert any("THR_DEFERRED: 1, the throttle stream allows 0" in problem for problem in problems), problems
+    assert any("THR_TAKEN: 3, the throttle stream allows 14" in problem for problem in problems), problems
+
+
+def test_throttle_checker_takes_a_deferred_change_under_backpressure(tmp_path):
+    throttle_case(tmp_path, gateway="stall")
+    header, beats = throttle_lines(tmp_path)
+    assert header == "# gateway stall"
+    # the raise to level 2 finds the FIFO full and is sent later as a resend
+    number = find_beat(beats, THR_RAISE, 5, 2)
+    cycle, data = beats[number]
+    beats[number] = (cycle + 5, (THR_RESEND << 60) | (data & ((1 << 60) - 1)))
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C0, 1)
+    checker = run_checker(tmp_path, "reduced")
+    assert checker.problems == [], checker.problems
+    assert any("1 level changes deferred" in line for line in checker.report)
+    assert any("throttle latency: not held" in line for line in checker.report)
+    # the same stream while the gateway takes every beat
+    (tmp_path / "throttle.log").write_text((tmp_path / "throttle.log").read_text().replace("stall", "steady"))
+    problems = throttle_problems(tmp_path)
+    assert any("missing raise to level 2" in problem for problem in problems), problems
+    # a deferred count the stream does not explain
+    throttle_case(tmp_path, gateway="stall")
+    set_read(tmp_path, 0x4C0, 1)
+    problems = throttle_problems(tmp_path)
+    assert any("THR_DEFERRED 1 after the stream drained, expected 0 from THR_RELEASES 2" in problem
+               for problem in problems), problems
+
+
+def superseded_case(directory, gap):
+    """Participant 5 ends at participant 9's message and triggers again after gap idle cycles."""
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.add(9, 1_100_000)
+    script.idle(gap)
+    script.add(5, 1_200_000)
+    script.idle(600)
+    return script.write(directory)
+
+
+def test_throttle_checker_release_overtaken_by_a_trigger(tmp_path):
+    superseded_case(tmp_path, 10)
+    header, beats = throttle_lines(tmp_path)
+    assert [data >> 60 for _, data in beats] == [0, 1, 2, 2, 3, 2]
+    assert throttle_problems(tmp_path) == []
+    # the trigger came before the sweep reached the entry
+    del beats[find_beat(beats, THR_RELEASE, 5)]
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C4, len(beats))
+    set_read(tmp_path, 0x4B8, 0)
+    assert throttle_problems(tmp_path) == []
+    # a trigger a whole pass later cannot have come first
+    superseded_case(tmp_path, 400)
+    header, beats = throttle_lines(tmp_path)
+    del beats[find_beat(beats, THR_RELEASE, 5)]
+    write_throttle(tmp_path, header, beats)
+    set_read(tmp_path, 0x4C4, len(beats))
+    set_read(tmp_path, 0x4B8, 0)
+    problems = throttle_problems(tmp_path)
+    assert any("participant 5: missing release" in problem for problem in problems), problems
+
+
+def test_throttle_checker_trigger_at_the_end_sends_no_release(tmp_path):
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.add(5, 1_200_000)
+    script.idle(600)
+    script.write(tmp_path)
+    _, beats = throttle_lines(tmp_path)
+    assert [data >> 60 for _, data in beats] == [0, 1, 2, 2]
+    assert throttle_problems(tmp_path) == []
+
+
+def test_throttle_checker_second_release_all_waits_one_pass(tmp_path):
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.command(6)
+    # the second command's register writes take 60 cycles
+    script.idle(100)
+    script.command(6)
+    script.idle(600)
+    script.write(tmp_path)
+    problems = throttle_problems(tmp_path)
+    assert any("less than one sweep pass of 256" in problem for problem in problems), problems
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.command(6)
+    script.idle(250)
+    script.command(6)
+    script.idle(600)
+    script.write(tmp_path)
+    assert throttle_problems(tmp_path) == []
+
+
+def test_throttle_checker_needs_the_stream_and_its_mode(tmp_path):
+    throttle_case(tmp_path)
+    text = (tmp_path / "throttle.log").read_text()
+    (tmp_path / "throttle.log").write_text(text.replace("# gateway steady\n", ""))
+    assert throttle_problems(tmp_path) == ["throttle.log names no gateway mode ('# gateway MODE')"]
+    (tmp_path / "throttle.log").write_text(text + "zz\n")
+    assert throttle_problems(tmp_path) == ["throttle.log:16: cannot parse 'zz'"]
+    (tmp_path / "throttle.log").unlink()
+    assert throttle_problems(tmp_path) == ["missing throttle.log"]

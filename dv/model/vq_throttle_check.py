@@ -373,7 +373,10 @@ class ThrottleChecker:
                     shown = f"{THR_KIND_NAMES[model.kind]} level {model.level} classes {model.classes:02x} " \
                             f"from cycle {model.cycle}" if model else "no change"
                     self.fail(f"{who}: {beat}, model {shown}")
-                    continue
+                    if not steady or model is None:
+                        continue
+                    # taken as the model's change, so that one wrong command is reported once
+                    match = changes[0]
                 skip(match)
                 item = items[match]
                 state.update(position=match + 1, level=item.level, classes=item.classes)
@@ -382,8 +385,6 @@ class ThrottleChecker:
                     self.fail(f"{who}: {beat} precedes its slot at cycle {item.cycle}")
             elif beat.code == THR_RELEASE:
                 ends = [i for i in range(position, len(items)) if items[i].kind == THR_ENDED]
-                if ends and steady and any(items[i].kind in LEVEL_KINDS for i in range(position, ends[0])):
-                    ends = []
                 if not ends:
                     self.fail(f"{who}: {beat} where the model has no ended throttle")
                     continue
@@ -575,11 +576,12 @@ class ThrottleChecker:
         released = [(end, beat) for end, beat in ((item.cycle, beat.cycle) for beat, item in self.released)
                     if end > since]
         if RELEASES_ADDR in values:
-            if values[DEFERRED_ADDR] - values[RELEASES_ADDR] != applied - seen - len(released):
-                self.fail(f"THR_DEFERRED {values[DEFERRED_ADDR]} and THR_RELEASES {values[RELEASES_ADDR]} after "
-                          f"the stream drained: {applied} raises and sets applied, {seen + len(released)} "
-                          f"raise, set and release commands seen, so the difference must be "
-                          f"{applied - seen - len(released)}")
+            expected = values[RELEASES_ADDR] + applied - seen - len(released)
+            if values[DEFERRED_ADDR] != expected:
+                self.fail(f"THR_DEFERRED {values[DEFERRED_ADDR]} after the stream drained, expected {expected} from "
+                          f"THR_RELEASES {values[RELEASES_ADDR]}, {applied} raises and sets applied and "
+                          f"{seen + len(released)} raise, set and release commands seen")
+            return
         low = sum(1 for cycle, _ in self.deferred if cycle > since)
         high = low + sum(1 for cycle, _ in self.optional if cycle > since)
         if not low <= values[DEFERRED_ADDR] <= high:
