@@ -759,12 +759,13 @@ def command_writes(op, table, index, data):
 
 def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 12, build="full"):
     """Writes the stimulus and logs of a script of APB writes ("W", addr, data),
-    messages ("M", bytes), table commands ("C", op, table, index, data) and idle
-    cycles ("T", cycles), as a design equal to the model would give them with a
-    gateway that takes every beat."""
+    messages ("M", bytes), table commands ("C", op, table, index, data), idle
+    cycles ("T", cycles) and core resets ("R",), as a design equal to the model
+    would give them with a gateway that takes every beat."""
     stim = []
     frames = []
     pending = []
+    starts = []
 
     def flush():
         if pending:
@@ -772,12 +773,15 @@ def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 
             (directory / name).write_text("\n".join(frame_lines(udp_frame(b"".join(pending)))) + "\n")
             frames.append(name)
             stim.append(f"SEND 0 {name}")
+            starts.append(f"S {first_cycle - 40:x} {name} 1")
             pending.clear()
 
     model = Model(build)
-    merge, apb, arrivals = [], [], []
+    merge, apb, arrivals, records = [], [], [], []
     cycle = 10
     index = 0
+    first_cycle = 0
+    resets = []
 
     def write(addr, data):
         nonlocal cycle
@@ -795,6 +799,15 @@ def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 
             write(step[1], step[2])
         elif step[0] == "T":
             cycle += step[1]
+        elif step[0] == "R":
+            flush()
+            stim += ["RESET core 10", "POLL c 1 1"]
+            merge.append(f"R {cycle:x} core")
+            model.slot_cycle = cycle
+            model.slot_position = len(merge) - 1
+            model.reset_core()
+            resets.append(cycle)
+            cycle += 1000
         elif step[0] == "C":
             flush()
             _, op, table, command_index, data = step
@@ -808,13 +821,17 @@ def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 
             cycle += 3
         else:
             data = step[1]
+            if not pending:
+                first_cycle = cycle
             pending.append(data)
             if len(pending) == 4:
                 flush()
             wire = bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
             model.slot_cycle = cycle
             model.slot_position = len(merge)
+            alerts = len(model.alerts)
             result = model.message(0, index, data, time_ns)
+            records += [(cycle, record) for record in model.alerts[alerts:]]
             crc_ok = int(result.cause != CAUSES["CRC"])
             merge.append(f"E {cycle:x} 0 {index:08x} {time_ns:016x} {wire.hex()} {crc_ok}")
             arrivals.append(f"{cycle:x} {cycle - 20:x}")
@@ -824,21 +841,29 @@ def write_script_test(directory, script, reads, gateway="steady", time_ns=10 ** 
     model.port_counts[0][1] = len(frames)
     stim += ["DRAIN"] + [f"APBR {addr:x}" for addr in reads] + ["END"]
     (directory / "stim.txt").write_text("\n".join(stim) + "\n")
+    if resets:
+        (directory / "mac0.log").write_text("\n".join(starts) + "\n")
+        (directory / "mac1.log").write_text("")
 
-    beats = throttle_beats(model)
+    beats = throttle_beats(model, resets)
     cycle += 2000
     for addr in reads:
         data, error = model.apb_read(addr)
+        epoch = [beat for beat_cycle, beat in beats if not resets or beat_cycle > resets[-1]]
         if addr == 0x4B8:
-            data = sum(1 for _, beat in beats if beat >> 60 == THR_RELEASE)
+            data = sum(1 for beat in epoch if beat >> 60 == THR_RELEASE)
         if addr == 0x4C4:
-            data = len(beats)
+            data = len(epoch)
         apb.append(f"R {cycle:x} {addr:03x} {data:08x} {error}")
         cycle += 3
     (directory / "merge.log").write_text("\n".join(merge) + "\n")
     (directory / "apb.log").write_text("\n".join(apb) + "\n")
-    dma = [f"R {2000 + 20 * i:x} {2000 + 20 * i + len(record) - 1:x} "
-           + " ".join(f"{beat:016x}" for beat in record) for i, record in enumerate(model.alerts + model.stats)]
+    dma = []
+    free_from = 0
+    for merged, record in records + [(0, record) for record in model.stats]:
+        first = max(merged + 60, free_from)
+        free_from = first + len(record)
+        dma.append(f"R {first:x} {first + len(record) - 1:x} " + " ".join(f"{beat:016x}" for beat in record))
     (directory / "dma.log").write_text("\n".join(dma) + ("\n" if dma else ""))
     lat = [f"L {record[1] >> 56:x} {record[1] & 0xFFFFFFFF:x} 3c" for record in model.alerts]
     (directory / "lat.log").write_text("\n".join(lat) + ("\n" if lat else ""))
@@ -856,10 +881,11 @@ def caps_beat(caps):
     return (THR_CAPS << 60) | (caps[0] << 44) | (caps[1] << 30) | (caps[2] << 16)
 
 
-def throttle_beats(model, path=30):
+def throttle_beats(model, resets=(), path=30):
     """The beats of a steady gateway for the model's commands: each command path
     cycles after its slot, a release one slot after the end, and a refresh pass
-    resending every throttled entry at once."""
+    resending every throttled entry at once. A core reset withdraws the beats
+    still due, and the sequence numbers start again after it."""
     timed = []
     levels = {}
     for order, item in enumerate(model.throttle_log):
@@ -885,8 +911,19 @@ def throttle_beats(model, path=30):
                     timed.append((cycle + 1, order, level_beat(THR_RESEND, participant, level, classes)))
     timed.sort(key=lambda entry: (entry[0], entry[1]))
     beats = []
-    for number, (cycle, _, data) in enumerate(timed):
-        beats.append((max(cycle, beats[-1][0] + 1) if beats else cycle, data | (number & 0xFFFF)))
+    edges = list(resets) + [float("inf")]
+    epoch = 0
+    number = 0
+    for cycle, _, data in timed:
+        if cycle > edges[epoch]:
+            # the first command of the next epoch
+            if data != level_beat(THR_RELEASE_ALL):
+                continue
+            epoch += 1
+            number = 0
+        cycle = max(cycle, beats[-1][0] + 1) if beats else cycle
+        beats.append((cycle, data | (number & 0xFFFF)))
+        number += 1
     return beats
 
 
@@ -3021,3 +3058,34 @@ def test_throttle_checker_needs_the_stream_and_its_mode(tmp_path):
     assert throttle_problems(tmp_path) == ["throttle.log:16: cannot parse 'zz'"]
     (tmp_path / "throttle.log").unlink()
     assert throttle_problems(tmp_path) == ["missing throttle.log"]
+
+
+def test_throttle_checker_restarts_at_a_core_reset(tmp_path):
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.idle(600)
+    script.steps.append(("R",))
+    script.steps += ThrottleScript().steps
+    script.add(5, 1_000)
+    script.idle(600)
+    model = script.write(tmp_path)
+    assert [(item.epoch, item.kind) for item in model.throttle_log] == [
+        (0, THR_RELEASE_ALL), (0, THR_CAPS), (0, THR_RAISE), (1, THR_RELEASE_ALL), (1, THR_CAPS),
+        (1, THR_RAISE)]
+    header, beats = throttle_lines(tmp_path)
+    assert [data & 0xFFFF for _, data in beats] == [0, 1, 2, 0, 1, 2]
+    checker = run_checker(tmp_path, "reduced")
+    assert checker.problems == [], checker.problems
+    # numbers that run on across the reset
+    write_throttle(tmp_path, header, beats)
+    problems = throttle_problems(tmp_path)
+    assert any("after core reset 1: command 0" in problem and "sequence number 3, expected 0" in problem
+               for problem in problems), problems
+    # a stream that does not start again with a release-all
+    del beats[3]
+    write_throttle(tmp_path, header, beats[:3], renumber=False)
+    with open(tmp_path / "throttle.log", "a") as handle:
+        for number, (cycle, data) in enumerate(beats[3:]):
+            handle.write(f"{cycle:x} {(data & ~0xFFFF) | number:016x}\n")
+    problems = throttle_problems(tmp_path)
+    assert any("after core reset 1: the first two commands are caps" in problem for problem in problems), problems
