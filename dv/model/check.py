@@ -16,7 +16,9 @@ from vq_model import (  # noqa: E402
     REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_OVERFLOW, TBL_SYMBOL,
     register_name,
 )
-from vq_throttle_check import FREE_COUNTERS, ThrottleChecker, ThrottleLogError, live_throttle_mask  # noqa: E402
+from vq_throttle_check import (  # noqa: E402
+    FREE_COUNTERS, THROTTLE_TARGETS, ThrottleChecker, ThrottleLogError, live_throttle_mask,
+)
 
 READ_LAG = 400
 PORT_COUNT_LEAD = 40
@@ -887,7 +889,7 @@ class Checker:
 
         for name, value in targets.items():
             if not name.startswith("counter_"):
-                if name not in TARGETS and not name.startswith("momentum_pair_"):
+                if name not in TARGETS | THROTTLE_TARGETS and not name.startswith("momentum_pair_"):
                     self.fail(f"target: {name} is not a target the checker knows")
                 continue
             counter = name[len("counter_"):]

@@ -3089,3 +3089,13 @@ def test_throttle_checker_restarts_at_a_core_reset(tmp_path):
             handle.write(f"{cycle:x} {(data & ~0xFFFF) | number:016x}\n")
     problems = throttle_problems(tmp_path)
     assert any("after core reset 1: the first two commands are caps" in problem for problem in problems), problems
+
+
+def test_throttle_checker_holds_the_throttle_targets(tmp_path):
+    throttle_case(tmp_path)
+    (tmp_path / "gen.log").write_text("gen: build reduced\ntarget throttle_raises_min 5\ntarget throttle_ends_min 3\n"
+                                      "target throttle_level3_min 0\n")
+    problems = throttle_problems(tmp_path)
+    assert problems == ["target: throttle_ends 2, the test needs at least 3"], problems
+    (tmp_path / "gen.log").write_text("target throttle_raise_min 1\n")
+    assert throttle_problems(tmp_path) == ["target: throttle_raise_min is not a target the checker knows"]

@@ -13,6 +13,8 @@ RELEASES_ADDR, DEFERRED_ADDR, TAKEN_ADDR = 0x4B8, 0x4C0, 0x4C4
 FREE_COUNTERS = (RELEASES_ADDR, DEFERRED_ADDR, TAKEN_ADDR)
 STEADY = "steady"
 LEVEL_KINDS = (THR_RAISE, THR_SET)
+THROTTLE_TARGETS = {"throttle_raises_min", "throttle_level3_min", "throttle_ends_min", "throttle_sets_min",
+                    "throttle_deferred_min"}
 
 
 class ThrottleLogError(Exception):
@@ -120,13 +122,14 @@ def count_free(busy, first, last):
 
 class Segment:
     """One participant's model items and commands between two release-alls."""
-    __slots__ = ("items", "beats", "end_cycle", "last")
+    __slots__ = ("items", "beats", "end_cycle", "last", "reset")
 
     def __init__(self):
         self.items = []
         self.beats = []
         self.end_cycle = None
         self.last = False
+        self.reset = False
 
 
 class ThrottleChecker:
@@ -220,6 +223,7 @@ class ThrottleChecker:
             self.check_epoch(number, beats, epoch_items, end, final, busy)
         self.check_latency()
         self.check_counters(resets)
+        self.check_targets()
         self.summarize()
 
     def check_epoch(self, number, beats, items, end, final, busy):
@@ -329,6 +333,7 @@ class ThrottleChecker:
         for (participant, ra_index), segment in sorted(segments.items()):
             segment.end_cycle = ra_ends[ra_index] if ra_index < len(ra_ends) else end
             segment.last = final and ra_index == last_segment
+            segment.reset = not final and ra_index == last_segment
             self.walk(where, participant, segment, windows, losable)
 
         if self.steady:
@@ -349,7 +354,7 @@ class ThrottleChecker:
             for index in range(state["position"], upto):
                 item = items[index]
                 if item.kind == THR_ENDED:
-                    self.release_not_seen(who, item, following_cycle(index), segment, losable)
+                    self.release_not_seen(who, item, following_cycle(index), segment)
                     state["level"] = 0
                     continue
                 if steady and not losable(item):
@@ -412,7 +417,7 @@ class ThrottleChecker:
                 self.fail(f"{who}: the last command leaves level {seen}, model level "
                           f"{' or '.join(map(str, sorted(allowed)))} at the end of the test")
 
-    def release_not_seen(self, who, item, following, segment, losable):
+    def release_not_seen(self, who, item, following, segment):
         """An end without a release: the sweep may not have come before the next change."""
         applied = following is not None and following > self.bound(item)
         if segment.last and following == segment.end_cycle:
@@ -420,7 +425,8 @@ class ThrottleChecker:
         if not applied:
             self.optional.append((item.cycle, item))
             return
-        if self.steady and not losable(item):
+        lost = segment.reset and (not self.steady or self.bound(item) + THR_PATH > segment.end_cycle)
+        if self.steady and not lost:
             self.fail(f"{who}: missing release of the end at cycle {item.cycle}, due by cycle "
                       f"{self.bound(item)} and not overtaken by a later change")
         self.deferred.append((item.cycle, item))
@@ -588,6 +594,26 @@ class ThrottleChecker:
             span = f"{low}" if low == high else f"{low} to {high}"
             self.fail(f"THR_DEFERRED {values[DEFERRED_ADDR]} after the stream drained, the commands seen give "
                       f"{span}")
+
+    def check_targets(self):
+        """Targets of the throttle scenarios in gen.log, against the model's own
+        outcome and, for deferrals, the changes that the stream shows deferred."""
+        log = self.owner.model.throttle_log
+        counts = {
+            "throttle_raises_min": sum(1 for item in log if item.kind == THR_RAISE),
+            "throttle_level3_min": sum(1 for item in log if item.kind == THR_RAISE and item.level == 3),
+            "throttle_ends_min": sum(1 for item in log if item.kind == THR_ENDED),
+            "throttle_sets_min": sum(1 for item in log if item.kind == THR_SET),
+            "throttle_deferred_min": len(self.deferred),
+        }
+        path = self.owner.path("gen.log")
+        lines = open(path).read().splitlines() if os.path.exists(path) else []
+        for words in (line.split() for line in lines):
+            if len(words) != 3 or words[0] != "target" or words[1] not in counts:
+                continue
+            name, value = words[1], words[2]
+            if counts[name] < int(value):
+                self.fail(f"target: {name[:-4]} {counts[name]}, the test needs at least {value}")
 
     def summarize(self):
         counts = {}
