@@ -628,6 +628,7 @@ class Checker:
         mask = MASK32
         if addr == 0x014:
             mask &= self.throttle.irq_mask()
+            self.throttle.take_status(cycle, data)
             # STASH_FULL is certain only where a closed group has filled the stash
             if not (expected >> IRQ_STASH_FULL) & 1 and model.stash_full_free:
                 mask &= ~(1 << IRQ_STASH_FULL)

@@ -2839,6 +2839,11 @@ def set_read(directory, addr, value):
     (directory / "apb.log").write_text("\n".join(lines) + "\n")
 
 
+def read_apb(directory):
+    lines = (directory / "apb.log").read_text().splitlines()
+    return [(line.split()[0], int(line.split()[2], 16), int(line.split()[3], 16)) for line in lines]
+
+
 def throttle_problems(directory):
     return [problem for problem in run_checker(directory, "reduced").problems]
 
@@ -2968,6 +2973,11 @@ def test_throttle_checker_takes_a_deferred_change_under_backpressure(tmp_path):
     beats[number] = (cycle + 5, (THR_RESEND << 60) | (data & ((1 << 60) - 1)))
     write_throttle(tmp_path, header, beats)
     set_read(tmp_path, 0x4C0, 1)
+    problems = throttle_problems(tmp_path)
+    assert any("IRQ_STATUS: THR_DEFERRED bit 0, the throttle stream shows a deferral" in problem
+               for problem in problems), problems
+    status = next(data for kind, addr, data in read_apb(tmp_path) if kind == "R" and addr == 0x014)
+    set_read(tmp_path, 0x014, status | 0x80)
     checker = run_checker(tmp_path, "reduced")
     assert checker.problems == [], checker.problems
     assert any("1 level changes deferred" in line for line in checker.report)

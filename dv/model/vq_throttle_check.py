@@ -141,6 +141,7 @@ class ThrottleChecker:
         self.busy_min = []
         self.busy_max = []
         self.reads = []
+        self.status_reads = []
         self.bounds = {}
         self.matched = []
         self.released = []
@@ -164,6 +165,10 @@ class ThrottleChecker:
     def take_read(self, cycle, addr, data):
         self.reads.append((cycle, addr, data))
 
+    def take_status(self, cycle, data):
+        if not self.steady:
+            self.status_reads.append((cycle, data))
+
     def irq_mask(self):
         """The THR_DEFERRED status bit is exact only while the gateway takes every beat."""
         return MASK32 if self.steady else MASK32 & ~(1 << IRQ_THR_DEFERRED)
@@ -178,10 +183,9 @@ class ThrottleChecker:
 
     def epochs(self):
         """The beats of each core reset epoch, split at the resets of the merge log."""
-        owner = self.owner
+        entries = self.owner.entries
         edges = []
-        for position in owner.reset_order:
-            entries = owner.entries
+        for position in self.owner.reset_order:
             if position < len(entries) and entries[position][0] == "R":
                 edges.append((entries[position][1], True))
             else:
@@ -219,14 +223,14 @@ class ThrottleChecker:
             final = number == len(groups) - 1
             end = self.test_end if final else resets[number]
             start = resets[number - 1] if number else -1
-            busy = any(start < cycle <= end for cycle in slots)
-            self.check_epoch(number, beats, epoch_items, end, final, busy)
+            traffic = any(start < cycle <= end for cycle in slots)
+            self.check_epoch(number, beats, epoch_items, end, final, traffic)
         self.check_latency()
         self.check_counters(resets)
         self.check_targets()
         self.summarize()
 
-    def check_epoch(self, number, beats, items, end, final, busy):
+    def check_epoch(self, number, beats, items, end, final, traffic):
         where = f"throttle stream after core reset {number}" if number else "throttle stream"
         for index, beat in enumerate(beats):
             if beat.seq != index & THR_SEQ_MASK:
@@ -247,7 +251,7 @@ class ThrottleChecker:
                 self.fail(f"{where}: {beat} is a release with a level")
 
         # release-all and caps after the reset
-        if beats or busy:
+        if beats or traffic:
             if len(beats) < 2 or beats[0].code != THR_RELEASE_ALL or beats[1].code != THR_CAPS:
                 shown = ", ".join(str(beat) for beat in beats[:2]) or "nothing"
                 self.fail(f"{where}: the first two commands are {shown}, not a release-all and the caps")
@@ -256,9 +260,8 @@ class ThrottleChecker:
 
         lost_from = end - THR_PATH if self.steady else -1
         losable = (lambda item: not final and item.cycle is not None and item.cycle > lost_from)
-        self.compare_global(where, beats, items, THR_RELEASE_ALL, "release-all", losable,
-                            lambda item: None)
-        self.compare_global(where, beats, items, THR_CAPS, "caps", losable, lambda item: item.caps)
+        self.compare_global(where, beats, items, THR_RELEASE_ALL, "release-all", losable)
+        self.compare_global(where, beats, items, THR_CAPS, "caps", losable)
 
         # a second software release-all waits one pass
         software = [item for item in items if item.kind == THR_RELEASE_ALL][1:]
@@ -270,7 +273,7 @@ class ThrottleChecker:
 
         self.check_participants(where, beats, items, end, final, losable)
 
-    def compare_global(self, where, beats, items, kind, name, losable, value):
+    def compare_global(self, where, beats, items, kind, name, losable):
         seen = [beat for beat in beats if beat.code == kind]
         model = [item for item in items if item.kind == kind]
         for beat, item in zip(seen, model):
@@ -337,7 +340,7 @@ class ThrottleChecker:
             self.walk(where, participant, segment, windows, losable)
 
         if self.steady:
-            self.check_refresh(where, refreshes, windows, segments, end)
+            self.check_refresh(where, refreshes, windows, segments, end, [item.cycle for item in ras[1:]])
 
     def walk(self, where, participant, segment, windows, losable):
         """Matches one participant's commands between two release-alls against the
@@ -457,11 +460,12 @@ class ThrottleChecker:
                 return
         self.fail(f"{who}: {beat} carries a level and classes the model does not hold before it")
 
-    def check_refresh(self, where, refreshes, windows, segments, end):
+    def check_refresh(self, where, refreshes, windows, segments, end, clears):
         """While the gateway takes every beat, every entry above level 0 that no
-        change or end touches during a whole refresh pass is sent as a resend."""
+        change, end or release-all touches during a whole refresh pass is sent
+        as a resend."""
         for (item, ra_index, levels), (start, stop, cut) in zip(refreshes, windows):
-            if cut or stop + THR_PATH > end:
+            if cut or stop + THR_PATH > end or any(start < clear <= stop for clear in clears):
                 continue
             for participant, (level, classes, _) in levels.items():
                 segment = segments.get((participant, ra_index))
@@ -563,6 +567,26 @@ class ThrottleChecker:
                 span = f"{low}" if low == high else f"{low} to {high}"
                 self.fail(f"{where}: {data}, the throttle stream allows {span}", "read")
         self.check_deferred_total(clears)
+        self.check_status(resets)
+
+    def check_status(self, resets):
+        """Under backpressure the THR_DEFERRED status bit must be set once a
+        deferral is certain, and clear while none can have happened, since the
+        last write that cleared it."""
+        owner = self.owner
+        clears = sorted([entry[1] for entry in owner.entries if entry[0] == "A" and entry[2] == 0x014
+                         and (entry[3] >> IRQ_THR_DEFERRED) & 1] + list(resets))
+        certain = sorted(self.bound(item) if item.kind == THR_ENDED else item.cycle for _, item in self.deferred)
+        possible = sorted([item.cycle for _, item in self.deferred] + [item.cycle for _, item in self.optional])
+        for cycle, data in self.status_reads:
+            at = bisect.bisect_left(clears, cycle) - 1
+            since = clears[at] if at >= 0 else -1
+            bit = (data >> IRQ_THR_DEFERRED) & 1
+            must = any(since + THR_PATH < value < cycle - THR_PATH for value in certain)
+            may = any(since - THR_PATH < value <= cycle for value in possible)
+            if (must and not bit) or (bit and not may):
+                self.fail(f"APB read cycle {cycle} IRQ_STATUS: THR_DEFERRED bit {bit}, the throttle stream shows "
+                          f"{'a deferral before it' if must else 'no deferral that can have set it'}", "read")
 
     def check_deferred_total(self, clears):
         """After the stream has drained, THR_DEFERRED equals the level changes
