@@ -14,6 +14,7 @@ module tb;
   localparam int unsigned POLL_LIMIT = 200000;
   localparam longint MATCH_WINDOW = 4000;
   localparam longint DEFAULT_WATCHDOG = 4000000;
+  localparam longint GATEWAY_QUIET = 2 * vq_cfg_pkg::PARTICIPANTS + QUIET_CYCLES;
   localparam int unsigned ADDR_W = 12;
   localparam int unsigned DATA_W = 32;
   localparam int unsigned BEAT_W = 64;
@@ -90,6 +91,10 @@ module tb;
   logic        dma_tlast;
   logic        dma_tvalid;
   logic        dma_tready;
+  logic [BEAT_W-1:0] thr_tdata;
+  logic        thr_tvalid;
+  logic        thr_tlast;
+  logic        thr_tready;
   logic        irq;
 
   vq_top u_dut (
@@ -127,6 +132,10 @@ module tb;
     .dma_tlast_o  (dma_tlast),
     .dma_tvalid_o (dma_tvalid),
     .dma_tready_i (dma_tready),
+    .thr_tdata_o  (thr_tdata),
+    .thr_tvalid_o (thr_tvalid),
+    .thr_tlast_o  (thr_tlast),
+    .thr_tready_i (thr_tready),
     .irq_o        (irq)
   );
 
@@ -193,6 +202,18 @@ module tb;
     .tready_o(dma_tready)
   );
 
+  vq_tb_gateway #(
+    .ENTRIES(vq_cfg_pkg::PARTICIPANTS)
+  ) u_gateway (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cycle_i (cycle),
+    .tdata_i (thr_tdata),
+    .tlast_i (thr_tlast),
+    .tvalid_i(thr_tvalid),
+    .tready_o(thr_tready)
+  );
+
   // logs and options
   string  dir;
   int     merge_fd;
@@ -217,6 +238,7 @@ module tb;
     u_mac1.open_log(dir);
     u_apb.open_log(dir);
     u_dma.open_log(dir);
+    u_gateway.open_log(dir);
   end
 
   // watchdog
@@ -424,6 +446,7 @@ module tb;
   endfunction
 
   task automatic finish_test();
+    u_gateway.drain(GATEWAY_QUIET);
     if (lossless) begin
       if (u_mac0.messages_sent != slots_seen[0] || u_mac1.messages_sent != slots_seen[1]) begin
         $error("tb: messages sent %0d and %0d, left the merge %0d and %0d",
@@ -433,12 +456,15 @@ module tb;
     $display("tb: end at cycle %0d, %0d and %0d messages sent, %0d and %0d merged, %0d records",
              cycle, u_mac0.messages_sent, u_mac1.messages_sent, slots_seen[0], slots_seen[1],
              u_dma.records, ", %0d cut by a core reset", u_dma.cut_records);
+    $display("tb: %0d throttle commands taken, %0d cycles with a command held", u_gateway.taken,
+             u_gateway.stalled_cycles);
     $fclose(merge_fd);
     $fclose(lat_fd);
     u_mac0.close_log();
     u_mac1.close_log();
     u_apb.close_log();
     u_dma.close_log();
+    u_gateway.close_log();
     $finish;
   endtask
 
