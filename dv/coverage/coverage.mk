@@ -9,7 +9,7 @@ COVERAGE_BUILD := $(BUILD)/coverage
 COVERAGE_SKIP := test-model test-regs test-ram \
   test-top-registers test-top-clean test-top-throughput test-top-smoke_full test-top-line_rate_full \
   test-top-suspect test-top-resync_replay test-top-resync_loss test-top-resync_inflight \
-  test-top-throughput_full test-top-apb_stress
+  test-top-throughput_full test-top-apb_stress test-top-throttle_smoke_full
 
 COVERAGE_UNIT_TESTS := $(filter-out $(COVERAGE_SKIP),$(UNIT_TESTS))
 COVERAGE_TOP_TESTS := $(filter-out $(COVERAGE_SKIP),$(TOP_TESTS))

@@ -91,6 +91,13 @@ CONFIG = {
     "IGN_TICKS": (0x188, 0xFFFF),
     "IGN_DRIVES": (0x18C, 0xFFFF),
     "IGN_MIN": (0x190, MASK32),
+    "THR_CTRL": (0x194, 0x30),
+    "THR_CLASS": (0x198, 0),
+    "THR_DURATION": (0x19C, 60_000_000),
+    "THR_HOLD": (0x1A0, 1_000_000),
+    "THR_CAP1": (0x1A4, 1000),
+    "THR_CAP2": (0x1A8, 200),
+    "THR_CAP3": (0x1AC, 50),
 }
 
 CLASS_RATE = 1 << 0
@@ -105,7 +112,7 @@ CLASS_ALL = 0x1F
 CLASS_PATTERN = CLASS_SPOOF | CLASS_LAYER
 
 COUNTERS = ([0x400 + 4 * code for code in range(17)]
-            + [0x480 + 4 * index for index in range(13)]
+            + [0x480 + 4 * index for index in range(18)]
             + [0x500 + 4 * index for index in range(16)]
             + [0x540 + 4 * index for index in range(16)])
 PATTERN_EVICTIONS = 0x4AC
@@ -115,6 +122,9 @@ OP_SESSION_RESYNC = 1
 OP_SYMBOL_RESYNC = 2
 OP_READ = 3
 OP_WRITE = 4
+OP_THR_SET = 5
+OP_THR_RELEASE_ALL = 6
+OP_THR_REFRESH = 7
 
 TABLE_LIMITS = 0
 TABLE_SESSION = 1
@@ -128,6 +138,7 @@ TABLE_ALERT = 8
 TABLE_OVERFLOW = 9
 TABLE_PATTERN = 10
 TABLE_MOMENTUM = 11
+TABLE_THROTTLE = 12
 PATTERN_MULTIPLIER = 0xCC9E2D51
 PATTERN_WAYS = 4
 
@@ -138,7 +149,7 @@ DOWN = ASK
 # response words that carry data, per table
 TABLE_WORDS = {TABLE_OVERFLOW: 4, TABLE_LIMITS: 3, TABLE_SESSION: 2, TABLE_SYMBOL: 4, TABLE_ORDER: 5,
                TABLE_LEVEL: 1, TABLE_PARTICIPANT: 6, TABLE_SKETCH: 2, TABLE_HEAVY: 4,
-               TABLE_ALERT: 4, TABLE_PATTERN: 8, TABLE_MOMENTUM: 8}
+               TABLE_ALERT: 4, TABLE_PATTERN: 8, TABLE_MOMENTUM: 8, TABLE_THROTTLE: 6}
 
 ADDRESSES = (
     wire.PortAddress(mac="01:00:5e:0a:00:01", ip="239.10.0.1", udp=26400),
@@ -241,6 +252,15 @@ class Script:
 
     def symbol_resync(self, symbol):
         self.table(OP_SYMBOL_RESYNC, TABLE_SYMBOL, symbol)
+
+    def throttle_set(self, participant, level, duration_us, guard_us):
+        self.table(OP_THR_SET, TABLE_THROTTLE, participant, (level, duration_us, guard_us))
+
+    def throttle_release_all(self):
+        self.table(OP_THR_RELEASE_ALL, TABLE_THROTTLE, 0)
+
+    def throttle_refresh(self):
+        self.table(OP_THR_REFRESH, TABLE_THROTTLE, 0)
 
     def counters(self):
         for addr in COUNTERS:
@@ -3602,6 +3622,686 @@ def test_momentum_pending(g):
     g.read_state(sessions=(56,), symbols=range(46, 50), participants=(116, 117, 118, 119), orders=8,
                  levels=False)
     expect_momentum(g, 3, [(116, 46, UP, 1), (117, 47, UP, 1), (118, 48, UP, 0), (119, 49, UP, 1)])
+
+# throttle output
+US = 1000
+HOUR_US = 3_600_000_000
+THR_ENABLE = 1
+THR_START = T0 + 1_000_000
+IRQ_ALL = 0xFF
+TRIGGER_MIX = ((ADD, 50), (CANCEL, 25), (REPLACE, 25))
+STREAM_LEAD = 600
+
+
+def thr_ctrl(enable=True, max_level=3):
+    return (THR_ENABLE if enable else 0) | (max_level << 4)
+
+
+def throttle_setup(g, **extra):
+    """Rate triggers at the fourth message of a participant within a window of 1 ms,
+    a throttle of 100 us and a hold-off of 150 us."""
+    config = dict(PANE_NS=62_500, SKEW_NS=2_000_000_000, CLASS_ENABLE=CLASS_RATE, RATE_ON=3,
+                  RATE_OFF=1, TOKEN_NS=1000, TOKEN_DEPTH=8, THR_CTRL=thr_ctrl(), THR_CLASS=CLASS_RATE,
+                  THR_DURATION=100, THR_HOLD=150, **g.seeds())
+    config.update(extra)
+    g.setup(**config)
+    g.script.write(IRQ_ENABLE, IRQ_ALL)
+
+
+class Desk:
+    """Participants on sessions of their own whose messages are made in time
+    order from a plan, so that every stream time is exact."""
+
+    def __init__(self, g, participants, first_session=0, symbols=range(8), start=THR_START):
+        self.g = g
+        self.start = start
+        self.sessions = {participant: g.feed.session(first_session + number, symbols, (participant,))
+                         for number, participant in enumerate(participants)}
+        self.plan = []
+        self.last = 0
+
+    def at(self, time, participant, make=None):
+        self.plan.append((time, len(self.plan), participant, make))
+
+    def every(self, participant, first, last, step, make=None):
+        for time in range(first, last + 1, step):
+            self.at(time, participant, make)
+
+    def beat(self, time, participant):
+        self.at(time, participant, HEARTBEAT)
+
+    def messages(self):
+        feed = self.g.feed
+        msgs = []
+        for time, _, participant, make in sorted(self.plan):
+            session = self.sessions[participant]
+            if make == HEARTBEAT:
+                msg = feed.heartbeat(session)
+            elif make is not None:
+                msg = make(session)
+            else:
+                msg = feed.event(session, TRIGGER_MIX, limit=40)
+            msg.timestamp = self.start + time
+            msgs.append(msg)
+            self.last = max(self.last, time)
+        self.plan = []
+        return msgs
+
+    def send(self, port=0, settled=True):
+        packed(self.g.ports[port], self.messages())
+        if settled:
+            settle(self.g)
+        else:
+            self.g.send()
+
+
+def settle(g):
+    """A drain and then one sweep pass of idle slots."""
+    g.drain()
+    g.wait(2 * g.size["participants"])
+
+
+def desk_epoch(g, desk, time, participant, **values):
+    """Shadow writes, a commit, and a heartbeat at a time that crosses a pane boundary."""
+    g.configure(**values)
+    g.script.write(COMMIT, 1)
+    desk.beat(time, participant)
+    desk.send()
+    g.script.applied()
+
+
+def read_throttle(g, participants):
+    for participant in participants:
+        g.script.table_read(TABLE_THROTTLE, participant)
+
+
+def throttle_finish(g, participants, **counters):
+    settle(g)
+    read_throttle(g, participants)
+    g.read_state(participants=participants[:4], orders=0, levels=False)
+    for name, value in counters.items():
+        g.notes.append(f"target counter_{name} {value}")
+
+
+def throttle_scenario(g, participants, first_session=0):
+    """The basic cases on one desk: a climb to the maximum with extensions at it,
+    an end and its release, a trigger in the hold-off after an end, and a new
+    raise after the hold-off."""
+    climber, held, late, quiet = participants
+    desk = Desk(g, participants, first_session)
+    desk.every(climber, 0, 700 * US, 20 * US)
+    for time in (0, 20, 40, 60, 180, 230):
+        desk.at(time * US, held)
+    desk.send()
+    read_throttle(g, (climber, held))
+
+    # the climber's end passes
+    desk.beat(900 * US, quiet)
+    desk.send()
+    read_throttle(g, (climber, held))
+
+    # a trigger just after an end inside the hold-off, one after the hold-off,
+    # and the climber raised again from level 0
+    desk.every(late, 1000 * US, 1060 * US, 20 * US)
+    desk.at(1170 * US, late)
+    desk.at(1220 * US, late)
+    desk.at(1225 * US, climber)
+    desk.send()
+
+    # a software set and a release at once
+    g.script.throttle_set(quiet, 2, 50, 20)
+    read_throttle(g, (quiet,))
+    desk.beat(1300 * US, quiet)
+    desk.send()
+    g.script.throttle_set(late, 0, 0, 10)
+    return desk
+
+
+@test
+def test_throttle_raise(g):
+    throttle_setup(g)
+    participants = (10, 11, 12, 13)
+    throttle_scenario(g, participants)
+    throttle_finish(g, participants, THR_RAISES=8, THR_RELEASES=4, THR_SOFTWARE=2)
+
+
+@test
+def test_throttle_smoke(g):
+    throttle_setup(g)
+    last = g.size["participants"] - 1
+    participants = (last, last - 1, last // 2, 0)
+    throttle_scenario(g, participants)
+    throttle_finish(g, participants, THR_RAISES=8, THR_RELEASES=4, THR_SOFTWARE=2)
+
+
+@test
+def test_throttle_classes(g):
+    throttle_setup(g, CLASS_ENABLE=CLASS_RATE | CLASS_CANCEL | CLASS_PAIR | CLASS_PATTERN,
+                   RATE_ON=6, RATE_OFF=2, CANCEL_NUM=(1 << 16) | 1, CANCEL_DEN=1, CANCEL_MIN=3,
+                   PAIR_ON=10, PAIR_OFF=4, SPOOF_MIN=1000, SPOOF_NUM=8, SPOOF_DEN=1, LAYER_LEVELS=4,
+                   LAYER_MIN=400, LAYER_TICKS=3, PATTERN_NS=2_000_000,
+                   THR_CLASS=CLASS_CANCEL | CLASS_PAIR | CLASS_SPOOF)
+    feed = g.feed
+    rater, pairer, canceller, spoofer, quiet = 20, 21, 22, 23, 24
+    later = (25, 26, 27, 28)
+    desk = Desk(g, (rater, pairer, canceller, spoofer, quiet) + later, symbols=range(8, 16))
+
+    def add(symbol):
+        return lambda session: feed.add(session, symbol=symbol)
+
+    def cancel_first(session):
+        return feed.cancel(session, next(iter(session.orders)))
+
+    # rate alone, which THR_CLASS leaves out, pair alone, cancel alone, and a spoof
+    for number in range(10):
+        desk.at(number * 5 * US, rater, add(8 + number % 8))
+    for number in range(12):
+        desk.at(number * 5 * US + 1, pairer, add(9))
+    for number in range(3):
+        desk.at(number * 5 * US + 2, canceller, add(8 + number))
+    for number in range(3):
+        desk.at(20 * US + number * 5 * US + 2, canceller, cancel_first)
+    episode = pattern_episode(g, desk.sessions[spoofer], spoofer, 12, ASK, "spoof")
+    time = 3
+    for group in episode:
+        for msg in group:
+            desk.at(time, spoofer, lambda session, msg=msg: msg)
+            time += 2 * US
+    desk.send()
+    read_throttle(g, (rater, pairer, canceller, spoofer))
+
+    # rate in THR_CLASS but not enabled, pair enabled but not in THR_CLASS
+    desk_epoch(g, desk, 200 * US, quiet, CLASS_ENABLE=CLASS_CANCEL | CLASS_PAIR, THR_CLASS=CLASS_RATE)
+    for number in range(12):
+        desk.at(210 * US + number * 5 * US, later[0], add(13))
+        desk.at(210 * US + number * 5 * US + 1, later[1], add(14 - number % 2))
+    desk.send()
+
+    # both enabled and in THR_CLASS
+    desk_epoch(g, desk, 400 * US, quiet, CLASS_ENABLE=CLASS_RATE | CLASS_PAIR,
+               THR_CLASS=CLASS_RATE | CLASS_PAIR)
+    for number in range(12):
+        desk.at(410 * US + number * 5 * US, later[2], add(8 + number % 8))
+        desk.at(410 * US + number * 5 * US + 1, later[3], add(15))
+    desk.send()
+    throttle_finish(g, (rater, pairer, canceller, spoofer) + later, THR_RAISES=5)
+    g.notes.append("target pattern_alerts 1")
+
+
+@test
+def test_throttle_suspect(g):
+    throttle_setup(g)
+    feed = g.feed
+    abuser, gapped, returning, quiet = 30, 31, 32, 33
+    suspect, quarantined, clean = 20, 21, 22
+    desk = Desk(g, (abuser, gapped, returning, quiet), symbols=(suspect, clean))
+
+    def on(symbol):
+        return lambda session: feed.add(session, symbol=symbol)
+
+    # a duplicate order ID makes the symbol suspect
+    held = []
+
+    def first(session):
+        held.append(feed.add(session, symbol=suspect))
+        return held[0]
+
+    def duplicate(session):
+        order = held[0]
+        return feed.sequence(session, Msg(ADD, session.number, 0, abuser, suspect, BID, order.order_id,
+                                          order.price + 1, 10))
+
+    desk.at(0, abuser, first)
+    desk.at(1 * US, abuser, duplicate)
+    desk.every(abuser, 5 * US, 50 * US, 5 * US, on(suspect))
+    desk.send()
+    g.script.table_read(TABLE_SYMBOL, suspect)
+    read_throttle(g, (abuser,))
+
+    # the same participant on a clean symbol is raised at once
+    desk.at(60 * US, abuser, on(clean))
+    desk.send()
+
+    # a gap quarantines the other session's symbol
+    session = desk.sessions[gapped]
+    session.symbols = [quarantined]
+    desk.every(gapped, 70 * US, 75 * US, 5 * US)
+    desk.send(settled=False)
+    feed.skip(session, 2)
+    desk.every(gapped, 80 * US, 120 * US, 5 * US)
+    desk.send()
+    g.script.table_read(TABLE_SYMBOL, quarantined)
+    read_throttle(g, (gapped,))
+
+    # resynchronized, both symbols raise again for participants of their own
+    g.script.session_resync(session.number, session.seq)
+    for symbol in (suspect, quarantined):
+        g.script.symbol_resync(symbol)
+        feed.forget_symbol(symbol)
+    desk.sessions[returning].symbols = [suspect]
+    desk.every(returning, 200 * US, 230 * US, 5 * US)
+    desk.every(gapped, 200 * US + 1, 230 * US + 1, 5 * US)
+    desk.send()
+    throttle_finish(g, (abuser, gapped, returning), THR_RAISES=3, SUSPECT_SYMBOLS=1, GAPS=1,
+                    SUPPRESSED_SYMBOL=1)
+
+
+@test
+def test_throttle_seed_switch(g):
+    throttle_setup(g, CLASS_ENABLE=CLASS_PAIR, PAIR_ON=30, PAIR_OFF=10, THR_CLASS=CLASS_PAIR,
+                   THR_DURATION=500, THR_HOLD=2000)
+    busy = list(range(40, 48))
+    abuser, quiet = 48, 49
+    desk = Desk(g, busy + [abuser, quiet], symbols=range(16))
+    feed = g.feed
+
+    def on_first(session):
+        return feed.add(session, symbol=0)
+
+    # busy participants over many symbols, below the pair threshold on each
+    for number in range(100):
+        for index, participant in enumerate(busy):
+            desk.at(number * 8 * US + index, participant)
+    desk.send()
+    read_throttle(g, busy)
+
+    # new seeds, then the window in which pair estimates are padded: busy
+    # participants and a real abuser raise pair alerts and no throttle
+    desk_epoch(g, desk, 850 * US, quiet, **g.seeds())
+    restart = 850 * US
+    for number in range(50):
+        for index, participant in enumerate(busy):
+            desk.at(restart + 20 * US + number * 16 * US + index, participant)
+    for number in range(40):
+        desk.at(restart + 100 * US + number * 5 * US + 9, abuser, on_first)
+    desk.send()
+    read_throttle(g, busy + [abuser])
+
+    # after the window the abuser is throttled and nobody else
+    after = restart + 17 * 62_500 + 50 * US
+    for number in range(30):
+        for index, participant in enumerate(busy):
+            desk.at(after + number * 20 * US + index, participant)
+    for number in range(40):
+        desk.at(after + number * 5 * US + 9, abuser, on_first)
+    desk.send()
+    throttle_finish(g, busy + [abuser], THR_RAISES=1, ALERTS=2)
+
+
+@test
+def test_throttle_caps(g):
+    throttle_setup(g, THR_DURATION=400, THR_HOLD=20)
+    top = (50, 51)
+    fresh, quiet = 52, 53
+    desk = Desk(g, top + (fresh, quiet))
+    for participant in top:
+        desk.every(participant, participant - 50, 300 * US, 10 * US)
+    desk.send()
+    read_throttle(g, top)
+
+    # the caps change at an epoch whose slot is a trigger, while both are held
+    # at level 3 and go on triggering
+    g.configure(THR_CAP1=900, THR_CAP3=10)
+    g.script.write(COMMIT, 1)
+    for time in (305, 306, 307, 313):
+        desk.at(time * US, fresh)
+    for participant in top:
+        desk.every(participant, 320 * US, 600 * US, 10 * US)
+    desk.send()
+    g.script.applied()
+    read_throttle(g, top + (fresh,))
+
+    # a refresh, and a second one during its pass
+    g.script.throttle_refresh()
+    g.script.throttle_refresh()
+    settle(g)
+
+    # an epoch that changes no cap, then the largest caps
+    desk_epoch(g, desk, 700 * US, quiet, THR_HOLD=30)
+    desk_epoch(g, desk, 800 * US, quiet, THR_CAP1=0x3FFF, THR_CAP2=0x3FFF, THR_CAP3=0x3FFF)
+    g.script.throttle_refresh()
+    throttle_finish(g, top + (fresh,), THR_RAISES=7, THR_SOFTWARE=3)
+
+
+@test
+def test_throttle_duration(g):
+    throttle_setup(g, THR_DURATION=HOUR_US, THR_HOLD=100)
+    early, later, quiet = 54, 55, 56
+    desk = Desk(g, (early, later, quiet))
+    desk.every(early, 0, 30 * US, 10 * US)
+    desk.send()
+    read_throttle(g, (early,))
+
+    # a duration of one minute from the epoch on: the second raise keeps the hour
+    desk_epoch(g, desk, 200 * US, quiet, THR_DURATION=60_000_000)
+    desk.every(early, 300 * US, 330 * US, 10 * US)
+    desk.every(later, 300 * US + 1, 330 * US + 1, 10 * US)
+    desk.send()
+    read_throttle(g, (early, later))
+
+    # a minute and a second later only the later participant has ended
+    jump = 61_000_000 * US
+    g.script.time(desk.start + jump)
+    desk.beat(jump, quiet)
+    desk.send()
+    throttle_finish(g, (early, later), THR_RAISES=3, THR_RELEASES=1)
+
+
+@test
+def test_throttle_guard(g):
+    throttle_setup(g, THR_CTRL=thr_ctrl(True, 1), THR_DURATION=2000, THR_HOLD=1000)
+    abuser, other, quiet = 60, 61, 62
+    desk = Desk(g, (abuser, other, quiet))
+    desk.every(abuser, 0, 100 * US, 5 * US)
+    desk.send()
+
+    # released by software while its window still holds the abuse
+    desk.beat(400 * US, quiet)
+    desk.send()
+    g.script.throttle_set(abuser, 0, 0, 800)
+    read_throttle(g, (abuser,))
+
+    # triggers inside the guard change nothing, and one after it raises
+    desk.every(abuser, 410 * US, 450 * US, 10 * US)
+    desk.send()
+    read_throttle(g, (abuser,))
+    desk.at(1250 * US, abuser)
+    desk.send()
+    read_throttle(g, (abuser,))
+
+    # a set above the maximum level, a set out of range and a release of an open entry
+    g.script.throttle_set(other, 3, 300, 50)
+    g.script.throttle_set(g.size["participants"] + 5, 2, 100, 100)
+    g.script.throttle_set(quiet, 0, 0, 0)
+    read_throttle(g, (other, quiet))
+    desk.every(other, 1400 * US, 1440 * US, 10 * US)
+    desk.send()
+    read_throttle(g, (other,))
+    desk.beat(4000 * US, quiet)
+    desk.send()
+    throttle_finish(g, (abuser, other, quiet), THR_RAISES=2, THR_SOFTWARE=3, THR_RELEASES=2)
+
+
+@test
+def test_throttle_sweep(g):
+    """Run with the gateway stalled from the first raise on."""
+    throttle_setup(g, THR_DURATION=1000, THR_HOLD=1000)
+    ender = 70
+    raised = list(range(71, 85))
+    newcomer, quiet = 85, 86
+    more = list(range(87, 91))
+    desk = Desk(g, [ender] + raised + [newcomer, quiet] + more)
+    desk.every(ender, 0, 3 * US, 1 * US)
+    for index, participant in enumerate(raised):
+        desk.every(participant, 100 * US + index * 4 * US, 103 * US + index * 4 * US, 1 * US)
+    desk.send()
+
+    # one FIFO entry left: the ender's end and the newcomer's raise a slot apart
+    desk.every(newcomer, 900 * US, 902 * US, 1 * US)
+    desk.beat(1010 * US, quiet)
+    desk.at(1010 * US + 1, newcomer)
+    desk.send()
+
+    # the FIFO full: deferred raises
+    for index, participant in enumerate(more):
+        desk.every(participant, 1100 * US + index * 4 * US, 1103 * US + index * 4 * US, 1 * US)
+    desk.send()
+    read_throttle(g, [ender, newcomer] + more)
+    g.script.read(IRQ_STATUS)
+    throttle_finish(g, [ender, newcomer] + raised + more, THR_RAISES=20, THR_DEFERRED=4)
+
+
+@test
+def test_throttle_limits(g):
+    throttle_setup(g, TOKEN_DEPTH=0, THR_DURATION=5000, THR_HOLD=1000)
+    first = list(range(100, 108))
+    second = list(range(110, 130))
+    quiet = 130
+    desk = Desk(g, first + second + [quiet])
+
+    # no alert at all under a bucket of depth zero
+    for index, participant in enumerate(first):
+        desk.every(participant, index * 10 * US, index * 10 * US + 6 * US, 2 * US)
+    desk.send()
+
+    # a stalled record stream and a full alert FIFO
+    desk_epoch(g, desk, 200 * US, quiet, TOKEN_DEPTH=8, TOKEN_NS=1)
+    g.script.backpressure(100)
+    for index, participant in enumerate(second):
+        desk.every(participant, 300 * US + index * 5 * US, 304 * US + index * 5 * US, 1 * US)
+    desk.send(settled=False)
+    g.wait(4000)
+    g.script.backpressure(0)
+    throttle_finish(g, first + second, SUPPRESSED_RATE=1, ALERT_DROPPED=1, THR_RAISES=28)
+
+
+@test
+def test_throttle_stall(g):
+    """Run with the gateway stalled for longer than a sweep pass after every few beats."""
+    throttle_setup(g, THR_DURATION=30, THR_HOLD=40)
+    participants = list(range(0, 80, 2))
+    quiet = 81
+    desk = Desk(g, participants + [quiet])
+    for round_number in range(4):
+        base = round_number * 200 * US
+        for index, participant in enumerate(participants):
+            desk.every(participant, base + index * US, base + index * US + 40 * US, 10 * US)
+        desk.send()
+    desk.beat(1000 * US, quiet)
+    desk.send()
+    throttle_finish(g, participants, THR_RAISES=80, THR_RELEASES=40)
+
+
+@test
+def test_throttle_release_all(g):
+    """Run with the gateway stalled from the first raise on."""
+    throttle_setup(g, THR_DURATION=5000, THR_HOLD=10)
+    participants = list(range(140, 160))
+    quiet = 160
+    desk = Desk(g, participants + [quiet])
+    for index, participant in enumerate(participants):
+        desk.every(participant, index * 4 * US, index * 4 * US + 3 * US, 1 * US)
+    desk.send()
+
+    # a release-all behind a full FIFO, and a second one before the sweep's pass
+    g.script.throttle_release_all()
+    g.script.throttle_release_all()
+    read_throttle(g, participants[:4])
+
+    # raised again behind the waiting release-all
+    for index, participant in enumerate(participants[:5]):
+        desk.at(200 * US + index * US, participant)
+    desk.send()
+    read_throttle(g, participants[:6])
+
+    # the stall ends and the sweep sends what was deferred
+    g.wait(20_000)
+    throttle_finish(g, participants, THR_SOFTWARE=2, THR_DEFERRED=4, THR_RAISES=25)
+
+
+@test
+def test_throttle_silence(g):
+    throttle_setup(g, THR_DURATION=HOUR_US, THR_HOLD=100)
+    hour, longer, set_hour, quiet = 163, 164, 165, 166
+    desk = Desk(g, (hour, longer, set_hour, quiet))
+    desk.every(hour, 0, 30 * US, 10 * US)
+    desk.send()
+    g.script.throttle_set(longer, 2, 4_000_000_000, 0)
+    g.script.throttle_set(set_hour, 1, HOUR_US, 0)
+
+    # no message at all: nothing ends
+    g.wait(20_000)
+    read_throttle(g, (hour, longer, set_hour))
+
+    # one jump of more than an hour
+    jump = (HOUR_US + 100_000_000) * US
+    g.script.time(desk.start + jump)
+    desk.beat(jump, quiet)
+    desk.send()
+    throttle_finish(g, (hour, longer, set_hour), THR_RAISES=1, THR_RELEASES=2, THR_SOFTWARE=2)
+
+
+@test
+def test_throttle_disabled(g):
+    throttle_setup(g, THR_CTRL=thr_ctrl(False, 3), THR_DURATION=100, THR_HOLD=50)
+    abuser, set_one, other, quiet = 170, 171, 172, 173
+    desk = Desk(g, (abuser, set_one, other, quiet))
+
+    # triggers do nothing, a software set works and ends
+    desk.every(abuser, 0, 50 * US, 5 * US)
+    desk.send()
+    g.script.throttle_set(set_one, 2, 50, 0)
+    desk.beat(150 * US, quiet)
+    desk.send()
+    read_throttle(g, (abuser, set_one))
+
+    # enabled at an epoch
+    desk_epoch(g, desk, 200 * US, quiet, THR_CTRL=thr_ctrl(True, 3))
+    desk.every(abuser, 210 * US, 230 * US, 5 * US)
+    desk.every(other, 210 * US + 1, 240 * US + 1, 5 * US)
+    desk.send()
+    read_throttle(g, (abuser, other))
+
+    # disabled again while both are held: triggers extend nothing, ends still release
+    desk_epoch(g, desk, 260 * US, quiet, THR_CTRL=thr_ctrl(False, 3))
+    desk.every(abuser, 270 * US, 400 * US, 10 * US)
+    g.script.throttle_refresh()
+    desk.send()
+    throttle_finish(g, (abuser, set_one, other), THR_RAISES=2, THR_RELEASES=3, THR_SOFTWARE=2)
+
+
+@test
+def test_throttle_settings(g):
+    throttle_setup(g, THR_DURATION=200, THR_HOLD=40)
+    groups = [list(range(180 + 8 * number, 188 + 8 * number)) for number in range(4)]
+    quiet = 179
+    desk = Desk(g, sum(groups, []) + [quiet])
+
+    def stream(participants, first, last):
+        for index, participant in enumerate(participants):
+            desk.every(participant, first + index * 100, last + index * 100, 10 * US)
+
+    stream(groups[0], 0, 300 * US)
+    desk.send()
+
+    # every setting at an epoch in the middle of a stream, committed once the
+    # stream has been running for a while
+    steps = (
+        dict(THR_CTRL=thr_ctrl(True, 1), THR_CLASS=CLASS_RATE | CLASS_CANCEL, THR_DURATION=500,
+             THR_HOLD=20, THR_CAP1=500, THR_CAP2=100, THR_CAP3=25),
+        dict(THR_CTRL=thr_ctrl(True, 0), THR_DURATION=50, THR_HOLD=400, THR_CAP2=99),
+        dict(THR_CTRL=thr_ctrl(True, 2), THR_CLASS=CLASS_CANCEL, THR_HOLD=10),
+        dict(THR_CTRL=thr_ctrl(False, 2), THR_CLASS=CLASS_RATE),
+        dict(THR_CTRL=thr_ctrl(True, 3), THR_DURATION=100, THR_HOLD=30, THR_CAP1=1000,
+             THR_CAP2=200, THR_CAP3=50),
+    )
+    for number, values in enumerate(steps):
+        base = (400 + 400 * number) * US
+        g.configure(**values)
+        stream(groups[0] + groups[1 + number % 3], base, base + 300 * US)
+        desk.send(settled=False)
+        g.script.wait(STREAM_LEAD)
+        g.script.write(COMMIT, 1)
+        settle(g)
+        g.script.applied()
+        read_throttle(g, groups[0][:2] + groups[1 + number % 3][:2])
+    g.read_active()
+    throttle_finish(g, sum(groups, []), THR_RAISES=40)
+
+
+@test
+def test_throttle_core_reset(g):
+    """Run with the gateway stalled from the first raise on."""
+    throttle_setup(g)
+    participants = list(range(190, 200))
+    quiet = 200
+    desk = Desk(g, participants + [quiet])
+    for index, participant in enumerate(participants):
+        desk.every(participant, index * 4 * US, index * 4 * US + 3 * US, 1 * US)
+    desk.send()
+
+    # a beat held at the reset, and an APB read in the first cycle after it
+    g.script.reset("core", 20)
+    g.script.read(ID)
+    clean_setup_again(g)
+    g.script.write(IRQ_ENABLE, IRQ_ALL)
+    for session in desk.sessions.values():
+        session.orders.clear()
+    for index, participant in enumerate(participants):
+        desk.every(participant, 100 * US + index * 4 * US, 103 * US + index * 4 * US, 1 * US)
+    desk.send()
+    throttle_finish(g, participants, THR_RAISES=10)
+
+
+@test
+def test_throttle_table(g):
+    throttle_setup(g, THR_DURATION=300, THR_HOLD=60)
+    one, two, three, software, released, streamed, quiet = 210, 211, 212, 213, 214, 215, 216
+    desk = Desk(g, (one, two, three, software, released, streamed, quiet))
+    desk.every(one, 0, 30 * US, 10 * US)
+    desk.every(two, 1, 100 * US + 1, 10 * US)
+    desk.every(three, 2, 200 * US + 2, 10 * US)
+    desk.send()
+    g.script.throttle_set(software, 2, 1000, 500)
+    g.script.throttle_set(released, 3, 1000, 0)
+    g.script.throttle_set(released, 0, 0, 100)
+    read_throttle(g, range(208, 218))
+    for index in (0, g.size["participants"] - 1, g.size["participants"], 0xFFFF):
+        g.script.table_read(TABLE_THROTTLE, index)
+
+    # reads of an entry while its participant triggers around them
+    desk.every(streamed, 250 * US, 450 * US, 1 * US)
+    desk.send(settled=False)
+    read_throttle(g, (streamed,) * 12)
+    settle(g)
+
+    # ends passed, then a release-all
+    desk.beat(700 * US, quiet)
+    desk.send()
+    read_throttle(g, range(208, 218))
+    g.script.throttle_release_all()
+    read_throttle(g, range(208, 218))
+    throttle_finish(g, (one, two, three, software, released, streamed), THR_RAISES=6)
+
+
+@test
+def test_throttle_line_rate(g, frames=60):
+    """Every accepted event a trigger at line rate on both ports, with a rate
+    alert at the end of every burst of a hot participant."""
+    g.speed = 32
+    g.tagged = 0.5
+    g.setup(PANE_NS=6250, SKEW_NS=0x04000000, CLASS_ENABLE=CLASS_RATE | CLASS_PAIR, RATE_ON=0,
+            RATE_OFF=0, PAIR_ON=RATE_BURST - 1, PAIR_OFF=6, TOKEN_NS=1, TOKEN_DEPTH=255,
+            THR_CTRL=thr_ctrl(), THR_CLASS=CLASS_RATE | CLASS_PAIR, THR_DURATION=2, THR_HOLD=1,
+            **g.seeds())
+    g.script.write(IRQ_ENABLE, IRQ_ALL)
+    participants = g.size["participants"]
+    symbols = g.size["symbols"]
+    background = range(participants * 3 // 4)
+    hot = list(range(participants * 3 // 4, participants))
+    half = len(hot) // 2
+
+    # each participant's one rate alert, raised apart before the traffic
+    warm = g.feed.session(16, range(symbols), range(participants))
+    msgs = [g.feed.add(warm, participant=participant) for participant in range(participants)]
+    for first in range(0, len(msgs), 4):
+        g.ports[0].frame(msgs[first:first + 4], gap=80)
+    g.drain()
+
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(symbols), background)
+                    for number in range(6)]
+        hot_sessions = [g.feed.session(8 * port + number, (symbols - 1 - 2 * number - port,),
+                                       hot[half * port:half * (port + 1)])
+                        for number in (6, 7)]
+        hot_frames(g, port, frames, sessions, hot_sessions, hot[half * port:half * (port + 1)],
+                   RATE_BURST)
+    g.drain()
+    g.read_state(sessions=range(16), participants=hot[:4], orders=0, levels=False)
+    read_throttle(g, hot[:8] + list(background)[:8])
+    g.notes.append(f"target counter_THR_RAISES {participants}")
+    g.notes.append(f"target counter_ALERTS {participants + 40}")
+
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
