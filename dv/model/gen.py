@@ -3715,12 +3715,14 @@ def read_throttle(g, participants):
         g.script.table_read(TABLE_THROTTLE, participant)
 
 
-def throttle_finish(g, participants, **counters):
+def throttle_finish(g, participants, **targets):
+    """Reads at the end, and targets: the model's throttle outcomes in lower
+    case and its event counters in upper case."""
     settle(g)
     read_throttle(g, participants)
     g.read_state(participants=participants[:4], orders=0, levels=False)
-    for name, value in counters.items():
-        g.notes.append(f"target counter_{name} {value}")
+    for name, value in targets.items():
+        g.notes.append(f"target {name if name.islower() else 'counter_' + name} {value}")
 
 
 def throttle_scenario(g, participants, first_session=0):
@@ -3762,7 +3764,8 @@ def test_throttle_raise(g):
     throttle_setup(g)
     participants = (10, 11, 12, 13)
     throttle_scenario(g, participants)
-    throttle_finish(g, participants, THR_RAISES=8, THR_RELEASES=4, THR_SOFTWARE=2)
+    throttle_finish(g, participants, throttle_raises_min=8, throttle_level3_min=1,
+                    throttle_ends_min=4, throttle_sets_min=2, THR_SOFTWARE=2)
 
 
 @test
@@ -3771,7 +3774,8 @@ def test_throttle_smoke(g):
     last = g.size["participants"] - 1
     participants = (last, last - 1, last // 2, 0)
     throttle_scenario(g, participants)
-    throttle_finish(g, participants, THR_RAISES=8, THR_RELEASES=4, THR_SOFTWARE=2)
+    throttle_finish(g, participants, throttle_raises_min=8, throttle_level3_min=1,
+                    throttle_ends_min=4, throttle_sets_min=2, THR_SOFTWARE=2)
 
 
 @test
@@ -3824,7 +3828,7 @@ def test_throttle_classes(g):
         desk.at(410 * US + number * 5 * US, later[2], add(8 + number % 8))
         desk.at(410 * US + number * 5 * US + 1, later[3], add(15))
     desk.send()
-    throttle_finish(g, (rater, pairer, canceller, spoofer) + later, THR_RAISES=5)
+    throttle_finish(g, (rater, pairer, canceller, spoofer) + later, throttle_raises_min=5)
     g.notes.append("target pattern_alerts 1")
 
 
@@ -3882,7 +3886,7 @@ def test_throttle_suspect(g):
     desk.every(returning, 200 * US, 230 * US, 5 * US)
     desk.every(gapped, 200 * US + 1, 230 * US + 1, 5 * US)
     desk.send()
-    throttle_finish(g, (abuser, gapped, returning), THR_RAISES=3, SUSPECT_SYMBOLS=1, GAPS=1,
+    throttle_finish(g, (abuser, gapped, returning), throttle_raises_min=3, SUSPECT_SYMBOLS=1, GAPS=1,
                     SUPPRESSED_SYMBOL=1)
 
 
@@ -3925,7 +3929,7 @@ def test_throttle_seed_switch(g):
     for number in range(40):
         desk.at(after + number * 5 * US + 9, abuser, on_first)
     desk.send()
-    throttle_finish(g, busy + [abuser], THR_RAISES=1, ALERTS=2)
+    throttle_finish(g, busy + [abuser], throttle_raises_min=1, ALERTS=2)
 
 
 @test
@@ -3960,7 +3964,7 @@ def test_throttle_caps(g):
     desk_epoch(g, desk, 700 * US, quiet, THR_HOLD=30)
     desk_epoch(g, desk, 800 * US, quiet, THR_CAP1=0x3FFF, THR_CAP2=0x3FFF, THR_CAP3=0x3FFF)
     g.script.throttle_refresh()
-    throttle_finish(g, top + (fresh,), THR_RAISES=7, THR_SOFTWARE=3)
+    throttle_finish(g, top + (fresh,), throttle_raises_min=7, throttle_level3_min=2, THR_SOFTWARE=3)
 
 
 @test
@@ -3984,7 +3988,7 @@ def test_throttle_duration(g):
     g.script.time(desk.start + jump)
     desk.beat(jump, quiet)
     desk.send()
-    throttle_finish(g, (early, later), THR_RAISES=3, THR_RELEASES=1)
+    throttle_finish(g, (early, later), throttle_raises_min=3, throttle_ends_min=1)
 
 
 @test
@@ -4019,7 +4023,8 @@ def test_throttle_guard(g):
     read_throttle(g, (other,))
     desk.beat(4000 * US, quiet)
     desk.send()
-    throttle_finish(g, (abuser, other, quiet), THR_RAISES=2, THR_SOFTWARE=3, THR_RELEASES=2)
+    throttle_finish(g, (abuser, other, quiet), throttle_raises_min=2, throttle_sets_min=3,
+                    throttle_ends_min=2, THR_SOFTWARE=3)
 
 
 @test
@@ -4048,7 +4053,7 @@ def test_throttle_sweep(g):
     desk.send()
     read_throttle(g, [ender, newcomer] + more)
     g.script.read(IRQ_STATUS)
-    throttle_finish(g, [ender, newcomer] + raised + more, THR_RAISES=20, THR_DEFERRED=4)
+    throttle_finish(g, [ender, newcomer] + raised + more, throttle_raises_min=20, throttle_deferred_min=4)
 
 
 @test
@@ -4072,7 +4077,7 @@ def test_throttle_limits(g):
     desk.send(settled=False)
     g.wait(4000)
     g.script.backpressure(0)
-    throttle_finish(g, first + second, SUPPRESSED_RATE=1, ALERT_DROPPED=1, THR_RAISES=28)
+    throttle_finish(g, first + second, SUPPRESSED_RATE=1, ALERT_DROPPED=1, throttle_raises_min=28)
 
 
 @test
@@ -4089,7 +4094,7 @@ def test_throttle_stall(g):
         desk.send()
     desk.beat(1000 * US, quiet)
     desk.send()
-    throttle_finish(g, participants, THR_RAISES=80, THR_RELEASES=40)
+    throttle_finish(g, participants, throttle_raises_min=80, throttle_ends_min=40)
 
 
 @test
@@ -4116,7 +4121,7 @@ def test_throttle_release_all(g):
 
     # the stall ends and the sweep sends what was deferred
     g.wait(20_000)
-    throttle_finish(g, participants, THR_SOFTWARE=2, THR_DEFERRED=4, THR_RAISES=25)
+    throttle_finish(g, participants, THR_SOFTWARE=2, throttle_deferred_min=4, throttle_raises_min=25)
 
 
 @test
@@ -4138,7 +4143,8 @@ def test_throttle_silence(g):
     g.script.time(desk.start + jump)
     desk.beat(jump, quiet)
     desk.send()
-    throttle_finish(g, (hour, longer, set_hour), THR_RAISES=1, THR_RELEASES=2, THR_SOFTWARE=2)
+    throttle_finish(g, (hour, longer, set_hour), throttle_raises_min=1, throttle_ends_min=2,
+                    throttle_sets_min=2, THR_SOFTWARE=2)
 
 
 @test
@@ -4167,7 +4173,8 @@ def test_throttle_disabled(g):
     desk.every(abuser, 270 * US, 400 * US, 10 * US)
     g.script.throttle_refresh()
     desk.send()
-    throttle_finish(g, (abuser, set_one, other), THR_RAISES=2, THR_RELEASES=3, THR_SOFTWARE=2)
+    throttle_finish(g, (abuser, set_one, other), throttle_raises_min=2, throttle_ends_min=3,
+                    throttle_sets_min=1, THR_SOFTWARE=2)
 
 
 @test
@@ -4206,7 +4213,7 @@ def test_throttle_settings(g):
         g.script.applied()
         read_throttle(g, groups[0][:2] + groups[1 + number % 3][:2])
     g.read_active()
-    throttle_finish(g, sum(groups, []), THR_RAISES=40)
+    throttle_finish(g, sum(groups, []), throttle_raises_min=40, throttle_level3_min=8)
 
 
 @test
@@ -4230,7 +4237,7 @@ def test_throttle_core_reset(g):
     for index, participant in enumerate(participants):
         desk.every(participant, 100 * US + index * 4 * US, 103 * US + index * 4 * US, 1 * US)
     desk.send()
-    throttle_finish(g, participants, THR_RAISES=10)
+    throttle_finish(g, participants, throttle_raises_min=10)
 
 
 @test
@@ -4261,7 +4268,8 @@ def test_throttle_table(g):
     read_throttle(g, range(208, 218))
     g.script.throttle_release_all()
     read_throttle(g, range(208, 218))
-    throttle_finish(g, (one, two, three, software, released, streamed), THR_RAISES=6)
+    throttle_finish(g, (one, two, three, software, released, streamed), throttle_raises_min=6,
+                    throttle_level3_min=1, throttle_sets_min=3)
 
 
 @test
@@ -4299,7 +4307,7 @@ def test_throttle_line_rate(g, frames=60):
     g.drain()
     g.read_state(sessions=range(16), participants=hot[:4], orders=0, levels=False)
     read_throttle(g, hot[:8] + list(background)[:8])
-    g.notes.append(f"target counter_THR_RAISES {participants}")
+    g.notes.append(f"target throttle_raises_min {participants}")
     g.notes.append(f"target counter_ALERTS {participants + 40}")
 
 

@@ -218,6 +218,7 @@ module tb;
   string  dir;
   int     merge_fd;
   int     lat_fd;
+  int     arrival_fd;
   longint watchdog_cycles;
   bit     lossless;
 
@@ -231,7 +232,8 @@ module tb;
     lossless = $test$plusargs("lossless");
     merge_fd = $fopen({dir, "/merge.log"}, "w");
     lat_fd = $fopen({dir, "/lat.log"}, "w");
-    if (merge_fd == 0 || lat_fd == 0) begin
+    arrival_fd = $fopen({dir, "/arrival.log"}, "w");
+    if (merge_fd == 0 || lat_fd == 0 || arrival_fd == 0) begin
       $fatal(1, "tb: cannot write the logs in %s", dir);
     end
     u_mac0.open_log(dir);
@@ -310,6 +312,10 @@ module tb;
     end else begin
       found = u_mac1.take_start(entry.session, entry.seq, entry.start_cycle, entry.position);
     end
+    if (found) begin
+      $fdisplay(arrival_fd, "%h %h", cycle, entry.start_cycle);
+    end
+
     // a heartbeat shares its number with the next message and raises no alert
     if (found && msg.msg_type != MSG_HEARTBEAT) begin
       merged.push_back(entry);
@@ -460,6 +466,7 @@ module tb;
              u_gateway.stalled_cycles);
     $fclose(merge_fd);
     $fclose(lat_fd);
+    $fclose(arrival_fd);
     u_mac0.close_log();
     u_mac1.close_log();
     u_apb.close_log();
