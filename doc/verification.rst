@@ -34,6 +34,9 @@ builds in the simulator and in Verilator (``--timing --assert``) alike.
    * - ``vq_tb_dma``
      - ``vq_tb_dma.sv``
      - record sink with programmable backpressure, AXI4-Stream rule checks, and record capture with the cycles of each record's first and last beat and the beats of a record cut by a core reset
+   * - ``vq_tb_gateway``
+     - ``vq_tb_gateway.sv``
+     - the order gateway on the throttle stream: steady, random or long backpressure, AXI4-Stream rule and command format checks, every beat taken with its cycle, and a drain at the end of the test
 
 Clocks and time
 ~~~~~~~~~~~~~~~
@@ -87,6 +90,38 @@ stream less the message's end cycle. No latency is written for a message that
 ended before the sink was last fully stalled (``DMABP`` at 100%), because no bound
 applies to it.
 
+Every message slot whose message end was recorded is also written to
+``arrival.log`` as its merge cycle and the end cycle, so that the checker can
+time a throttle command from the message that triggered it.
+
+Throttle gateway
+~~~~~~~~~~~~~~~~
+
+The gateway takes beats on ``thr_tdata_o`` with ``thr_tready_i`` and writes
+``throttle.log``: a first line ``# gateway MODE`` and then one line per beat
+taken with the core cycle and the 64-bit beat in 16 hex digits. Its
+behaviour is chosen per test with plusargs:
+
+================================  ==============================================================
+Plusargs                          Ready
+================================  ==============================================================
+``+gateway=steady`` (default)     high in every cycle
+``+gateway=random``               low in a random ``+gateway_stall=P`` percent of the cycles
+``+gateway=long``                 high for ``+gateway_burst=B`` beats (default 1), then low
+                                  until a beat is offered and for ``+gateway_stall=N`` cycles
+                                  after it, so that commands pile up behind that beat. With
+                                  ``+gateway_stalls=K`` only the first ``K`` stalls are made.
+================================  ==============================================================
+
+A long stall therefore starts at a point of the command stream and not of
+the clock, which lets a test fill the FIFO at a known step of its script.
+The first two beats after a reset are the release-all and the caps, so
+``+gateway_burst=2`` stalls from the first command that traffic causes.
+After ``END`` the gateway holds ready high until the stream has been idle for
+two sweep passes of idle cycles and 500 more, so that the FIFO empties and the
+sweep sends what it deferred, and the checker can compare each participant's
+last command with the model.
+
 Checks and limits
 ~~~~~~~~~~~~~~~~~
 
@@ -107,6 +142,13 @@ The testbench fails the run on any of the following:
   all ones, ``tvalid`` high during core reset, or a record whose length
   differs from its header
 * an alert record that matches no message at the merge
+* a throttle beat that changes or is withdrawn before it is taken outside a
+  core reset, ``thr_tlast_o`` low with a beat, ``thr_tvalid_o`` unknown or
+  high during core reset, or unknown data with a beat
+* a throttle command whose sequence number does not follow the one before
+  (from 0 after a core reset), with a code above 5, set reserved bits, a
+  participant out of range, a release-all with fields set, a raise to level 0
+  or without classes, a release above level 0, or classes in a release or set
 
 With ``+lossless`` it also checks that every message sent leaves the merge,
 and that each session's messages leave it with consecutive sequence numbers.
@@ -304,6 +346,60 @@ Tests
    * - ``momentum_pending``
      - ``IGN_NS`` and ``IGN_TICKS`` committed but pending while drives and an exit use the active values, a drive that is the epoch slot and takes the new window, ``IGN_TICKS`` missed by one and met after the epoch, and an exit that is the epoch slot of a second commit
      - ignition settings at the epoch
+   * - ``throttle_raise``
+     - a participant raised at its fourth message in the window, climbing one level per hold-off to level 3 and extended there, its end passed and released, a trigger inside the hold-off after an end that changes nothing and a raise after it, a participant raised again from level 0, and a software set and a release
+     - throttle levels and sweep
+   * - ``throttle_smoke``, ``throttle_smoke_full``
+     - the cases of ``throttle_raise`` on the last, the middle and the first participant, on the reduced and the full build
+     - full-size build
+   * - ``throttle_classes``
+     - rate, pair, cancel and spoof each raised alone with ``THR_CLASS`` holding cancel, pair and spoof, so that the rate participant is not throttled and each raise carries its class, then at epochs rate in ``THR_CLASS`` but disabled in ``CLASS_ENABLE``, pair enabled but out of ``THR_CLASS``, and both enabled
+     - trigger mask
+   * - ``throttle_suspect``
+     - a participant triggering on a symbol made suspect by a duplicate order ID and then on a clean symbol, one triggering on symbols quarantined by a gap, and both raised after the session and symbol resynchronizations
+     - suspect and quarantined symbols
+   * - ``throttle_seed_switch``
+     - eight busy participants over 16 symbols with the pair class in ``THR_CLASS``, hash seeds changed at an epoch, a pair abuser inside the padded window that raises pair alerts and no throttle, and the same abuser raised after the window while the busy participants stay at level 0
+     - review T1
+   * - ``throttle_caps``
+     - two participants held at level 3 while the caps change at an epoch whose slot is a trigger, a refresh and a second one during its pass, an epoch that changes no cap, and the largest caps
+     - review T2
+   * - ``throttle_duration``
+     - a participant raised under a duration of one hour, the duration lowered to one minute at an epoch, its second raise keeping the hour, and a participant raised after the epoch that alone ends after a minute of stream time
+     - review T3
+   * - ``throttle_guard``
+     - a software release with a guard while the window still holds the abuse, triggers inside the guard that change nothing and one after it that raises, a set above the maximum level, a set out of range and a release of an open entry
+     - review T4
+   * - ``throttle_sweep``
+     - the gateway stalled from the first raise, 15 raises, then a participant's end and another's raise a slot apart for the last FIFO entry, and four raises deferred on the full FIFO and resent after the stall
+     - review T5, flow control
+   * - ``throttle_limits``
+     - raises under a rate-limit bucket of depth zero that suppresses every alert, then raises while a stalled record stream drops alerts on a full alert FIFO
+     - triggers independent of the host side
+   * - ``throttle_stall``
+     - 40 participants raised and ended in four rounds while the gateway stalls for 1,000 cycles after every 8 beats, longer than a sweep pass, so that changes are deferred and resent
+     - flow control
+   * - ``throttle_release_all``
+     - 20 raises behind a stalled gateway, a release-all that waits at the head of the full FIFO, a second release-all before the sweep's pass, reads of cleared entries, and raises behind the waiting release-all
+     - release-all
+   * - ``throttle_silence``
+     - a raise and software sets with durations of one hour and 4,000 s, no message for 20,000 cycles with the entries read unchanged, then one jump of 3,700 s that ends the hour and not the 4,000 s
+     - stream time for the throttle
+   * - ``throttle_disabled``
+     - triggers that do nothing while the throttle is disabled, a software set that ends and is released, the throttle enabled at an epoch, then disabled while two participants are held, whose triggers then extend nothing and whose ends are released, and a refresh while disabled
+     - throttle enable
+   * - ``throttle_settings``
+     - every throttle setting changed at five epochs that a commit places in the middle of running streams: maximum levels 1, 0, 2, disabled and 3, classes, durations, hold-offs and caps
+     - configuration at the epoch
+   * - ``throttle_core_reset``
+     - a core reset while the stalled gateway holds a command beat, an APB read in the first cycle after it, and the block set up again, after which the stream starts with a release-all and the caps and the participants are raised again
+     - reset rule of the requirements
+   * - ``throttle_table``
+     - table 12 read for entries at levels 1 to 3, set by software, released by a set, never raised and out of range, reads of an entry while its participant triggers around them, and reads after the ends and after a release-all
+     - table read
+   * - ``throttle_line_rate``
+     - a warm-up in which every participant raises its one rate alert, then ``line_rate`` traffic with ``RATE_ON`` 0, so that every accepted event is a trigger, and a pair alert at the end of every hot burst, with the gateway steady, every raise timed and no message lost
+     - throttle latency target, alert latency target
 
 Cover points
 ------------
@@ -478,6 +574,13 @@ cause.
        ``c_momentum_forward_totals``, ``c_momentum_forward_fired``
      - ``momentum_meet``, ``momentum_line_rate``
      - hit, counts not recorded
+   * - a throttle beat held by the gateway when a core reset is asserted, and
+       a beat held with at least as many cycles of stall ahead as the
+       throttle table has entries
+     - ``c_gateway_held_at_reset``, ``c_gateway_long_stall``
+     - ``throttle_core_reset``, ``throttle_stall``, ``throttle_sweep``,
+       ``throttle_release_all``
+     - not yet measured
 
 The run of ``make coverage`` that the code coverage chapter reports hit
 every property of the table. The counts of the earlier rows come from a run

@@ -3631,6 +3631,7 @@ THR_START = T0 + 1_000_000
 IRQ_ALL = 0xFF
 TRIGGER_MIX = ((ADD, 50), (CANCEL, 25), (REPLACE, 25))
 STREAM_LEAD = 600
+READ_LAG = 450
 
 
 def thr_ctrl(enable=True, max_level=3):
@@ -4256,10 +4257,18 @@ def test_throttle_table(g):
     for index in (0, g.size["participants"] - 1, g.size["participants"], 0xFFFF):
         g.script.table_read(TABLE_THROTTLE, index)
 
-    # reads of an entry while its participant triggers around them
-    desk.every(streamed, 250 * US, 450 * US, 1 * US)
+    # reads of an entry while its participant triggers around them. The
+    # response is read only after READ_LAG cycles, because the checker runs the
+    # model up to that long before each read.
+    desk.every(streamed, 250 * US, 550 * US, US // 2)
     desk.send(settled=False)
-    read_throttle(g, (streamed,) * 12)
+    for _ in range(6):
+        g.script.write(TBL_INDEX, streamed)
+        g.script.write(TBL_CTRL, OP_READ | (TABLE_THROTTLE << 4))
+        g.script.wait(READ_LAG)
+        g.script.poll(TBL_STATUS, 3, 2)
+        for number in range(TABLE_WORDS[TABLE_THROTTLE]):
+            g.script.read(TBL_RDATA + 4 * number)
     settle(g)
 
     # ends passed, then a release-all
