@@ -4054,6 +4054,9 @@ def test_throttle_sweep(g):
     desk.send()
     read_throttle(g, [ender, newcomer] + more)
     g.script.read(IRQ_STATUS)
+
+    # the stall ends and the sweep sends what was deferred
+    g.wait(8000)
     throttle_finish(g, [ender, newcomer] + raised + more, throttle_raises_min=20, throttle_deferred_min=4)
 
 

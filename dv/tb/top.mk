@@ -81,7 +81,7 @@ $(eval $(call top_test,throttle_seed_switch,throttle_seed_switch,reduced,75,+gat
 $(eval $(call top_test,throttle_caps,throttle_caps,reduced,76,+gateway=random +gateway_stall=40))
 $(eval $(call top_test,throttle_duration,throttle_duration,reduced,77,+gateway=steady))
 $(eval $(call top_test,throttle_guard,throttle_guard,reduced,78,+gateway=random +gateway_stall=20))
-$(eval $(call top_test,throttle_sweep,throttle_sweep,reduced,79,+gateway=long +gateway_burst=2 +gateway_stall=15000 +gateway_stalls=1))
+$(eval $(call top_test,throttle_sweep,throttle_sweep,reduced,79,+gateway=long +gateway_burst=2 +gateway_stall=6000 +gateway_stalls=1))
 $(eval $(call top_test,throttle_limits,throttle_limits,reduced,80,+gateway=steady))
 $(eval $(call top_test,throttle_stall,throttle_stall,reduced,81,+gateway=long +gateway_burst=8 +gateway_stall=1000))
 $(eval $(call top_test,throttle_release_all,throttle_release_all,reduced,82,+gateway=long +gateway_burst=2 +gateway_stall=20000 +gateway_stalls=1))
