@@ -3659,7 +3659,6 @@ class Desk:
         self.sessions = {participant: g.feed.session(first_session + number, symbols, (participant,))
                          for number, participant in enumerate(participants)}
         self.plan = []
-        self.last = 0
 
     def at(self, time, participant, make=None):
         self.plan.append((time, len(self.plan), participant, make))
@@ -3684,7 +3683,6 @@ class Desk:
                 msg = feed.event(session, TRIGGER_MIX, limit=40)
             msg.timestamp = self.start + time
             msgs.append(msg)
-            self.last = max(self.last, time)
         self.plan = []
         return msgs
 
@@ -3757,7 +3755,6 @@ def throttle_scenario(g, participants, first_session=0):
     desk.beat(1300 * US, quiet)
     desk.send()
     g.script.throttle_set(late, 0, 0, 10)
-    return desk
 
 
 @test
