@@ -380,7 +380,7 @@ Tests
      - 40 participants raised and ended in four rounds while the gateway stalls for 1,000 cycles after every 8 beats, longer than a sweep pass, so that changes are deferred and resent
      - flow control
    * - ``throttle_release_all``
-     - 20 raises behind a stalled gateway, a release-all that waits at the head of the full FIFO, a second release-all before the sweep's pass, reads of cleared entries, and raises behind the waiting release-all
+     - 20 raises behind a stalled gateway, a release-all and a refresh whose commands wait at the head of the full FIFO, a second release-all before the sweep's pass, a software set that finds no room, reads of cleared entries, and raises behind the waiting commands
      - release-all
    * - ``throttle_silence``
      - a raise and software sets with durations of one hour and 4,000 s, no message for 20,000 cycles with the entries read unchanged, then one jump of 3,700 s that ends the hour and not the 4,000 s

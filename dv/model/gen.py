@@ -4109,10 +4109,13 @@ def test_throttle_release_all(g):
         desk.every(participant, index * 4 * US, index * 4 * US + 3 * US, 1 * US)
     desk.send()
 
-    # a release-all behind a full FIFO, and a second one before the sweep's pass
+    # a release-all and a refresh behind a full FIFO, a second release-all
+    # before the sweep's pass, and a set that finds no room
     g.script.throttle_release_all()
+    g.script.throttle_refresh()
     g.script.throttle_release_all()
-    read_throttle(g, participants[:4])
+    g.script.throttle_set(quiet, 2, 100, 0)
+    read_throttle(g, participants[:4] + [quiet])
 
     # raised again behind the waiting release-all
     for index, participant in enumerate(participants[:5]):
@@ -4122,7 +4125,8 @@ def test_throttle_release_all(g):
 
     # the stall ends and the sweep sends what was deferred
     g.wait(20_000)
-    throttle_finish(g, participants, THR_SOFTWARE=2, throttle_deferred_min=4, throttle_raises_min=25)
+    throttle_finish(g, participants, THR_SOFTWARE=4, throttle_deferred_min=4, throttle_raises_min=25,
+                    throttle_sets_min=1)
 
 
 @test
