@@ -95,7 +95,7 @@ CONFIG = {
     "THR_CLASS": (0x198, 0),
     "THR_DURATION": (0x19C, 60_000_000),
     "THR_HOLD": (0x1A0, 1_000_000),
-    "THR_CAP1": (0x1A4, 1000),
+    "THR_CAP1": (0x1A4, 1_000),
     "THR_CAP2": (0x1A8, 200),
     "THR_CAP3": (0x1AC, 50),
 }
@@ -1122,6 +1122,58 @@ def test_core_reset(g):
 @test
 def test_core_reset_frame(g):
     core_reset(g, in_frame=True)
+
+
+@test
+def test_core_reset_slow_sink(g):
+    burst = 21
+    g.speed = 8
+    g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
+            SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
+            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
+    participants = g.size["participants"]
+    background = range(participants * 3 // 4)
+    hot = list(range(participants * 3 // 4, participants))
+    half = len(hot) // 2
+    lanes = []
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
+                    for number in range(6)]
+        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
+                                       hot[half * port:half * (port + 1)])
+                        for number in (6, 7)]
+        lanes.append((sessions, hot_sessions, hot[half * port:half * (port + 1)]))
+
+    # Port 0 runs half a frame behind port 1, so the reset falls inside its last
+    # frame. Port 1 ends its last frame just before the reset, so that the frame
+    # queued after it starts in the next cycle.
+    g.script.backpressure(60)
+    start = [port.position for port in g.ports]
+    g.ports[0].idle(140)
+    for port, (sessions, hot_sessions, pool) in enumerate(lanes):
+        hot_frames(g, port, 10, sessions, hot_sessions, pool, burst, 1, 4 * port + 3)
+    frame = g.ports[1].frames[-1]
+    end = g.ports[1].position - start[1] - wire.minimum_gap(len(frame.data))
+    g.send()
+    g.wait((end + 2) * MAC_PS // CORE_PS)
+    g.script.reset("core", 20)
+    g.ports[1].frame([g.feed.event(lanes[1][0][0], limit=100)], fault="disabled")
+    g.send()
+    g.script.read(ID)
+    g.script.write(IRQ_ENABLE, 0)
+
+    # the same traffic behind the same sink once the block is set up again
+    clean_setup_again(g)
+    for session in g.feed.sessions.values():
+        session.orders.clear()
+    for port, (sessions, hot_sessions, pool) in enumerate(lanes):
+        hot_frames(g, port, 8, sessions, hot_sessions, pool, burst, 1, 4 * port + 11)
+    g.send()
+    g.drain()
+    g.script.backpressure(0)
+    g.drain()
+    g.read_state(sessions=range(16), participants=hot[::4], alerts=hot[::4], orders=0,
+                 levels=False, heavy=True)
 
 
 def clean_setup_again(g):
@@ -4109,22 +4161,18 @@ def test_throttle_release_all(g):
         desk.every(participant, index * 4 * US, index * 4 * US + 3 * US, 1 * US)
     desk.send()
 
-    # a release-all and a refresh behind a full FIFO, a second release-all
-    # before the sweep's pass, and a set that finds no room
+    # a release-all, a refresh and a set behind a full FIFO, raises behind
+    # them, and a second release-all before the sweep's pass, which is held
+    # until the first has entered the FIFO once the stall is over
     g.script.throttle_release_all()
     g.script.throttle_refresh()
-    g.script.throttle_release_all()
     g.script.throttle_set(quiet, 2, 100, 0)
-    read_throttle(g, participants[:4] + [quiet])
-
-    # raised again behind the waiting release-all
     for index, participant in enumerate(participants[:5]):
         desk.at(200 * US + index * US, participant)
-    desk.send()
-    read_throttle(g, participants[:6])
-
-    # the stall ends and the sweep sends what was deferred
-    g.wait(20_000)
+    desk.send(settled=False)
+    g.script.throttle_release_all()
+    settle(g)
+    read_throttle(g, participants[:6] + [quiet])
     throttle_finish(g, participants, THR_SOFTWARE=4, throttle_deferred_min=4, throttle_raises_min=25,
                     throttle_sets_min=1)
 
