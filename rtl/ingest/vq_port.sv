@@ -140,13 +140,19 @@ module vq_port
   logic [        31:0] out_index_q;
   logic [MSG_BITS-1:0] out_data_q;
 
+  // the port's valid is a copy that nothing in the unit reads
+  (* keep *)
+  logic                port_valid_q;
+
   assign out_load = !out_valid_q || msg_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      port_valid_q <= 1'b0;
     end else if (out_load) begin
-      out_valid_q <= rd_message;
+      out_valid_q  <= rd_message;
+      port_valid_q <= rd_message;
     end
   end
 
@@ -157,7 +163,7 @@ module vq_port
     end
   end
 
-  assign msg_valid_o = out_valid_q;
+  assign msg_valid_o = port_valid_q;
   assign msg_index_o = out_index_q;
   assign msg_data_o  = out_data_q;
 
@@ -165,7 +171,7 @@ module vq_port
 
   always_comb begin
     count_d = status_head ? rd_entry.data : '0;
-    count_d[PORT_MESSAGES] = 16'(msg_valid_o && msg_ready_i);
+    count_d[PORT_MESSAGES] = 16'(out_valid_q && msg_ready_i);
     count_d[PORT_FIFO_FULL] = 16'(rd_drops);
     count_d[PORT_RESET] = 16'(flushed_msg);
   end
@@ -178,6 +184,7 @@ module vq_port
     end
   end
 
+  `VQ_ASSERT(a_valid_copy, clk_i, rst_ni, port_valid_q == out_valid_q)
   `VQ_ASSERT(a_msg_stable, clk_i, rst_ni, msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable
                                           (msg_index_o) && $stable(msg_data_o))
   `VQ_ASSERT(
