@@ -28,7 +28,11 @@ module vq_decoder
   logic [        31:0] raw_index_q;
   logic [MSG_BITS-1:0] raw_data_q;
 
-  assign take = in_valid_i && in_ready_o;
+  // the take reads a copy of ready, so that the ready register drives the port alone
+  (* keep *)
+  logic                take_ready_q;
+
+  assign take = in_valid_i && take_ready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,9 +162,11 @@ module vq_decoder
   // late, which only holds messages back for one cycle after the sweep.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      ready_q      <= 1'b0;
+      take_ready_q <= 1'b0;
     end else begin
       ready_q <= enable_i && 32'(in_use_next) < DEPTH;
+      take_ready_q <= enable_i && 32'(in_use_next) < DEPTH;
     end
   end
 
@@ -171,6 +177,7 @@ module vq_decoder
 
   `VQ_ASSERT(a_dec_no_overflow, clk_i, rst_ni, push |-> (32'(count_q) < DEPTH || pop))
   `VQ_ASSERT(a_dec_pop_valid, clk_i, rst_ni, out_pop_i |-> out_valid_o)
+  `VQ_ASSERT(a_dec_ready_copy, clk_i, rst_ni, take_ready_q == ready_q)
   `VQ_ASSERT(a_dec_credit, clk_i, rst_ni, in_ready_o |-> 32'(in_use) < DEPTH)
   `VQ_ASSERT(a_dec_take_enabled, clk_i, rst_ni, take |-> enable_i)
   `VQ_ASSERT_KNOWN(a_dec_ready_known, clk_i, rst_ni, in_ready_o)

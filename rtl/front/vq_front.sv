@@ -26,7 +26,7 @@ module vq_front
     output logic                        init_done_o
 );
 
-  logic        init_done;
+  logic        enable;
 
   // decoders
   logic        dec0_valid;
@@ -39,7 +39,7 @@ module vq_front
   vq_decoder u_decoder0 (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_i   (init_done),
+      .enable_i   (enable),
       .in_valid_i (msg0_valid_i),
       .in_index_i (msg0_index_i),
       .in_data_i  (msg0_data_i),
@@ -52,7 +52,7 @@ module vq_front
   vq_decoder u_decoder1 (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .enable_i   (init_done),
+      .enable_i   (enable),
       .in_valid_i (msg1_valid_i),
       .in_index_i (msg1_index_i),
       .in_data_i  (msg1_data_i),
@@ -68,7 +68,7 @@ module vq_front
   vq_merge u_merge (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (init_done),
+      .enable_i     (enable),
       .dec0_valid_i (dec0_valid),
       .dec0_i       (dec0),
       .dec0_pop_o   (dec0_pop),
@@ -93,13 +93,12 @@ module vq_front
       .slot_i     (merge_slot),
       .slot_o     (slot_o),
       .tbl_resp_o (tbl_resp_o),
-      .init_done_o(init_done)
+      .init_done_o(init_done_o),
+      .enable_o   (enable)
   );
 
-  assign init_done_o = init_done;
-
   `VQ_ASSERT(a_front_no_take_before_init, clk_i, rst_ni,
-             !init_done |-> !msg0_ready_o && !msg1_ready_o && !cmd_ready_o)
+             !init_done_o |-> !msg0_ready_o && !msg1_ready_o && !cmd_ready_o)
   `VQ_ASSERT_KNOWN(a_front_ready_known, clk_i, rst_ni, {msg0_ready_o, msg1_ready_o, cmd_ready_o})
 
 endmodule

@@ -10,7 +10,8 @@ module vq_validator
     input  vq_slot_t     slot_i,
     output vq_slot_t     slot_o,
     output vq_tbl_resp_t tbl_resp_o,
-    output logic         init_done_o
+    output logic         init_done_o,
+    output logic         enable_o
 );
 
   localparam vq_limits_t LIMIT_RESET = '{max_qty: '1, max_price: '1, min_price: '0};
@@ -19,22 +20,28 @@ module vq_validator
   logic                sweep_q;
   logic [SYMBOL_W-1:0] sweep_index_q;
   logic                init_done_q;
+  (* keep *)
+  logic                enable_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q       <= 1'b1;
       sweep_index_q <= '0;
       init_done_q   <= 1'b0;
+      enable_q      <= 1'b0;
     end else if (sweep_q) begin
       sweep_index_q <= sweep_index_q + 1'b1;
       if (32'(sweep_index_q) == SYMBOLS - 1) begin
         sweep_q     <= 1'b0;
         init_done_q <= 1'b1;
+        enable_q    <= 1'b1;
       end
     end
   end
 
+  // the unit's port and the unit's own logic each have a copy of the flag
   assign init_done_o = init_done_q;
+  assign enable_o = enable_q;
 
   // table access; a write and every later read meet in this cycle's order,
   // so no forwarding is needed
@@ -187,6 +194,7 @@ module vq_validator
   `VQ_ASSERT_KNOWN(a_val_cause_known, clk_i, rst_ni,
                    slot_o.kind == SLOT_EVENT ? slot_o.cause : CAUSE_NONE)
   `VQ_ASSERT_KNOWN(a_val_done_known, clk_i, rst_ni, init_done_o)
+  `VQ_ASSERT(a_val_done_copy, clk_i, rst_ni, enable_o == init_done_o)
   `VQ_ASSERT(a_val_done_sweep, clk_i, rst_ni, init_done_o == !sweep_q)
 
 endmodule
