@@ -138,6 +138,18 @@ package vq_order_pkg;
     logic [TBL_DATA_W-1:0] resp;
   } vq_ot_wrec_t;
 
+  // fields of the outgoing slot that the slot behind it reads
+  typedef struct packed {
+    vq_slot_kind_e       kind;
+    vq_msg_type_e        msg_type;
+    vq_cause_e           cause;
+    vq_book_kind_e       op_kind;
+    logic [SYMBOL_W-1:0] symbol;
+    vq_side_e            side;
+    logic [PRICE_W-1:0]  price;
+    logic [QTY_W-1:0]    qty;
+  } vq_ot_ahead_t;
+
   // multiplier of the bucket hash of each way
   function automatic logic [31:0] hash_mult(input int unsigned way);
     unique case (way)

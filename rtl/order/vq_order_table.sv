@@ -193,7 +193,8 @@ module vq_order_table
   ) u_ways (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .init_done_o   (init_done),
+      .init_done_o   (init_done_o),
+      .enable_o      (init_done),
       .read_i        (reads_ways(op_q[3].kind)),
       .read_bucket_i (bucket3),
       .x1_same_w_i   (x1_same_w),
@@ -298,10 +299,15 @@ module vq_order_table
   vq_slot_t slot8;
   logic     replace_ahead;
 
+  // Register 8 of the slot drives the output alone. The slot behind it reads
+  // the fields of a replace from a copy, which synthesis must not merge back.
+  (* keep *)
+  vq_ot_ahead_t ahead_q;
+
   assign w_active = wrec_q7.kind != OP_NONE;
   assign w_event = wrec_q7.kind inside {OP_ADD, OP_CANCEL, OP_PARTIAL, OP_REPLACE, OP_EXECUTE};
-  assign replace_ahead = slot_q[8].kind == SLOT_EVENT && slot_q[8].msg.msg_type == MSG_REPLACE
-      && slot_q[8].cause == CAUSE_NONE && slot_q[8].op.kind == BOOK_SUB;
+  assign replace_ahead = ahead_q.kind == SLOT_EVENT && ahead_q.msg_type == MSG_REPLACE
+      && ahead_q.cause == CAUSE_NONE && ahead_q.op_kind == BOOK_SUB;
   assign unpark = w_active && (wrec_q7.way_freed || wrec_q7.kind == OP_RESYNC
                                || (wrec_q7.kind == OP_SCRUB && wrec_q7.wipe != '0));
 
@@ -320,10 +326,10 @@ module vq_order_table
     if (replace_ahead && slot_q[7].kind == SLOT_EMPTY) begin
       slot8.op.kind = BOOK_ADD;
       slot8.op.second = 1'b1;
-      slot8.op.symbol = slot_q[8].op.symbol;
-      slot8.op.side = slot_q[8].op.side;
-      slot8.op.price = slot_q[8].msg.price;
-      slot8.op.qty = slot_q[8].msg.qty;
+      slot8.op.symbol = ahead_q.symbol;
+      slot8.op.side = ahead_q.side;
+      slot8.op.price = ahead_q.price;
+      slot8.op.qty = ahead_q.qty;
     end
   end
 
@@ -333,6 +339,7 @@ module vq_order_table
       for (int stage = 1; stage <= LATENCY; stage++) begin
         slot_q[stage] <= '0;
       end
+      ahead_q <= '0;
       op_q <= '0;
       bucket_q <= '0;
       same_key_q <= '0;
@@ -350,6 +357,16 @@ module vq_order_table
         slot_q[stage] <= slot_q[stage-1];
       end
       slot_q[8] <= slot8;
+      ahead_q <= '{
+          kind: slot8.kind,
+          msg_type: slot8.msg.msg_type,
+          cause: slot8.cause,
+          op_kind: slot8.op.kind,
+          symbol: slot8.op.symbol,
+          side: slot8.op.side,
+          price: slot8.msg.price,
+          qty: slot8.msg.qty
+      };
 
       op_q[1]   <= op0;
       for (int stage = 2; stage <= 7; stage++) begin
@@ -451,12 +468,16 @@ module vq_order_table
 
   assign slot_o = slot_q[LATENCY];
   assign tbl_resp_o = resp_q;
-  assign init_done_o = init_done;
   assign stash_full_o = stash_full_q;
   assign relocation_o = relocation_q;
   assign resync_ready_o = resync_ready_q;
 
   // the slot behind an accepted replace is empty, so it can carry the add
+  `VQ_ASSERT(a_ahead_copy, clk_i, rst_ni,
+             ahead_q.kind == slot_q[8].kind && ahead_q.msg_type == slot_q[8].msg.msg_type
+             && ahead_q.cause == slot_q[8].cause && ahead_q.op_kind == slot_q[8].op.kind
+             && ahead_q.symbol == slot_q[8].op.symbol && ahead_q.side == slot_q[8].op.side
+             && ahead_q.price == slot_q[8].msg.price && ahead_q.qty == slot_q[8].msg.qty)
   `VQ_ASSERT(a_replace_bubble, clk_i, rst_ni, !replace_ahead || slot_q[7].kind == SLOT_EMPTY)
   // events wait for the sweep
   `VQ_ASSERT(a_no_event_in_init, clk_i, rst_ni, init_done || !slot_event_op)

@@ -10,6 +10,7 @@ module vq_order_ways
     input  logic                         clk_i,
     input  logic                         rst_ni,
     output logic                         init_done_o,
+    output logic                         enable_o,
     // read, stage 3
     input  logic                         read_i,
     input  vq_ot_buckets_t               read_bucket_i,
@@ -29,6 +30,8 @@ module vq_order_ways
   localparam int unsigned ADDR_W = $clog2(BUCKETS);
 
   logic                      init_done_q;
+  (* keep *)
+  logic                      init_done_out_q;
   logic        [   ADDR_W:0] init_ptr_q;
   vq_ot_rows_t               ram_rows;
   vq_ot_rows_t               final_rows;
@@ -41,17 +44,21 @@ module vq_order_ways
   // initialization sweep, one bucket row of every way a cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      init_done_q <= 1'b0;
-      init_ptr_q  <= '0;
+      init_done_q     <= 1'b0;
+      init_done_out_q <= 1'b0;
+      init_ptr_q      <= '0;
     end else if (!init_done_q) begin
       init_ptr_q <= init_ptr_q + 1'b1;
       if (init_ptr_q == (ADDR_W + 1)'(BUCKETS - 1)) begin
-        init_done_q <= 1'b1;
+        init_done_q     <= 1'b1;
+        init_done_out_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = init_done_q;
+  // the unit's port and the unit's own logic each have a copy of the flag
+  assign init_done_o = init_done_out_q;
+  assign enable_o = init_done_q;
 
   // rows after this cycle's write at W
   always_comb begin
@@ -132,6 +139,7 @@ module vq_order_ways
     end
   end
 
+  `VQ_ASSERT(a_ways_done_copy, clk_i, rst_ni, init_done_out_q == init_done_q)
   `VQ_ASSERT(a_ways_quiet_in_init, clk_i, rst_ni, init_done_q || (!read_i && final_wrote == '0))
 
 endmodule
