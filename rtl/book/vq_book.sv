@@ -23,22 +23,27 @@ module vq_book
   logic sweep_q;
   logic [SYMBOL_W-1:0] sweep_symbol_q;
   logic init_done_q;
+  (* keep *)
+  logic init_done_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_q <= 1'b1;
       sweep_symbol_q <= '0;
       init_done_q <= 1'b0;
+      init_done_out_q <= 1'b0;
     end else if (sweep_q) begin
       sweep_symbol_q <= sweep_symbol_q + SYMBOL_W'(1);
       if (32'(sweep_symbol_q) == SYMBOLS - 1) begin
         sweep_q <= 1'b0;
         init_done_q <= 1'b1;
+        init_done_out_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = init_done_q;
+  // the port has a copy of the flag of its own
+  assign init_done_o = init_done_out_q;
 
   // slot decode
   logic is_command;
@@ -345,6 +350,7 @@ module vq_book
       (slot_i.op.second && (slot_i.op.kind != BOOK_NONE)) |-> (replace_prev_q && (slot_i.op.kind == BOOK_ADD)))
   `VQ_ASSERT(a_replace_pairs, clk_i, rst_ni,
              replace_prev_q |-> (slot_i.op.second && (slot_i.op.kind == BOOK_ADD)))
+  `VQ_ASSERT(a_done_copy, clk_i, rst_ni, init_done_out_q == init_done_q)
   `VQ_ASSERT(a_epoch_stage5, clk_i, rst_ni, epoch5_q == slot[5].epoch)
   `VQ_ASSERT_KNOWN(a_slot_kind_known, clk_i, rst_ni, slot_o.kind)
   `VQ_ASSERT_KNOWN(a_pulses_known, clk_i, rst_ni, {overflow_full_o, agg_overflow_o, crossed_o,
