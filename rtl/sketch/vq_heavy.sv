@@ -536,10 +536,9 @@ module vq_heavy
       .result_slot_o  (result_slot),
       .result_index_o (result_index),
       .result_total_o (result_total),
-      .init_done_o    (history_init_done)
+      .init_done_o    (init_done_o),
+      .enable_o       (history_init_done)
   );
-
-  assign init_done_o = history_init_done;
 
   // re-rank results wait in the buffer for their update
   always_ff @(posedge clk_i) begin

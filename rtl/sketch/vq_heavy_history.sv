@@ -29,7 +29,8 @@ module vq_heavy_history
     output logic        [RERANK_IDX_W-1:0] result_index_o,
     output logic        [     TOTAL_W-1:0] result_total_o,
 
-    output logic init_done_o
+    output logic init_done_o,
+    output logic enable_o
 );
 
   localparam int unsigned ENTRY_W = $bits(vq_hh_entry_t);
@@ -40,22 +41,28 @@ module vq_heavy_history
   logic              init_q;
   logic [SLOT_W-1:0] init_slot_q;
   logic              init_done_q;
+  (* keep *)
+  logic              init_done_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_q      <= 1'b1;
       init_slot_q <= '0;
       init_done_q <= 1'b0;
+      init_done_out_q <= 1'b0;
     end else if (init_q) begin
       init_slot_q <= init_slot_q + SLOT_W'(1);
       if (32'(init_slot_q) == SLOTS - 1) begin
         init_q      <= 1'b0;
         init_done_q <= 1'b1;
+        init_done_out_q <= 1'b1;
       end
     end
   end
 
-  assign init_done_o = init_done_q;
+  // the unit's port and the unit's own logic each have a copy of the flag
+  assign init_done_o = init_done_out_q;
+  assign enable_o = init_done_q;
 
   // read stages 1 and 2, while the RAMs read
   logic        stage1_valid_q;
@@ -283,6 +290,7 @@ module vq_heavy_history
   assign result_index_o = stage4_index_q;
   assign result_total_o = stage4_sum_q + stage4_carry_q;
 
+  `VQ_ASSERT(a_history_done_copy, clk_i, rst_ni, init_done_out_q == init_done_q)
   `VQ_ASSERT_NEVER(a_history_read_in_init, clk_i, rst_ni, init_q && read_valid_i)
   `VQ_ASSERT_NEVER(a_history_write_in_init, clk_i, rst_ni, init_q && count_we_i)
   `VQ_ASSERT_KNOWN(a_history_read_known, clk_i, rst_ni, read_valid_i)

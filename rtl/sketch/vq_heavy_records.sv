@@ -93,6 +93,8 @@ module vq_heavy_records
   logic       [    CREDIT_W-1:0]              queue_used_q;
   logic                                       pop;
   logic                                       out_valid_q;
+  (* keep *)
+  logic                                       port_valid_q;
   vq_hh_rec_t                                 out_rec_q;
 
   assign pop = (queue_used_q != '0) && (!out_valid_q || hh_ready_i);
@@ -126,11 +128,14 @@ module vq_heavy_records
   // port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      port_valid_q <= 1'b0;
     end else if (pop) begin
-      out_valid_q <= 1'b1;
+      out_valid_q  <= 1'b1;
+      port_valid_q <= 1'b1;
     end else if (hh_ready_i) begin
-      out_valid_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+      port_valid_q <= 1'b0;
     end
   end
 
@@ -143,7 +148,8 @@ module vq_heavy_records
     end
   end
 
-  assign hh_valid_o = out_valid_q;
+  // the port's valid is a copy that nothing in the unit reads
+  assign hh_valid_o = port_valid_q;
   assign hh_rec_o   = out_rec_q;
 
   // dropped records, one pulse each: those not read and those read but not
@@ -187,6 +193,7 @@ module vq_heavy_records
   assign owed = (dropped_total_q != pulses_q);
   assign hh_dropped_o = dropped_pulse_q;
 
+  `VQ_ASSERT(a_records_valid_copy, clk_i, rst_ni, port_valid_q == out_valid_q)
   `VQ_ASSERT_KNOWN(a_records_ready_known, clk_i, rst_ni, hh_ready_i)
   `VQ_ASSERT(a_records_stable, clk_i, rst_ni,
              (hh_valid_o && !hh_ready_i) |=> (hh_valid_o && $stable(hh_rec_o)))
