@@ -146,6 +146,7 @@ module vq_book_header
   logic [SYMBOLS-1:0] suspect_q;
   logic suspect_write6_q;
   logic suspect_value6_q;
+  logic suspect_read5_q;
   logic suspect_before;
   logic suspect_after;
   logic causes;
@@ -189,9 +190,10 @@ module vq_book_header
     end
   end
 
-  // the flags are written a cycle late, so the flag written last is forwarded
+  // The flag is read a stage early, with the write landing in that cycle forwarded. The
+  // flags are written a cycle late, so the flag written last is forwarded again here.
   assign suspect_before = (suspect_write6_q && (symbol6_q == op5.symbol)) ? suspect_value6_q :
-      suspect_q[op5.symbol];
+      suspect_read5_q;
   assign causes = op5.reject || cross_fault ||
       ((op5.kind == HDR_OP) && (agg_overflow_i || overflow_full_i));
   assign suspect_after = (op5.kind == HDR_CLEAR) ? 1'b0 : (suspect_before || causes);
@@ -200,10 +202,13 @@ module vq_book_header
     if (!rst_ni) begin
       suspect_write6_q <= 1'b0;
       suspect_value6_q <= 1'b0;
+      suspect_read5_q <= 1'b0;
       suspect_q <= '0;
     end else begin
       suspect_write6_q <= op5.kind != HDR_NONE;
       suspect_value6_q <= suspect_after;
+      suspect_read5_q <= (suspect_write6_q && (symbol6_q == op4_q.symbol)) ? suspect_value6_q :
+          suspect_q[op4_q.symbol];
       if (suspect_write6_q) begin
         suspect_q[symbol6_q] <= suspect_value6_q;
       end

@@ -309,14 +309,16 @@ module vq_book_side
   logic level_drains;
   logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_updated;
 
-  // The far sums on the three candidate states are kept apart, because synthesis
-  // otherwise shares one adder among them and puts the select back in front of it.
+  // The far sums on the latest and older states and on the word of each RAM bank are
+  // kept apart, because synthesis otherwise shares one adder among them and puts the
+  // select back in front of it. The bank is chosen after the sum, so the side's select
+  // tree does not lie in front of the adder.
   (* keep *)
   logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_young;
   (* keep *)
   logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_older;
   (* keep *)
-  logic [OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_ram;
+  logic [1:0][OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_bank;
 
   always_comb begin
     logic [  AGG_W:0] sum_young;
@@ -333,13 +335,16 @@ module vq_book_side
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       far_young[i] = AGG_W'(add32(res3.row.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
       far_older[i] = AGG_W'(add32(older_row2_q.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
-      far_ram[i]   = AGG_W'(add32(ram_row.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
+      for (int b = 0; b < 2; b++) begin
+        far_bank[b][i] =
+            AGG_W'(add32(bank_row[b].level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
+      end
       if (agg_sel2_q[i].young) begin
         far_updated[i] = far_young[i];
       end else if (agg_sel2_q[i].older) begin
         far_updated[i] = far_older[i];
       end else begin
-        far_updated[i] = far_ram[i];
+        far_updated[i] = far_bank[agg_sel2_q[i].side][i];
       end
     end
   end
