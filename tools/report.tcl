@@ -11,11 +11,15 @@ foreach clock [get_clocks *] {
   set name [get_name $clock]
   report_checks -to $clock -path_count 200 -format end -digits 1 > $out/ends_$name.txt
   report_checks -to $clock -path_count 5 -digits 1 > $out/paths_$name.txt
-  report_checks -from [all_registers -clock_pins] -to $clock -path_count 200 -format end -digits 1 \
+  report_checks -from [all_registers -clock_pins] -to $clock -path_count 2000 -format end -digits 1 \
       > $out/internal_ends_$name.txt
   report_checks -from [all_registers -clock_pins] -to $clock -path_count 5 -digits 1 \
       > $out/internal_paths_$name.txt
 }
+
+# worst paths from registers into the outputs, of every clock
+report_checks -from [all_registers -clock_pins] -to [all_outputs] -path_count 200 -format end -digits 1 > $out/output_ends.txt
+report_checks -from [all_registers -clock_pins] -to [all_outputs] -path_count 5 -digits 1 > $out/output_paths.txt
 
 # summary, one figure a line; a report that does not parse stops the run
 proc read_text {path} {
@@ -79,6 +83,28 @@ foreach clock [get_clocks *] {
   lappend summary "internal_slack_$name $slack" "internal_depth_$name $depth" \
       "internal_start_$name $start" "internal_end_$name $end"
 }
+
+# Outputs of a unit that other units read have a tight budget, so the worst path from
+# a register may end at a port. The worst path between registers and macros alone is
+# the first of the endpoints that is a pin.
+proc worst_inside {ends_file} {
+  foreach line [split [read_text $ends_file] "\n"] {
+    if {[regexp {^Endpoint (\S+/\S+), slack (-?[\d.]+), from (\S+)} $line -> end slack start]} {
+      return [list $slack $start $end]
+    }
+  }
+  error "no path between registers in $ends_file"
+}
+
+foreach clock [get_clocks *] {
+  set name [get_name $clock]
+  lassign [worst_inside $out/internal_ends_$name.txt] slack start end
+  lappend summary "register_slack_$name $slack" "register_start_$name $start" \
+      "register_end_$name $end"
+}
+
+lassign [worst_path $out/output_ends.txt $out/output_paths.txt] slack depth start end
+lappend summary "output_slack $slack" "output_depth $depth" "output_start $start" "output_end $end"
 
 set channel [open $out/summary.txt w]
 puts $channel [join $summary "\n"]

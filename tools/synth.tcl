@@ -1,9 +1,11 @@
-# gatesyn tools/synth.tcl TOP FILELIST OUTDIR THREADS SDCS DEFINES DONT_USE LIBS KEEP BOXES
+# gatesyn tools/synth.tcl TOP FILELIST OUTDIR THREADS SDCS DEFINES DONT_USE LIBS KEEP BOXES PORTS
 # SDCS, DEFINES, DONT_USE, LIBS, KEEP and BOXES are lists; the macros' Liberty
 # files come last in LIBS, since the first file sets the units. The modules in
 # KEEP stay whole with the ports of the text, for testbenches that look
-# inside, and those in BOXES are left as black boxes.
-lassign $argv top filelist out threads sdcs defines dont_use libs keep boxes
+# inside, and those in BOXES are left as black boxes. PORTS is "linked" for a
+# netlist that the whole design links as written, and empty for one that
+# layout takes.
+lassign $argv top filelist out threads sdcs defines dont_use libs keep boxes ports
 
 # file lists: -f nests, -I and +incdir+ name include folders
 proc read_filelist {path files_var includes_var} {
@@ -48,7 +50,15 @@ set_dont_use $dont_use
 # a margin gatesyn sizes a block to its own layout estimate and trades the
 # rest of the period for area by undoing fast adders. The reports time the
 # netlist against the clock itself, without the margin.
-set_layout_estimate -figures {pin_trees 4 hand_over 0 derate 0.08}
+# gatesyn takes the load of an output to lie behind a buffer that layout puts
+# at the port. A netlist linked as written gets no such buffer, so there the
+# load falls on the cell that drives the port, which is sized for it.
+set estimate_figures {pin_trees 4 hand_over 0 derate 0.08}
+if {$ports eq "linked"} {
+  set_layout_estimate -no_port_buffers -figures $estimate_figures
+} else {
+  set_layout_estimate -figures $estimate_figures
+}
 
 # registers keep their polarity, so the netlist pairs with the RTL
 set_design_rules -same_polarity

@@ -42,12 +42,14 @@ endif
 # $(call elab_check,FILELIST,TOP) refuses latches, loops, undriven and multiply driven nets
 elab_check = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
 
-# $(call synth_run,TOP,FILELIST,OUTDIR,SDCS,DEFINES,DONT_USE,LIBS,THREADS,KEEP,BOXES) writes
-# OUTDIR/TOP.v, the reports and OUTDIR/summary.txt; the log goes to OUTDIR.log.
-# LIBS ends with the macros, since the first Liberty file sets the units, the
-# modules of KEEP keep their ports and those of BOXES are black boxes.
+# $(call synth_run,TOP,FILELIST,OUTDIR,SDCS,DEFINES,DONT_USE,LIBS,THREADS,KEEP,BOXES,PORTS)
+# writes OUTDIR/TOP.v, the reports and OUTDIR/summary.txt; the log goes to
+# OUTDIR.log. LIBS ends with the macros, since the first Liberty file sets the
+# units, the modules of KEEP keep their ports and those of BOXES are black
+# boxes. PORTS is linked for a netlist that the whole design links as written,
+# whose output loads then fall on the cells that drive the ports.
 # FLOW-040 carries the tool's own estimate of slack after layout.
-synth_run = mkdir -p $(3) && $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(8) '$(4)' '$(5)' '$(6)' '$(7)' '$(9)' '$(10)' \
+synth_run = mkdir -p $(3) && $(SYNTH) tools/synth.tcl $(1) $(2) $(3) $(8) '$(4)' '$(5)' '$(6)' '$(7)' '$(9)' '$(10)' '$(11)' \
   > $(3).log 2>&1 || { tail -n 30 $(3).log; exit 1; }; \
   sed -n 's/^Note: \[FLOW-040\] /estimate /p' $(3).log >> $(3)/summary.txt; \
   grep -q '^estimate ' $(3)/summary.txt || { echo "no FLOW-040 in $(3).log"; exit 1; }
