@@ -18,6 +18,13 @@ PNR_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef $(PLATFORM_DIR)/lef/asa
 SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_DEFINES := VQ_RAM_MACROS
 SYN_SDC := syn/vq_top.sdc syn/unplaced.sdc
+# A unit alone carries the loads that the whole design puts on its outputs,
+# and its netlist is linked into the whole design as written, with no
+# buffers at its ports. The window bank is part of the participant directory
+# and the sketch, whose logic loads its outputs, so it keeps the block's
+# constraints.
+unit_sdc = $(SYN_SDC) $(if $(filter vq_window_bank,$(1)),,syn/unit.sdc)
+unit_ports = $(if $(filter vq_window_bank,$(1)),,linked)
 
 # unit tops, each synthesized alone at full size once its source is there
 SYN_UNIT_TOPS := vq_port vq_front vq_sequencer vq_order_table vq_book vq_window_bank vq_pdir \
@@ -46,7 +53,7 @@ synth-$(1):
 	@mkdir -p $(SYN_BUILD)
 	@$(call unit_filelist,$(1),full) > $(SYN_BUILD)/$(1).f
 	@echo "synthesis: $(1)"
-	@$$(call synth_run,$(1),$(SYN_BUILD)/$(1).f,$(SYN_BUILD)/$(1),$(SYN_SDC),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS))
+	@$$(call synth_run,$(1),$(SYN_BUILD)/$(1).f,$(SYN_BUILD)/$(1),$(call unit_sdc,$(1)),$(SYN_DEFINES),$(SYN_DONT_USE),$(SYN_LIBS),$(JOBS),,,$(call unit_ports,$(1)))
 endef
 $(foreach top,$(SYN_FOUND),$(eval $(call synth_unit,$(top))))
 
