@@ -46,14 +46,16 @@ set_dont_use $dont_use
 
 # Trees of buffers on wide fan-out are built here rather than left to
 # layout, so the netlist's own timing counts their delay. Optimization
-# counts paths between registers 8% longer than they are, because without
+# counts paths between registers 12% longer than they are, because without
 # a margin gatesyn sizes a block to its own layout estimate and trades the
-# rest of the period for area by undoing fast adders. The reports time the
-# netlist against the clock itself, without the margin.
+# rest of the period for area by undoing fast adders. With 8% the book's
+# execute and header paths still landed up to 85 ps short from one small
+# change to the next. The reports time the netlist against the clock
+# itself, without the margin.
 # gatesyn takes the load of an output to lie behind a buffer that layout puts
 # at the port. A netlist linked as written gets no such buffer, so there the
 # load falls on the cell that drives the port, which is sized for it.
-set estimate_figures {pin_trees 4 hand_over 0 derate 0.08}
+set estimate_figures {pin_trees 4 hand_over 0 derate 0.12}
 if {$ports eq "linked"} {
   set_layout_estimate -no_port_buffers -figures $estimate_figures
 } else {
