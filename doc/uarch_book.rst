@@ -341,14 +341,17 @@ Port                  Dir    Description
 
 The pulses are aligned with the slot that caused them on ``slot_o``.
 
-Every output is driven straight from a register, with no gate between the
-register and the port. The book's own synthesis sizes the last gate of a path
-for the load of the unit alone, whereas ``slot_o`` fans out to the participant
-directory and the pattern tracker. The slot is therefore gated by its live
-flag at stage 5, ahead of its output register, and the header merges its
-symbol fields into the level and overflow read data ahead of the response
+Every output comes from a register that drives that output and nothing
+else, with no gate between the register and the port. The whole design is
+timed from the unit netlists as written, and the book is synthesized against
+the load of the units that read it, so only such a register can be sized for
+that load without slowing the book's own paths. ``slot_o`` fans out to the
+participant directory and the pattern tracker. The slot is therefore gated by
+its live flag at stage 5, ahead of its output register, and the header merges
+its symbol fields into the level and overflow read data ahead of the response
 register. ``slot_o`` is assembled field by field from that register and the
-header's best-price and suspect registers.
+header's best-price and suspect registers. ``init_done_o`` is a copy of the
+sweep flag that nothing in the unit reads, kept apart from it in synthesis.
 
 Verification
 ------------

@@ -36,11 +36,16 @@ Port                   Dir   Type                  Description
 
 No message and no command is taken before ``init_done_o``.
 
-Every output that goes to another unit is driven straight from a register,
-because a gate behind the last register is sized by the unit's own synthesis
-for the load of the unit alone. ``slot_o``, ``tbl_resp_o``, ``init_done_o``,
-``msg0_ready_o`` and ``msg1_ready_o`` follow that rule. Two outputs are
-exceptions.
+Every output that goes to another unit comes from a register that drives
+that output and nothing else. The whole design is timed from the unit
+netlists as written, and the unit is synthesized against the load of the
+units that read it, so only such a register can be sized for that load
+without slowing the unit's own paths. ``slot_o``, ``tbl_resp_o``,
+``init_done_o``, ``msg0_ready_o`` and ``msg1_ready_o`` follow that rule. Each
+decoder takes a message on a copy of its ready register, and the decoders and
+the merge start on a copy of the validator's sweep flag. Synthesis keeps the
+copies apart, and a register's own hold path counts as part of it. Two
+outputs are exceptions.
 
 =================  ===============================================================
 Output             Reason

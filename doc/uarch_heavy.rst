@@ -154,12 +154,17 @@ Port                      Dir  Type                Description
 ``hh_dropped_o``          out  logic               one pulse per dropped record
 ========================  ===  ==================  =============================================
 
-Every output is driven straight from a register, because a gate behind the
-last register is sized by the unit's own synthesis for the load of the unit
-alone. The record handshake keeps ``hh_valid_o`` and ``hh_rec_o`` in the output
-register of the record queue, and ``hh_ready_i`` is only an input. The drop
-pulse is registered from the comparison of the drops counted and the pulses
-given, and ``init_done_o`` is a register of its own beside the sweep state.
+Every output comes from a register that drives that output and nothing
+else. The whole design is timed from the unit netlists as written, and the
+unit is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the unit's own
+paths. The record handshake keeps ``hh_valid_o`` and ``hh_rec_o`` in the output
+register of the record queue, and the queue's pop reads a copy of the valid
+flag. The drop pulse is registered from the comparison of the drops counted
+and the pulses given. ``init_done_o`` is a copy of the history's sweep flag,
+and the unit's own logic reads the other. Synthesis keeps the copies apart,
+and a register's own hold path counts as part of it, because the library has
+no flip-flop with an enable.
 
 Pane RAM
 --------

@@ -151,9 +151,14 @@ arrives. While the core does not take messages, the port holds 32 entries,
 one message in the read register and one presented message.
 
 Every output to the core (``msg_valid_o``, ``msg_index_o``, ``msg_data_o`` and
-``count_inc_o``) is driven straight from a register, because a gate behind the
-last register is sized by the unit's own synthesis for the load of the unit
-alone. ``mac_tready_o`` leaves the block and is timed by its port constraint.
+``count_inc_o``) comes from a register that drives that output and nothing
+else. The whole design is timed from the unit netlists as written, and the
+unit is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the unit's own
+paths. The output register's load and the message count read a copy of the
+valid flag, which synthesis keeps apart from it. A register's own hold path
+counts as part of it, because the library has no flip-flop with an enable.
+``mac_tready_o`` leaves the block and is timed by its port constraint.
 
 The latency from the MAC edge that takes the beat holding a message's last
 byte to the core edge at which ``msg_valid_o`` is first sampled high with that

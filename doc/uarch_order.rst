@@ -32,10 +32,16 @@ Port                Dir  Description
                          last symbol resynchronization, and after the sweep
 ==================  ===  ====================================================
 
-Every output is driven straight from a register, because a gate behind the
-last register is sized by the unit's own synthesis for the load of the unit
-alone. ``resync_ready_o`` is registered from the scrubber's done flag and the
-end of the sweep, a cycle behind them.
+Every output comes from a register that drives that output and nothing
+else. The whole design is timed from the unit netlists as written, and the
+unit is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the unit's own
+paths. The second operation of a replace reads the fields it needs (kind,
+message type, cause, book operation, symbol, side, price and quantity) from a
+copy of the outgoing slot register, and the unit's own logic reads a copy of
+the ways' sweep flag. Synthesis keeps the copies apart. ``resync_ready_o`` is
+registered from the scrubber's done flag and the end of the sweep, a cycle
+behind them.
 
 The parameters ``BUCKETS`` and ``STASH`` default to the configuration sizes.
 Tests set them lower to make keys collide. The configuration does not affect

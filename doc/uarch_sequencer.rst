@@ -31,9 +31,13 @@ Port                   Dir   Type               Description
 ``accepted_any_o``     out   logic              a message has passed checks 1 to 10 since reset
 =====================  ====  =================  ================================================
 
-Every output is driven straight from a register, because a gate behind the
-last register is sized by the unit's own synthesis for the load of the unit
-alone. ``init_done_o`` is a register of its own beside the sweep state.
+Every output comes from a register that drives that output and nothing
+else. The whole design is timed from the unit netlists as written, and the
+unit is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the unit's own
+paths. ``init_done_o`` is a register of its own beside the sweep state, and
+``accepted_any_o`` reads only itself, through its own hold path, which counts
+as part of the register.
 
 ``cfg_pending_i`` must hold its value for 4 cycles before ``cfg_load_i`` and
 before ``commit_pending_i`` rises, as the register block does. The sequencer

@@ -270,6 +270,18 @@ Port                      Dir  Description
 ``pre_restart_o``         out  pre-restart message count, with ``slot_o``, to the sketch
 ========================  ===  =====================================================
 
+Every output comes from a register that drives that output and nothing else.
+The whole design is timed from the unit netlists as written, and the
+directory is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the directory's
+own paths. ``init_done_o`` is the exception. It is the bank's own sweep flag,
+which the directory also reads, because the bank serves the sketch engine as
+well and has a single flag output. The flag changes once after reset and
+feeds one gate of the top level. The bank itself is not a unit of the whole
+design. It lies inside the netlists of the directory and the sketch engine,
+its results are read in the cycle they leave it, and it is synthesized alone
+with the block's constraints.
+
 Verification
 ------------
 
