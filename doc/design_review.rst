@@ -259,7 +259,7 @@ and the tests after the plan was fixed.
        rest of the period for area, undoing hand-built fast adders, so unit
        netlists landed up to 190 ps either side of the clock.
      - high
-     - Synthesis optimizes register-to-register paths with an 8% margin and
+     - Synthesis optimizes register-to-register paths with a 12% margin and
        reports slack against the clock itself.
      - ``make synth``
    * - 28

@@ -125,6 +125,39 @@ inputs     30% of the period           5% of the period
 outputs    30% of the period           -5% of the period
 =========  ==========================  ==========================
 
+A unit top synthesized alone at full size also reads ``syn/unit.sdc``,
+because the whole design is timed from the unit netlists as written, with
+nothing between one unit's output register and the inputs of the next. Its
+outputs to other units carry the load of the units that read them, and they
+must arrive by the 30% of the period at which the next unit's input budget
+starts. The MAC, DMA, APB and interrupt ports of the block, the front end's
+merge outputs, which only the testbench reads, and the whole window bank keep
+the block's constraints. The front end's ``cmd_ready_o`` takes the unit load
+but keeps the block's output budget, because it is a gate after registers.
+
+=====================  ======  ====================  =====================================
+Outputs                Load    Maximum delay         Figure behind the load
+=====================  ======  ====================  =====================================
+``slot_o``             120 fF  70% of the period     one bit of the book's slot reaches
+                                                     136 inputs of the participant
+                                                     directory and the pattern tracker,
+                                                     113 fF with the wire estimate of the
+                                                     whole die (``make synth-top``)
+every other output to  10 fF   70% of the period     the unit netlists load an input with
+another unit                                         at most 5 pins, apart from the
+                                                     directory's slot (67)
+=====================  ======  ====================  =====================================
+
+The pin counts are those of the netlists of ``vq_port``, ``vq_front``,
+``vq_sequencer``, ``vq_order_table``, ``vq_book``, ``vq_pdir`` and
+``vq_heavy`` from ``make synth-<unit>``. The inputs of the sketch engine, the
+pattern tracker, the alert engine, the control unit and the top's own logic
+were not counted.
+
+Synthesis otherwise takes an output's load to lie behind a buffer that layout
+puts at the port, so these units are synthesized without such buffers, and
+the load falls on the cell that drives the port (see the Tools document).
+
 The timing exceptions and their reasons:
 
 ==================================  ==========================================================
@@ -158,43 +191,71 @@ boundaries is lost. Each top gets a netlist, reports and a summary in
 ``build/synth/<top>``, and the table of all tops goes to
 ``build/synth/summary.txt``.
 
-Synthesis optimizes register-to-register paths as if they were 8% longer
-than they are. Without that margin it sizes a block to its own estimate of
+Synthesis optimizes register-to-register paths as if they were 12% longer
+than they are. Without a margin it sizes a block to its own estimate of
 the layout and trades the rest of the period for area, undoing fast adders,
 and unit netlists landed up to 190 ps either side of the clock from one run
-to the next. The reported slack is against the clock itself.
+to the next. With 8% the book still landed between -84.9 and +34.0 ps from
+one small change of its RTL or constraints to the next. The reported slack is
+against the clock itself.
 
 Slacks are those of the netlist at the slow corner with ideal clocks and wire
 loads by fan-out, before any repair by layout. Synthesis builds buffer trees
 on wide fan-out itself, so those are counted. A unit's ports carry the port
 budgets above, so a slack that starts at an input of a unit is 30% of the
 period tighter than it will be behind a register of its neighbour. The
-register-to-register column leaves such paths out. The estimate column is the
-synthesis tool's own estimate of the worst slack after layout. Every figure
-below is of the present RTL, each unit synthesized alone by ``make
-synth-<unit>`` (``make synth-units`` runs them all), and the ``vq_top`` row
-was timed by ``make synth-top`` from those netlists. The worst path of all
-of the sketch engine starts at ``slot_i`` under the 30% port budget.
+column between registers leaves out paths from inputs and into outputs, and
+the outputs column is the worst path from a register into an output. The
+estimate column is the synthesis tool's own estimate of the worst slack
+after layout. The figures below are of the present RTL and flow, each unit
+synthesized alone by ``make synth-<unit>`` (``make synth-units`` runs them
+all).
+
+====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
+Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       Outputs  MAC     Estimate
+                                                                 all (ps)  between     (ps)     (ps)    after
+                                                                           registers                    layout (ps)
+                                                                           (ps)
+====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
+``vq_port``           11,570     3,055      2,348        7       353.8     903.3       353.8    398.0   31
+``vq_front``          20,122     5,596      10,505       32      29.2      142.9       29.2     \-      -28
+``vq_sequencer``      44,901     12,518     11,528       16      29.1      138.2       29.1     \-      -35
+``vq_order_table``    368,259    37,855     1,343,800    5,632   27.1      193.8       27.1     \-      -46
+``vq_book``           387,127    29,674     1,271,759    5,328   19.6      19.6        27.1     \-      -34
+``vq_window_bank``    24,953     2,873      106,336      448     151.3     151.3       361.2    \-      29
+``vq_pdir``           167,336    22,544     566,788      2,368   41.3      199.2       41.3     \-      -59
+``vq_heavy``          228,470    40,874     47,813       66      163.6     163.6       381.7    \-      -47
+====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
+
+Every unit of this table meets the clock on every path. The tool's own
+estimate after layout misses in every unit but the port and the window bank,
+and in each of these its latest path is an output to another unit, whose
+stated load already holds the wire estimate of the whole die. The book's execute stage forms its far sums on the word of each RAM
+bank and chooses the side after them, and its header reads the suspect flag a
+stage early. With the 8% margin and the block's 2 fF load the book on the RTL
+before these changes gave -42.2 ps between registers, in the header's suspect
+flag, where the figure of 2.6 ps had been measured before.
+
+These tops were not synthesized again with the present flow. Their figures
+are those of the earlier flow, with the 8% margin and the block's 2 fF load
+on every output, and the ``vq_top`` row was timed by ``make synth-top`` from
+the netlists of that flow, before the output registers above had copies of
+their own.
 
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
                                                                  all (ps)  registers   (ps)    after
                                                                            (ps)                layout (ps)
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
-``vq_port``           11,545     3,054      2,347        7       626.8     946.2       431.8   224
-``vq_front``          20,221     5,593      10,549       32      118.8     118.8       \-      17
-``vq_sequencer``      44,689     12,518     11,516       16      135.9     135.9       \-      27
-``vq_order_table``    363,223    37,766     1,343,297    5,632   37.7      37.7        \-      5
-``vq_book``           372,975    29,672     1,270,852    5,328   2.6       2.6         \-      30
-``vq_window_bank``    24,951     2,873      106,335      448     72.8      72.8        \-      19
-``vq_pdir``           163,845    22,544     566,577      2,368   191.2     191.2       \-      98
 ``vq_sketch``         124,749    20,332     429,267      1,792   -60.5     120.9       \-      15
-``vq_heavy``          228,223    40,872     47,816       66      110.0     110.0       \-      54
 ``vq_pattern``        225,528    36,575     564,692      2,316   98.4      98.4        \-      -35
 ``vq_alert``          135,808    31,793     403,039      1,664   26.7      26.7        \-      30
 ``vq_csr``            22,758     6,289      3,923        0       139.9     139.9       \-      25
 ``vq_top``            1,726,170  250,068    4,656,371    19,228  -7.1      -7.1        244.8   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
+
+The worst path of all of the sketch engine starts at ``slot_i`` under the
+30% port budget.
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
@@ -204,9 +265,11 @@ words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
 which are alike. The whole design has no estimate after layout, because it
 is timed as written rather than synthesized.
 
-Every output of a unit that goes to another unit comes straight from a
-register, apart from the exceptions that the units' chapters list (the
-front end's ``cmd_ready_o``). Inside the whole design every path of a unit
+Every output of a unit that goes to another unit comes from a register that
+drives that output and nothing else, apart from the exceptions that the
+units' chapters list (the front end's ``cmd_ready_o`` and the participant
+directory's ``init_done_o``). A register's own hold path counts as part of
+it. In the whole design timed from the earlier netlists every path of a unit
 meets the clock, and the worst paths between units are these, from
 ``build/synth/vq_top/boundary_core.txt``, which keeps the worst path between
 each pair of units among the 20,000 worst register endpoints:
@@ -230,10 +293,16 @@ through an ``INVx1`` on the register's inverted output, sized for the lone
 unit's 2 fF load, which takes 741 ps into 113 fF with the wire estimate of
 the whole die, and its slow edge slows the directory's own buffer. Before
 the outputs became registers the same net missed by 18.2 ps through a
-``NOR2x1``. Synthesizing each unit against a 120 fF load on its slot sizes
-that driver, but it made the book's stage 2 miss by 120.3 ps alone, so the
-units are synthesized against the block's 2 fF load. The whole design is
-timed as written, so nothing buffers the net, which layout would do.
+``NOR2x1``. A 120 fF load on the slot alone did not size that driver,
+because synthesis took the load to lie behind a port buffer of layout, and
+the book's stage 2 missed by 120.3 ps in that run. The whole design is timed
+as written, so nothing buffers the net, which layout would do.
+
+With the present flow the book drives its slot from ``INVx2`` and ``INVx3``
+cells (946 and 181 of the 1,127 bits) in place of ``INVx1``, and every slot
+output of the units above meets its 70% budget into 120 fF with 27.1 ps or
+more (``make synth-<unit>``). ``make synth-top`` has not been run on these
+netlists, so the path above has not been timed again.
 
 Layout
 ------
@@ -332,8 +401,10 @@ from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
 Results
 ~~~~~~~
 
-Every unit top of the design passed ``make pnr PNR_TOP=<top>`` on the
-present RTL, with a port clock latency for each corner. Slacks, unrouted
+Every unit top of the design passed ``make pnr PNR_TOP=<top>`` on the RTL
+before the output copies and the book changes of the full-size synthesis
+above, with a port clock latency for each corner. The layouts have not been
+made again since. Slacks, unrouted
 nets and violations are from its ``make pnr-check``, and the proof from its
 ``make pnr-equiv``. Cells and tiles are those of synthesis, before the
 buffers of layout. Every port of these units has a minimum and a maximum
@@ -375,7 +446,7 @@ not examined.
 
 ==================  =============  =============  ===================  ===================  ======
 Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port clock latency,  Layout
-                    earlier RTL,   present RTL,   WC (ps)              BC (ps)              (min)
+                    earlier RTL,   later RTL,     WC (ps)              BC (ps)              (min)
                     one latency    per corner
 ==================  =============  =============  ===================  ===================  ======
 ``vq_port``         1,984          2,612          114 to 126           64 to 74             2
@@ -391,7 +462,7 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
 ==================  =============  =============  ===================  ===================  ======
 
-The whole reduced ``vq_top``, with every unit on the present RTL, is laid
+The whole reduced ``vq_top``, with every unit on the same RTL, is laid
 out by ``make pnr`` at 25% utilization and a placement density of 0.45,
 which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of about 1,144 x
 1,144 um, synthesis took 5 minutes and the flow 123 minutes on the shared

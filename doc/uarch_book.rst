@@ -102,9 +102,11 @@ from 8-bit pieces too. The execute stage makes its compares (far prices
 against the operation's prices, far aggregates against its quantity, window
 membership and the occupancy of the tick) on all three candidate states at
 once, and the forwarding select then picks one set of results. The far sums
-with the operation's quantity are formed on the three candidates side by side
-in the same way. They are held on kept nets, because synthesis otherwise
-shares one adder among them and puts the select back in front of it. The
+with the operation's quantity are formed side by side in the same way, on the
+latest result, on the older state and on the word of each of the two RAM
+banks, so that the side's select also comes after the sum. They are held on
+kept nets, because synthesis otherwise shares one adder among them and puts
+the select back in front of it. The
 quantity is inverted for a subtract at cycle 1, so that the sums need no
 choice between add and subtract. The loop through the latest result therefore
 holds one set of compares or sums and the edit of the row, but not the select
@@ -119,35 +121,40 @@ about ten buffers between it and the row, and the execute loop missed the
 period. The header merge in front of the time since the crossing is chosen a
 cycle early, and its select is registered once for every 16 bits of the
 time. The suspect flag is written a cycle after its test and
-forwarded to the next operation on the symbol, and the re-centering search
+forwarded to the next operation on the symbol. It is read a stage early, at
+cycle 4, with the write of that cycle forwarded, so the test at cycle 5 holds
+no select over all symbols. The re-centering search
 compares all bounds of a step in parallel in one stage and picks the step in
 the next. The engine looks only at registered tags of the slots in flight,
 so a slot that enters the book is seen by the engine one cycle later, before
 a step can follow it.
 
 Synthesis of the unit alone at full size (``make synth-vq_book``) gives
-372,975 cells, 29,672 registers and 1,270,852 um2 with 5,328 macros. The
-period is met before layout with 2.6 ps of setup slack at the slow corner and
-no failing endpoint. The register-to-register paths with the least slack are
-these:
+387,127 cells, 29,674 registers and 1,271,759 um2 with 5,328 macros. The
+period is met before layout with 19.6 ps of setup slack at the slow corner
+and no failing endpoint, and the slot output meets its budget into 120 fF
+with 27.1 ps. The register-to-register paths with the least slack are these:
 
 =================================================================  ==========
 Path                                                               Slack (ps)
 =================================================================  ==========
-execute loop, from the RAM bank select of the far aggregates       2.6
-time since the crossing, from the operation register at cycle 4    18.8
-execute loop, from the row select                                  21.8
-execute loop, from the operation's copies to the result register   37.2
-suspect flag, from the symbol written last                         54.1
-time since the crossing, from the header written last              71.2
+execute loop, from the latest result back to the result register   19.6
+execute loop, from the operation's copies to the result register   21.9
+execute loop, from the older state to the result register          76.8
+suspect flag, from the symbol written last                         81.4
+header written at stage 6, from the symbol written last            86.9
+time since the crossing, from the header written last              88.6
 =================================================================  ==========
 
-The synthesis tool's own estimate after layout meets the period with 30 ps to
-spare. No path of the re-centering engine or of the loop from the result
-register back to itself is among the 200 worst endpoints, the last of which
-has 71.5 ps. With the scan selecting its group straight
-from the 2,048 flags, the same target missed by 88.0 ps from the walk position
-through the probe decision to the hold register.
+The synthesis tool's own estimate after layout misses by 34 ps, on the path
+from the copy of the sweep flag into ``init_done_o``. The same target on the
+RTL before the far sums were formed per bank and the suspect flag was read a
+stage early, with an 8% optimization margin and a load of 2 fF on every
+output, missed by 42.2 ps in the suspect flag. On that RTL the worst path
+moved between the execute loop and the header, from -84.9 to +34.0 ps, as the
+output load, the port buffers and the output budget of the present flow were
+brought in one at a time. With the far sums per bank the select of the RAM
+bank leaves the execute loop with 120.3 ps to spare.
 
 Layout of the unit alone at reduced size (``make pnr PNR_TOP=vq_book``) passes
 sign-off at both corners, and its routed netlist is proved equal to the RTL.

@@ -193,8 +193,8 @@ reset in mid-traffic       a reset with messages in flight, the sweep, then traf
 
 All three runs pass, and the testbench also runs under Verilator.
 
-Synthesis of ``vq_front`` at full size (``make synth-vq_front``) gives 20,221
-cells, 5,593 of them registers, and 32 register-file macros for the limits
-table. It meets the 1,739 ps clock at the slow corner with 118.8 ps of slack
-before layout, on all paths and between registers alike. The closest path is
-the first CRC half in a decoder.
+Synthesis of ``vq_front`` at full size (``make synth-vq_front``) gives 20,122
+cells, 5,596 of them registers, and 32 register-file macros for the limits
+table. It meets the 1,739 ps clock at the slow corner before layout with
+142.9 ps of slack between registers, on the first CRC half in a decoder, and
+29.2 ps on the slot output into its 120 fF load.

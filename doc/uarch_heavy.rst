@@ -272,8 +272,8 @@ A slot keeps 32 bits of key, 32 of rank, 24 of current-pane count, 5 of age
 and the occupied bit in registers, and a record round keeps a copy of every
 key and age. The pane RAMs hold 16 x 56 bits a slot and the estimate RAM 32.
 Synthesized alone at full size on the slow corner (``make synth-vq_heavy``),
-the tracker meets the clock on every path, and so does synthesis's own
-estimate after layout. The chapter Synthesis and layout gives its cells,
+the tracker meets the clock on every path, but synthesis's own estimate after
+layout misses by 47 ps on the record valid into its 10 fF load. The chapter Synthesis and layout gives its cells,
 registers, macros and area on the present RTL, and the results of its
 layout alone at reduced size (``make pnr PNR_TOP=vq_heavy``).
 

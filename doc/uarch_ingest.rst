@@ -288,6 +288,7 @@ Result                                     Value                                
 =========================================  =========================================  ==========================
 message latency, core cycles, maximum      10.9 (at most 12 required)                 ``make test-ingest``
 messages lost at line rate                 0                                          ``make test-ingest``
-synthesis, cells and registers             11,545 and 3,054, with 7 RAM macros        ``make synth-vq_port``
-slack at the slow corner, core and MAC     627 ps and 432 ps                          ``make synth-vq_port``
+synthesis, cells and registers             11,570 and 3,055, with 7 RAM macros        ``make synth-vq_port``
+slack at the slow corner, core and MAC     354 ps and 398 ps                          ``make synth-vq_port``
+slack between core registers               903 ps                                     ``make synth-vq_port``
 =========================================  =========================================  ==========================

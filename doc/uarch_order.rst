@@ -291,24 +291,23 @@ file tiles.
 ===============================  ==========================================
 Figure                           Value
 ===============================  ==========================================
-cells                            363,223, of them 37,766 registers
+cells                            368,259, of them 37,855 registers
 RAM macros                       5,632 (4 ways of 8,192 x 648)
-area                             1,343,297, of it 1,291,553 in macros
-worst slack, all paths           +37.7 ps (X1 view after the write at W)
-worst slack, register to         +37.7 ps (X1 view after the write at W)
+area                             1,343,800, of it 1,291,553 in macros
+worst slack, all paths           +27.1 ps (slot output into 120 fF)
+worst slack, register to         +193.8 ps (X1 view at stage 6)
 register
-stash candidate pick             not among the 200 worst endpoints, which
-                                 reach +221.5 ps
-estimate after layout            met by 5 ps
+stash candidate pick             +223.3 ps
+estimate after layout            missed by 46 ps, on ``init_done_o``
 ===============================  ==========================================
 
 The unit meets the core clock before layout, input paths included under the
-unit's input budget of 30% of the period. The worst path runs from the write
-record at W to the X1 view and ends in the chain of AND-OR cells of a priority
-encoder. The hash product is carried from stage 1 to stage 2 as a sum and a
+unit's input budget of 30% of the period and outputs under their budget of
+30% into the loads of the whole design. The worst path between registers
+runs from the write record at W to the view register of stage 6. The hash product is carried from stage 1 to stage 2 as a sum and a
 carry word, and the key of stage 1 does not wait for the relocation issue
-decision. The estimate after layout is the synthesis tool's own, with wires,
-clock tree and port buffers.
+decision. The estimate after layout is the synthesis tool's own, with wires
+and clock tree.
 
 The lowest and highest picks of the lookup and the stash view are instances
 of the library's priority encoder (``vq_priority_encoder``), which synthesis

@@ -282,8 +282,9 @@ All three runs pass. Each run takes under a second in the simulator, and
 the testbench also runs under Verilator.
 
 Synthesis of ``vq_sequencer`` alone at full size (``make synth-vq_sequencer``)
-meets the 1,739 ps clock at the slow corner before layout, on all paths and
-between registers alike, with 16 register-file macros for the map. The
+meets the 1,739 ps clock at the slow corner before layout on all paths, with
+138.2 ps between registers and 29.1 ps on the slot output into its 120 fF
+load, and has 16 register-file macros for the map. The
 chapter Synthesis and layout gives its figures on the present RTL. The low
 halves of the skew
 limit are added in quarters because a single 32-bit add missed the clock by

@@ -327,8 +327,9 @@ Synthesis
 Both units were synthesized alone at full size at the slow corner with the
 project's constraints (``make synth-vq_window_bank`` and
 ``make synth-vq_pdir``), the bank at its default parameters, one lane of
-4,096 words. Both meet the clock, and synthesis's own estimate after layout
-meets it too. The chapter Synthesis and layout gives their figures on the
+4,096 words. Both meet the clock. Synthesis's own estimate after layout
+meets it for the bank and misses by 59 ps for the directory, on its
+``init_done_o`` into its 10 fF load. The chapter Synthesis and layout gives their figures on the
 present RTL. The participant directory, with its window banks, is also laid
 out alone at reduced size (``make pnr PNR_TOP=vq_pdir``), and that chapter
 gives the results.

@@ -60,10 +60,13 @@ the reference model, the unit and top-level tests, the cover points and the
 planted faults. The pattern tracker, the alert engine and the control unit
 meet 575 MHz alone at full size, every unit passes layout alone at reduced
 size, and the whole reduced `vq_top` with every unit passes layout at both
-corners, with its routed netlist proved equal to the RTL, all on the
-present RTL. The tracker's bounded proof reaches four slots after the
-sweep, not five, and the whole design at full size misses 575 MHz by
-7.1 ps on one path between units. Both are listed under the known issues.
+corners, with its routed netlist proved equal to the RTL, all on the RTL
+before the output copies and book changes of the latest full-size
+synthesis. The tracker's bounded proof reaches four slots after the
+sweep, not five, and the whole design at full size, last timed from the
+unit netlists before their outputs were sized for the whole design's loads,
+missed 575 MHz by 7.1 ps on one path between units. Both are listed under
+the known issues.
 
 ## Layout
 
@@ -141,30 +144,44 @@ The chapter Synthesis and layout of the documentation describes both.
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets: +2.6 ps worst (`vq_book`), `vq_pattern` +98.4 ps, `vq_alert` +26.7 ps, `vq_csr` +139.9 ps | `make synth-units`, `make synth-<unit>` |
-| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, the only path that misses; every path inside a unit meets (two attempts, see the known issues) | `make synth-top` |
-| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the present RTL with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
-| whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal, on the present RTL | `make pnr`, `make pnr-check`, `make pnr-equiv` |
-| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, on the present RTL (812,580 cells) | `make pnr-gates` |
-| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, on the present RTL | `make pnr-reset` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | the ingest port, front end, sequencer, order table, book, window bank, participant directory and heavy-hitter tracker meet on every path with the present flow: +19.6 ps worst between registers (`vq_book`), +27.1 ps worst from an output register into its load (`vq_order_table`, `vq_book`); with the earlier flow `vq_pattern` +98.4 ps, `vq_alert` +26.7 ps, `vq_csr` +139.9 ps, `vq_sketch` +120.9 ps | `make synth-<unit>` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, from the unit netlists of the earlier flow; not timed with the present netlists | `make synth-top` |
+| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the RTL before the output copies, with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
+| whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal, on the RTL before the output copies | `make pnr`, `make pnr-check`, `make pnr-equiv` |
+| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, on the RTL before the output copies (812,580 cells) | `make pnr-gates` |
+| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, on the RTL before the output copies | `make pnr-reset` |
 
 ## Known issues
 
-- The whole `vq_top` at full size, timed from the unit netlists, misses
-  575 MHz by 7.1 ps on one path between units (`make synth-top`, two
-  attempts). A bit of the book's slot, which 136 inputs of the participant
-  directory and the pattern tracker read, leaves the book's netlist through
-  an `INVx1` on its register's inverted output, sized for a lone unit's
-  2 fF load. With every unit output now a register the miss fell from
-  18.2 ps to 7.1 ps. Synthesizing each unit against a 120 fF load on its
-  slot sized the driver but made the book's stage 2 miss by 120.3 ps alone,
-  so that constraint was taken back. Every path inside a unit meets, and the
-  other paths between units have 74.0 ps or more.
-- The book meets 575 MHz alone at full size by 2.6 ps (`make
-  synth-vq_book`), in its stage 2 from the far-level bank select to the
-  execute result. Synthesized against a 120 fF load on its slot output, the
-  same RTL missed by 120.3 ps on that path, so the whole design is timed
-  with the unit netlists synthesized against the block's 2 fF load.
+- The whole `vq_top` at full size, timed from the unit netlists of the
+  earlier flow, missed 575 MHz by 7.1 ps on one path between units (`make
+  synth-top`). A bit of the book's slot, which 136 inputs of the
+  participant directory and the pattern tracker read, left the book's
+  netlist through an `INVx1` sized for a lone unit's 2 fF load. Every
+  output between units now comes from a register that drives it alone,
+  and each unit is synthesized against the load of the units that read it
+  (120 fF on the slot) and an output budget of 30% of the period, so the
+  book drives its slot from `INVx2` and `INVx3` cells and every slot output
+  meets into 120 fF with 27.1 ps or more (`make synth-<unit>`). `make
+  synth-top` has not been run on these netlists, so the whole design's
+  slack is not known. The sketch engine, the pattern tracker, the alert
+  engine and the control unit have not been synthesized with the present
+  flow, whose loads and budget apply to their outputs too.
+- The book meets 575 MHz alone at full size by 19.6 ps (`make
+  synth-vq_book`). Its slack moves by up to about 120 ps with small changes
+  of its constraints. On the RTL before its far sums were formed per RAM
+  bank and its suspect flag was read a stage early, the earlier flow gave
+  -42.2 ps here, where 2.6 ps had been recorded, and the same RTL gave
+  -84.9 to +34.0 ps as the loads, the port buffers and the output budget
+  came in one at a time. Optimization now counts paths between registers
+  12% longer than they are, not 8%.
+- The synthesis tool's own estimate after layout misses by 28 to 59 ps in
+  the front end, sequencer, order table, book, participant directory and
+  heavy-hitter tracker, each time on an output to another unit, whose load
+  already holds the wire estimate of the whole die (`make synth-<unit>`).
+- The participant directory's `init_done_o` is the window bank's own sweep
+  flag, which the directory also reads, because the bank serves the sketch
+  engine too and has a single flag output.
 - The pattern tracker meets 575 MHz at full size by 98.4 ps before layout,
   but the synthesis tool's own estimate after layout misses by 35 ps, on
   the `D - C` subtracts of the pair tables' views (`make synth-vq_pattern`).
@@ -238,7 +255,7 @@ The chapter Synthesis and layout of the documentation describes both.
   records (`make test-regs` checks every macro that it has).
 - The arrays on register-file macros are simulated only in `make test-ram`,
   which `make coverage` does not run, and in the netlist test.
-- The heavy-hitter tracker has 40,872 registers at full size against an aim
+- The heavy-hitter tracker has 40,874 registers at full size against an aim
   of about 40,000. At reduced size its pane RAMs are below the macro size and
   are built as 28,672 flip-flops.
 - Arrays of more than 64 words are built from 64 x 64 tiles, because the
