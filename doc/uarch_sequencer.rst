@@ -31,9 +31,13 @@ Port                   Dir   Type               Description
 ``accepted_any_o``     out   logic              a message has passed checks 1 to 10 since reset
 =====================  ====  =================  ================================================
 
-Every output is driven straight from a register, because a gate behind the
-last register is sized by the unit's own synthesis for the load of the unit
-alone. ``init_done_o`` is a register of its own beside the sweep state.
+Every output comes from a register that drives that output and nothing
+else. The whole design is timed from the unit netlists as written, and the
+unit is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the unit's own
+paths. ``init_done_o`` is a register of its own beside the sweep state, and
+``accepted_any_o`` reads only itself, through its own hold path, which counts
+as part of the register.
 
 ``cfg_pending_i`` must hold its value for 4 cycles before ``cfg_load_i`` and
 before ``commit_pending_i`` rises, as the register block does. The sequencer
@@ -278,8 +282,9 @@ All three runs pass. Each run takes under a second in the simulator, and
 the testbench also runs under Verilator.
 
 Synthesis of ``vq_sequencer`` alone at full size (``make synth-vq_sequencer``)
-meets the 1,739 ps clock at the slow corner before layout, on all paths and
-between registers alike, with 16 register-file macros for the map. The
+meets the 1,739 ps clock at the slow corner before layout on all paths, with
+138.2 ps between registers and 29.1 ps on the slot output into its 120 fF
+load, and has 16 register-file macros for the map. The
 chapter Synthesis and layout gives its figures on the present RTL. The low
 halves of the skew
 limit are added in quarters because a single 32-bit add missed the clock by

@@ -271,6 +271,18 @@ Port                      Dir  Description
 ``pre_restart_o``         out  pre-restart message count, with ``slot_o``, to the sketch
 ========================  ===  =====================================================
 
+Every output comes from a register that drives that output and nothing else.
+The whole design is timed from the unit netlists as written, and the
+directory is synthesized against the load of the units that read it, so only
+such a register can be sized for that load without slowing the directory's
+own paths. ``init_done_o`` is the exception. It is the bank's own sweep flag,
+which the directory also reads, because the bank serves the sketch engine as
+well and has a single flag output. The flag changes once after reset and
+feeds one gate of the top level. The bank itself is not a unit of the whole
+design. It lies inside the netlists of the directory and the sketch engine,
+its results are read in the cycle they leave it, and it is synthesized alone
+with the block's constraints.
+
 Verification
 ------------
 
@@ -316,8 +328,9 @@ Synthesis
 Both units were synthesized alone at full size at the slow corner with the
 project's constraints (``make synth-vq_window_bank`` and
 ``make synth-vq_pdir``), the bank at its default parameters, one lane of
-4,096 words. Both meet the clock, and synthesis's own estimate after layout
-meets it too. The chapter Synthesis and layout gives their figures on the
+4,096 words. Both meet the clock. Synthesis's own estimate after layout
+meets it for the bank and misses by 59 ps for the directory, on its
+``init_done_o`` into its 10 fF load. The chapter Synthesis and layout gives their figures on the
 present RTL. The participant directory, with its window banks, is also laid
 out alone at reduced size (``make pnr PNR_TOP=vq_pdir``), and that chapter
 gives the results.
