@@ -360,12 +360,12 @@ Output                                                Register
 ``alert_o`` to ``alert_dropped_o`` (four pulses)      pulse registers, loaded from the decision in
                                                       stage 8
 ``stats_dropped_o``                                   drop register of the statistics writer
-``hh_ready_o``                                        ready register, formed a cycle ahead, which also
-                                                      enables the take of a record
+``hh_ready_o``                                        copy of the ready register, formed a cycle
+                                                      ahead
 ====================================================  ================================================
 
-``hh_ready_o`` is the one exception, because its register also decides the
-take inside the statistics writer. ``dma_tkeep_o`` is tied to all ones and the
+The take of a heavy-hitter record inside the statistics writer reads its own
+copy of the ready register. ``dma_tkeep_o`` is tied to all ones and the
 response data bits outside the alert state fields are tied to zero, so they
 carry no logic. The own registers cost no cycle on the alert path. The response still leaves with its
 slot, the sweep ends one cycle later, and the four event pulses reach the

@@ -183,12 +183,14 @@ module vq_alert_stats
   // it is formed a cycle ahead from the slot arriving now and from the
   // entries in use before any pop, and the enable is registered beside it.
   logic               hh_ready_q;
+  (* keep *)
+  logic               hh_ready_out_q;
   logic               hh_stats_en_q;
   logic               hh_take;
   logic [COUNT_W-1:0] used_next;
   logic               room_next;
 
-  assign hh_take   = hh_valid_i && hh_ready_q;
+  assign hh_take = hh_valid_i && hh_ready_q;
   assign used_next = used + COUNT_W'(write);
   assign room_next = !advance_next_i && !(advance && pane_stats_en_i) &&
       tree_valid_q[PANE_SUM_LEVELS-1:0] == '0 && used_next <= COUNT_W'(STATS_DEPTH - 2);
@@ -206,15 +208,18 @@ module vq_alert_stats
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hh_ready_q    <= 1'b0;
-      hh_stats_en_q <= 1'b0;
+      hh_ready_q     <= 1'b0;
+      hh_ready_out_q <= 1'b0;
+      hh_stats_en_q  <= 1'b0;
     end else begin
-      hh_ready_q    <= init_done_i && (!hh_stats_en_i || room_next);
-      hh_stats_en_q <= hh_stats_en_i;
+      hh_ready_q     <= init_done_i && (!hh_stats_en_i || room_next);
+      hh_ready_out_q <= init_done_i && (!hh_stats_en_i || room_next);
+      hh_stats_en_q  <= hh_stats_en_i;
     end
   end
 
-  assign hh_ready_o = hh_ready_q;
+  // the port has a register of its own, the take reads the copy
+  assign hh_ready_o = hh_ready_out_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -236,6 +241,7 @@ module vq_alert_stats
   assign entry_o   = entry_q;
   assign dropped_o = dropped_q;
 
+  `VQ_ASSERT(a_stats_hh_ready_copy, clk_i, rst_ni, hh_ready_o == hh_ready_q)
   `VQ_ASSERT(a_stats_hh_stable, clk_i, rst_ni, hh_valid_i && !hh_ready_o |=> hh_valid_i && $stable
                                                (hh_rec_i))
   `VQ_ASSERT_NEVER(a_stats_write_full, clk_i, rst_ni, write && full)
