@@ -599,7 +599,9 @@ second who was told the first two findings and looked for the rest.
      - high
      - For one window after a change of seeds or key mode the pair class is
        left out of the trigger mask. The alert may still report it.
-     - THR_T1_TEST
+     - ``test-top-throttle_seed_switch`` (busy participants through a seed
+       switch with the pair class in ``THR_CLASS``, then a pair-rate abuser
+       after the window)
    * - T2
      - Caps 1,000, 200 and 50. A participant at level 3, the maximum, keeps
        triggering, which only extends its end. Software lowers the level 3
@@ -612,7 +614,9 @@ second who was told the first two findings and looked for the rest.
        the caps and then, over one sweep pass, the level of every entry above
        0 as a resend. A caps command waits at the head of the line like a
        release-all.
-     - THR_T2_TEST
+     - ``test-top-throttle_caps`` (a cap change at an epoch with participants
+       held at level 3, and a refresh with every level read back from the
+       stream)
    * - T3
      - ``THR_DURATION`` is 1 hour and a participant is raised to level 1
        with its end at t0 + 1 h. An epoch lowers the duration to 1 minute,
@@ -621,7 +625,8 @@ second who was told the first two findings and looked for the rest.
      - medium
      - A raise sets the end to the later of itself and ``t + D``, as an
        extension does.
-     - THR_T3_TEST
+     - ``test-top-throttle_duration`` (a duration lowered at an epoch between
+       two raises)
    * - T4
      - With a 1 s window a participant sends 80,000 messages in 0.1 s and is
        throttled. Software releases it at 0.4 s, and its next order 1 ms
@@ -631,7 +636,8 @@ second who was told the first two findings and looked for the rest.
      - A software set or release carries a guard time and writes the
        hold-off end as its stream time plus the guard. A raise from any
        level needs the trigger at or past the hold-off end.
-     - THR_T4_TEST
+     - ``test-top-throttle_guard`` (a software release during the window's
+       decay, with triggers before and after the guard)
    * - T5
      - One participant's end passes at slot s0, and another triggers 100
        slots later. Whether the stream shows the release before the raise or
@@ -644,7 +650,9 @@ second who was told the first two findings and looked for the rest.
        sequence numbers without a gap, the count of deferred changes and
        every entry as read. The order between participants is free, and the
        testbench checks per participant.
-     - THR_T5_TEST
+     - ``test-top-throttle_sweep`` (the sweep-dependent cases driven with a
+       nearly full FIFO), every ``test-top-throttle_*`` test checked per
+       participant, ``test-throttle``
 
 The budgets were recomputed and kept: the first command beat at about 70 of
 the 120 cycles, a sweep pass of about 12,800 slots at full size with 32% of
