@@ -21,7 +21,7 @@ COVERAGE_JOBS := $(addprefix coverage-job-,$(COVERAGE_ORDER))
 # those that the testbench counts itself
 VERILATOR_OPTIONS_tb := -f dv/cover/cover.f
 COVERAGE_EXCLUSIONS := dv/cover/exclusions.txt
-COVERAGE_SOURCES := $(wildcard dv/cover/*.sv) dv/tb/tb.sv dv/tb/vq_tb_mac.sv
+COVERAGE_SOURCES := $(wildcard dv/cover/*.sv) dv/tb/tb.sv dv/tb/vq_tb_mac.sv dv/tb/vq_tb_gateway.sv
 
 # The control unit's read multiplexer is a loop of 32 by 384 steps, which the
 # testbench's model runs whole at every clock edge. Unrolled, the top-level
