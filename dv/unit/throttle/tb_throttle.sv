@@ -156,6 +156,16 @@ module tb_throttle;
   flight_t         flight         [$];
   bit              release_all_flying;
   longint unsigned release_all_done;
+  longint unsigned beat_cycles    [$];
+  // the last software release-all: first cycle of release_ready after its
+  // slot, and the cycle its beat was taken
+  bit              release_all_open;
+  longint unsigned release_all_ready;
+  longint unsigned release_all_taken;
+  // first caps event of each caps beat, and the first event no beat carries
+  int unsigned     caps_first     [$];
+  int unsigned     caps_covered;
+  bit              caps_unsplit;
   int unsigned     errors;
   bit              verbose;
 
@@ -185,6 +195,13 @@ module tb_throttle;
     flight.delete();
     release_all_flying = 1'b0;
     release_all_done = 0;
+    beat_cycles.delete();
+    release_all_open = 1'b0;
+    release_all_ready = 0;
+    release_all_taken = 0;
+    caps_first.delete();
+    caps_covered = 0;
+    caps_unsplit = 1'b0;
   endfunction
 
   function automatic string kind_name(input logic [3:0] code);
@@ -224,12 +241,19 @@ module tb_throttle;
       THR_KIND_RELEASE_ALL: begin
         if (data[59:16] != '0) fail("a release-all with level, classes or participant");
         seen_generation++;
-        if (beats != 0) seen_release_alls++;
+        if (beats != 0) begin
+          seen_release_alls++;
+          if (seen_release_alls == u_ref.release_alls.size()) begin
+            release_all_taken = cycle;
+            check_release_all_entry();
+          end
+        end
       end
       THR_KIND_CAPS: begin
         seen_cap.caps = {caps.cap_level3, caps.cap_level2, caps.cap_level1};
         seen_cap.cycle = cycle;
         seen_cap.position = beats;
+        seen_cap.ready_low = ready_low;
         seen_caps.push_back(seen_cap);
       end
       THR_KIND_RAISE, THR_KIND_RELEASE, THR_KIND_SET, THR_KIND_RESEND: begin
@@ -260,7 +284,23 @@ module tb_throttle;
       end
       default: fail($sformatf("beat with code %0d", data[63:60]));
     endcase
+    beat_cycles.push_back(cycle);
     beats++;
+  endfunction
+
+  // A command at stream position p enters the FIFO no earlier than the beat at
+  // p - THR_FIFO_DEPTH is taken, so release_ready before that beat let a second
+  // release-all in while the first still waited.
+  function automatic void check_release_all_entry();
+    longint unsigned position;
+    position = beats;
+    if (position < THR_FIFO_DEPTH || !release_all_open || release_all_ready == 0) return;
+    if (release_all_ready <= beat_cycles[position-THR_FIFO_DEPTH]) begin
+      fail($sformatf(
+           "release_ready at cycle %0d, before the release-all of the slot at cycle %0d can have entered the FIFO (beat %0d taken at cycle %0d)",
+           release_all_ready, u_ref.release_all_cycle, position - THR_FIFO_DEPTH,
+           beat_cycles[position-THR_FIFO_DEPTH]));
+    end
   endfunction
 
   // every edge: outputs first, from the cycle before, then the slot the controller samples
@@ -342,15 +382,30 @@ module tb_throttle;
         void'(flight.pop_front());
       end
 
-      // a second release-all only after one whole pass
+      // a second release-all only once the first has entered the FIFO and
+      // the sweep has made one whole pass after it
+      if (release_ready && release_all_open && release_all_ready == 0 && !release_all_flying &&
+          cycle > release_all_done + 1) begin
+        release_all_ready = cycle;
+        if (seen_release_alls == u_ref.release_alls.size()) check_release_all_entry();
+      end
       if (release_ready && u_ref.release_all_seen && !release_all_flying &&
-          cycle > release_all_done + 1 && u_ref.maybe_free_since < ENTRIES) begin
+          cycle > release_all_done + 1 && u_ref.free_since < ENTRIES) begin
         fail($sformatf("release_ready after %0d free slots since the release-all",
-                       u_ref.maybe_free_since));
+                       u_ref.free_since));
       end
       if (!release_ready && u_ref.release_all_seen && !release_all_flying &&
-          u_ref.release_pass_cycle != 0 && u_ref.release_pass_cycle + LATENCY < cycle) begin
-        fail("release_ready low a whole pass after the release-all");
+          u_ref.release_pass_cycle != 0 && seen_release_alls == u_ref.release_alls.size() &&
+          u_ref.release_pass_cycle + LATENCY < cycle && release_all_taken + LATENCY < cycle) begin
+        fail("release_ready low a whole pass after the release-all and after its beat");
+      end
+      if (!release_ready && !u_ref.release_all_seen && u_ref.started &&
+          u_ref.start_cycle + LATENCY < cycle) begin
+        fail("release_ready low with no software release-all since the reset");
+      end
+      if (req.kind == SLOT_COMMAND && req.cmd.op == CMD_THR_RELEASE && u_ref.started &&
+          !release_ready) begin
+        fail("the testbench gave a release-all while release_ready was low");
       end
 
       // the slot
@@ -361,7 +416,12 @@ module tb_throttle;
         command.read = req.cmd.op == CMD_TABLE_READ && req.cmd.table_id == TBL_THROTTLE ?
             int'(u_ref.reads.size()) : -1;
         flight.push_back(command);
-        if (command.release_all) release_all_flying = 1'b1;
+        if (command.release_all) begin
+          release_all_flying = 1'b1;
+          release_all_open = 1'b1;
+          release_all_ready = 0;
+          release_all_taken = 0;
+        end
       end
       if (verbose) begin
         int unsigned caps_before;
@@ -384,15 +444,100 @@ module tb_throttle;
   int unsigned skipped_mandatory;
   int unsigned skipped_optional;
 
+  // Event k can join the caps command of beat j, which carries event k - 1,
+  // only while that command still waits: its beat not yet taken at the slot of
+  // event k, and the gateway not taking every beat from well before event k - 1.
+  function automatic bit caps_may_join(input int unsigned k, input int unsigned j);
+    if (seen_caps[j].cycle <= u_ref.caps_events[k].cycle) return 1'b0;
+    if (seen_caps[j].ready_low + SETTLE < u_ref.caps_events[k-1].cycle &&
+        u_ref.caps_events[k-1].cycle + LATENCY < u_ref.caps_events[k].cycle) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The command of beat j cannot have entered the FIFO before its beat at
+  // THR_FIFO_DEPTH positions earlier was taken, so an event that reached the
+  // controller before then found it waiting and adds no caps command.
+  function automatic bit caps_must_join(input int unsigned k, input int unsigned j);
+    longint unsigned position;
+    position = seen_caps[j].position;
+    return position >= THR_FIFO_DEPTH &&
+        beat_cycles[position-THR_FIFO_DEPTH] > u_ref.caps_events[k].cycle + LATENCY;
+  endfunction
+
+  // Splits the caps events into the runs that each caps beat carries. A beat
+  // carries the caps of the last event of its run.
+  function automatic void group_caps(input string name, input bit drained);
+    int unsigned events;
+    int unsigned count;
+    int unsigned stride;
+    int          from [];
+    int          last;
+    events = u_ref.caps_events.size();
+    count = seen_caps.size();
+    stride = events + 1;
+    from = new[(count + 1) * stride];
+    foreach (from[n]) from[n] = -2;
+    from[0] = -1;
+    for (int unsigned j = 0; j < count; j++) begin
+      for (int unsigned k = 0; k < events; k++) begin
+        if (from[j*stride+k] == -2) continue;
+        for (int unsigned m = k; m < events; m++) begin
+          if (m > k && !caps_may_join(m, j)) break;
+          if (seen_caps[j].caps == u_ref.caps_events[m].caps &&
+              (m + 1 == events || !caps_must_join(m + 1, j)) && from[(j+1)*stride+m+1] == -2) begin
+            from[(j+1)*stride+m+1] = k;
+          end
+        end
+      end
+    end
+    last = -1;
+    if (drained) begin
+      if (from[count*stride+events] != -2) last = events;
+    end else begin
+      for (int k = events; k >= 0 && last < 0; k--) if (from[count*stride+k] != -2) last = k;
+    end
+    caps_first.delete();
+    caps_unsplit = 1'b0;
+    if (last < 0) begin
+      for (int unsigned n = 0; n < events || n < count; n++) begin
+        if (n < events) begin
+          $display("  caps event %0d: slot %0d %0d %0d %0d", n, u_ref.caps_events[n].cycle,
+                   u_ref.caps_events[n].caps[0], u_ref.caps_events[n].caps[1],
+                   u_ref.caps_events[n].caps[2]);
+        end
+        if (n < count) begin
+          $display("  caps beat %0d: position %0d cycle %0d %0d %0d %0d", n, seen_caps[n].position,
+                   seen_caps[n].cycle, seen_caps[n].caps[0], seen_caps[n].caps[1],
+                   seen_caps[n].caps[2]);
+        end
+      end
+      fail($sformatf(
+           "%s: %0d caps commands for %0d caps events, with no split into runs that wait at the head of the line and carry the caps of their last event",
+           name, count, events));
+      caps_unsplit = 1'b1;
+      return;
+    end
+    caps_covered = last;
+    for (int unsigned j = count; j > 0; j--) begin
+      caps_first.push_front(from[j*stride+last]);
+      last = from[j*stride+last];
+    end
+  endfunction
+
   // A caps command is never overtaken and overtakes nothing, so a raise or set
-  // is on the same side of every caps command as its slot.
+  // is on the same side of every caps beat as its slot is of the beat's first
+  // event. Without a valid split the order is not checked, the split having failed already.
   function automatic bit caps_in_order(input longint unsigned slot, input longint unsigned position);
-    foreach (u_ref.caps_events[k]) begin
-      if (k >= seen_caps.size()) begin
-        if (slot >= u_ref.caps_events[k].cycle) return 1'b0;
-      end else if ((slot >= u_ref.caps_events[k].cycle) != (position > seen_caps[k].position)) begin
+    if (caps_unsplit) return 1'b1;
+    foreach (caps_first[j]) begin
+      if ((slot >= u_ref.caps_events[caps_first[j]].cycle) != (position > seen_caps[j].position)) begin
         return 1'b0;
       end
+    end
+    if (caps_covered < u_ref.caps_events.size() && slot >= u_ref.caps_events[caps_covered].cycle) begin
+      return 1'b0;
     end
     return 1'b1;
   endfunction
@@ -544,10 +689,10 @@ module tb_throttle;
   // The whole stream since the core reset against the reference. A drained
   // stream must be complete; before a reset only what was sent is checked.
   function automatic void check_stream(input string name, input bit drained);
-    int unsigned caps_compared;
     int          applied;
     skipped_mandatory = 0;
     skipped_optional = 0;
+    group_caps(name, drained);
     for (int unsigned p = 0; p < ENTRIES; p++) match_participant(p, drained);
 
     // refresh passes while the gateway took every beat
@@ -570,33 +715,11 @@ module tb_throttle;
       end
     end
 
-    // release-all and caps, and level commands on either side of each caps command
+    // release-all commands
     if (seen_release_alls > u_ref.release_alls.size() ||
         (drained && seen_release_alls != u_ref.release_alls.size())) begin
       fail($sformatf("%s: %0d release-all commands after the first, expected %0d", name,
                      seen_release_alls, u_ref.release_alls.size()));
-    end
-    if (seen_caps.size() > u_ref.caps_events.size() ||
-        (drained && seen_caps.size() != u_ref.caps_events.size())) begin
-      fail($sformatf("%s: %0d caps commands, expected %0d", name, seen_caps.size(),
-                     u_ref.caps_events.size()));
-    end
-    caps_compared = seen_caps.size() < u_ref.caps_events.size() ? seen_caps.size() :
-        u_ref.caps_events.size();
-    // A caps command that waited may carry caps loaded while it waited.
-    for (int unsigned k = 0; k < caps_compared; k++) begin
-      if (!u_ref.caps_in_force(seen_caps[k].caps, u_ref.caps_events[k].cycle, seen_caps[k].cycle)) begin
-        for (int unsigned n = k > 3 ? k - 3 : 0; n < k + 3 && n < caps_compared; n++) begin
-          $display("  caps %0d: slot %0d %0d %0d %0d, seen at cycle %0d %0d %0d %0d", n,
-                   u_ref.caps_events[n].cycle, u_ref.caps_events[n].caps[0],
-                   u_ref.caps_events[n].caps[1], u_ref.caps_events[n].caps[2], seen_caps[n].cycle,
-                   seen_caps[n].caps[0], seen_caps[n].caps[1], seen_caps[n].caps[2]);
-        end
-        fail($sformatf("%s: caps command %0d carries %0d %0d %0d, expected %0d %0d %0d or later caps", name, k,
-                       seen_caps[k].caps[0], seen_caps[k].caps[1], seen_caps[k].caps[2],
-                       u_ref.caps_events[k].caps[0], u_ref.caps_events[k].caps[1],
-                       u_ref.caps_events[k].caps[2]));
-      end
     end
     if (!drained) return;
     if (seen_caps.size() != 0 && seen_caps[$].caps != u_ref.active.thr_cap) begin
@@ -805,7 +928,7 @@ module tb_throttle;
   endfunction
 
   task automatic core_reset(input vq_cfg_t c, input bit request_first);
-    vq_thr_req_t r;
+    int unsigned waited;
     check_stream("before reset", 1'b0);
     rst_n = 1'b0;
     req = empty_req();
@@ -813,21 +936,28 @@ module tb_throttle;
     cfg_pending = c;
     cfg_load = 1'b0;
     epoch_next = 1'b0;
-    r = empty_req();
-    if (request_first) begin
-      r.kind = SLOT_EVENT;
-      r.participant = PARTICIPANT_W'(1);
-      r.mask = 8'h01;
-    end
     // The load comes in the first cycle, well inside the initialization sweep
     // at every size.
-    req = r;
+    req = empty_req();
     cfg_load = 1'b1;
     rst_n = 1'b1;
     @(posedge clk);
     @(negedge clk);
     cfg_load = 1'b0;
-    wait_init();
+    if (!request_first) begin
+      wait_init();
+      return;
+    end
+
+    // a trigger in the first cycle that init_done allows
+    waited = 0;
+    while (!init_done) begin
+      idle(1);
+      waited++;
+      if (waited > INIT_LIMIT) $fatal(1, "tb_throttle: the initialization sweep did not end");
+    end
+    trigger(1, 8'h01);
+    if (!u_ref.started) fail("the reference did not start with init_done");
   endtask
 
   // directed cases
@@ -1212,31 +1342,68 @@ module tb_throttle;
     drain("disabled, out of range and other commands");
   endtask
 
-  // many release-all and caps commands behind a stalled gateway
+  // A release-all given only once release_ready allows it, after up to the
+  // given number of empty slots.
+  task automatic try_release_all(input int unsigned slots, output bit given);
+    int unsigned waited;
+    waited = 0;
+    while ((!release_ready || release_all_flying) && waited < slots) begin
+      idle(1);
+      waited++;
+    end
+    given = release_ready && !release_all_flying;
+    if (given) command(CMD_THR_RELEASE, TBL_LIMITS, 0, '0);
+  endtask
+
+  // refreshes, cap changes and release-alls behind a gateway that opens only
+  // for a few beats every third round
   task automatic case_stall();
-    vq_cfg_t c;
+    vq_cfg_t     c;
+    int unsigned given;
+    int unsigned held;
+    bit          taken;
     c = base_config();
     c.thr_hold_us = 0;
     new_config(c);
     ready_mode = READY_STALLED;
-    for (int unsigned n = 0; n < 8; n++) begin
-      for (int unsigned p = 0; p < 4; p++) trigger(p, 8'(1 << n));
-      release_all();
+    given = 0;
+    held = 0;
+    for (int unsigned n = 0; n < 12; n++) begin
+      for (int unsigned p = 0; p < 4; p++) trigger(p, 8'(1 << (n % 8)));
+      try_release_all(n % 3 == 0 ? 2 * ENTRIES : 0, taken);
+      if (taken) given++;
+      else held++;
       refresh();
-      c.thr_cap[n % 3] = 14'(100 + n);
+      c.thr_cap[n%3] = 14'(100 + n);
       new_config(c);
       trigger(n % ENTRIES, 8'h01);
       refresh();
+      c.thr_cap[(n+1)%3] = 14'(300 + n);
+      new_config(c);
       idle(ENTRIES);
+      if (n % 3 == 2) begin
+        ready_mode = READY_STEADY;
+        idle(4);
+        ready_mode = READY_STALLED;
+      end
     end
     ready_mode = READY_STEADY;
     drain("release-all and caps behind a stalled gateway");
+    if (given < 3 || held == 0) begin
+      fail($sformatf("stalled gateway: %0d release-alls given and %0d held, the case needs 3 and 1",
+                     given, held));
+    end
   endtask
 
   // release-all and caps commands on their way to the gateway
   function automatic int unsigned waiting_heads();
-    return u_ref.release_alls.size() - seen_release_alls + u_ref.caps_events.size() -
-        seen_caps.size();
+    int unsigned heads;
+    heads = u_ref.release_alls.size() - seen_release_alls;
+    if (u_ref.caps_events.size() != 0 &&
+        (seen_caps.size() == 0 || seen_caps[$].cycle <= u_ref.caps_events[$].cycle)) begin
+      heads++;
+    end
+    return heads;
   endfunction
 
   // random traffic over few participants, so that they meet often
@@ -1351,8 +1518,8 @@ module tb_throttle;
       random_traffic(slots);
       drain("random");
     end else if (test == "reset") begin
-      // a core reset in mid-traffic with a beat held, and a request in the
-      // first cycle after it
+      // a core reset in mid-traffic with a beat held, and with +early a
+      // trigger in the first cycle after the initialization sweep
       ready_mode = READY_RANDOM;
       random_traffic(3000);
       ready_mode = READY_STALLED;
@@ -1362,7 +1529,10 @@ module tb_throttle;
       ready_mode = READY_STEADY;
       read(1);
       drain("after reset");
-      if (count_seen(1, THR_KIND_RAISE) != 0) fail("the request before the end of the initialization sweep raised");
+      if (early && count_seen(1, THR_KIND_RAISE) != 1) begin
+        fail($sformatf("%0d raises of the trigger in the first cycle after the initialization sweep",
+                       count_seen(1, THR_KIND_RAISE)));
+      end
       ready_mode = READY_LONG;
       random_traffic(slots);
       core_reset(base_config(), early);

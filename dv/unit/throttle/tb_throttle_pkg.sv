@@ -30,6 +30,7 @@ package tb_throttle_pkg;
     logic [THR_LEVELS-1:0][THR_CAP_W-1:0] caps;
     longint unsigned                      cycle;
     longint unsigned                      position;
+    longint unsigned                      ready_low;
   } caps_t;
 
   typedef struct {

@@ -27,7 +27,6 @@ module tb_throttle_ref
   // what the controller must show
   change_t               changes     [ENTRIES] [$];
   caps_t                 caps_events [$];
-  caps_t                 caps_history[$];
   longint unsigned       release_alls[$];
   read_t                 reads       [$];
   refresh_t              refreshes   [$];
@@ -45,10 +44,9 @@ module tb_throttle_ref
   longint unsigned       now;
   vq_cfg_t               active;
 
-  // free slots since the last software release-all, counted both ways
+  // free slots since the last software release-all
   bit                    release_all_seen;
   longint unsigned       release_all_cycle;
-  int unsigned           maybe_free_since;
   int unsigned           free_since;
   longint unsigned       release_pass_cycle;
 
@@ -64,7 +62,6 @@ module tb_throttle_ref
       changes[p].delete();
     end
     caps_events.delete();
-    caps_history.delete();
     release_alls.delete();
     reads.delete();
     refreshes.delete();
@@ -82,7 +79,6 @@ module tb_throttle_ref
     active = '0;
     release_all_seen = 1'b0;
     release_all_cycle = 0;
-    maybe_free_since = 0;
     free_since = 0;
     release_pass_cycle = 0;
   endfunction
@@ -137,7 +133,9 @@ module tb_throttle_ref
     end
   endfunction
 
-  // a load during the initialization sweep only sets what the first caps command carries
+  // A load during the initialization sweep only sets what the first caps
+  // command carries. Every later load that changes a cap and every refresh is
+  // a caps event, and the testbench decides which events one command carries.
   function automatic void load_config(input vq_cfg_t pending, input longint unsigned cycle);
     caps_t event_caps;
     if (started && pending.thr_cap != active.thr_cap) begin
@@ -145,21 +143,8 @@ module tb_throttle_ref
       event_caps.cycle = cycle;
       event_caps.position = 0;
       caps_events.push_back(event_caps);
-      caps_history.push_back(event_caps);
     end
     active = pending;
-  endfunction
-
-  // whether the caps were in force at some slot from first to last
-  function automatic bit caps_in_force(input logic [THR_LEVELS-1:0][THR_CAP_W-1:0] caps,
-                                       input longint unsigned first, input longint unsigned last);
-    foreach (caps_history[k]) begin
-      if (caps_history[k].caps == caps && caps_history[k].cycle <= last &&
-          (k + 1 == caps_history.size() || caps_history[k+1].cycle > first)) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
   endfunction
 
   function automatic void trigger(input int unsigned p, input logic [7:0] mask,
@@ -216,7 +201,6 @@ module tb_throttle_ref
     software++;
     release_all_seen = 1'b1;
     release_all_cycle = cycle;
-    maybe_free_since = 0;
     free_since = 0;
     release_pass_cycle = 0;
   endfunction
@@ -262,7 +246,6 @@ module tb_throttle_ref
     bit              is_trigger;
     bit              is_command;
     bit              free;
-    bit              maybe_free;
     change_t         ending;
 
     t = req.stream_time;
@@ -273,10 +256,8 @@ module tb_throttle_ref
          (req.cmd.op == CMD_TABLE_READ && req.cmd.table_id == TBL_THROTTLE));
     if (req.kind != SLOT_EMPTY && req.epoch) load_config(pending, cycle);
 
-    // A trigger while the throttle is disabled may or may not leave its slot
-    // to the sweep, so bounds count it as free or not, whichever is weaker.
+    // a trigger while the throttle is disabled is not free either
     free = !is_trigger && !is_command;
-    maybe_free = !is_command && (!is_trigger || !active.thr_enable);
 
     // entries found ended
     for (int unsigned p = 0; p < ENTRIES; p++) begin
@@ -324,7 +305,6 @@ module tb_throttle_ref
       end
     end
     if (release_all_seen) begin
-      if (maybe_free) maybe_free_since++;
       if (free) begin
         free_since++;
         if (free_since == ENTRIES) release_pass_cycle = cycle;
@@ -358,7 +338,6 @@ module tb_throttle_ref
       event_caps.cycle = cycle;
       event_caps.position = 0;
       caps_events.push_back(event_caps);
-      caps_history.push_back(event_caps);
     end
     apply(req, pending, cycle);
   endfunction
