@@ -11,9 +11,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import vq_ingest_model as ingest  # noqa: E402
 from vq_exact import ExactCounts  # noqa: E402
 from vq_model import (  # noqa: E402
-    ACTIVE_LAST, CAUSES, EVENT_COUNTERS_LAST, IRQ_FIFO_OVERFLOW, IRQ_STASH_FULL, MASK32, PORT_COUNTERS,
+    ACTIVE_LAST, CAUSES, CMD_TABLE_READ, EVENT_COUNTERS_LAST, IRQ_FIFO_OVERFLOW, IRQ_STASH_FULL, MASK32, PORT_COUNTERS,
     REC_ALERT, REC_HEAVY,
-    REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_OVERFLOW, TBL_SYMBOL,
+    REC_PANE, ALERT_BEATS, HEAVY_BEATS, PANE_BEATS, Message, Model, TBL_OVERFLOW, TBL_SYMBOL, TBL_THROTTLE,
     register_name,
 )
 from vq_throttle_check import (  # noqa: E402
@@ -547,6 +547,11 @@ class Checker:
         self.read_batches = {}
         self.applied_resets = set()
         self.reset_cycles = []
+        self.command_slots = [(entry[1], position) for position, entry in enumerate(self.entries)
+                              if entry[0] == "C"]
+        self.core_resets = [entry[1] for entry in self.entries if entry[0] == "R" and entry[2] == "core"]
+        self.responses = {}
+        self.slot_reads = []
         self.apply_port_events(0)
 
         reads = 0
@@ -567,6 +572,7 @@ class Checker:
         self.advance(float("inf"), float("inf"))
         if len(self.entries) in self.resets:
             self.apply_reset(len(self.entries))
+        self.compare_slot_reads()
 
         for (_, cycle, addr, data, error), model_error in zip(self.writes_logged, self.write_errors):
             if error != model_error:
@@ -629,6 +635,7 @@ class Checker:
                 self.fail(f"merge.log cycle {cycle}: command slot without a TBL_CTRL write", "command")
             self.model.table_start = None
             self.model.command(op, table, index, data)
+            self.responses[position] = list(self.model.rdata)
             self.last_command = (op, table)
             self.throttle.note_slot(cycle, self.model.slot_busy)
         elif kind == "A":
@@ -681,6 +688,8 @@ class Checker:
                 span = f"{expected}" if high == expected else f"{expected} to {high}"
                 self.fail(f"{where}: {data}, model {span}", "read")
             return
+        if 0x340 <= addr <= 0x35C and self.throttle_slot_read(cycle, addr, data):
+            return
         if 0x340 <= addr <= 0x35C and self.last_command is not None:
             op, table = self.last_command
             word = (addr - 0x340) // 4
@@ -696,6 +705,38 @@ class Checker:
             mask &= live_throttle_mask(op, table, word)
         if (data & mask) != (expected & mask):
             self.fail(f"{where}: {data:08x}, model {expected:08x}", "read")
+
+    def throttle_slot_read(self, cycle, addr, data):
+        """A throttle table read is exact at its command slot's stream time, so
+        its response words are compared, after the run, with the model at the
+        last command slot of the merge log before the read, however close that
+        slot is to the read."""
+        at = bisect.bisect_left(self.command_slots, (cycle,)) - 1
+        if at < 0:
+            return False
+        slot_cycle, position = self.command_slots[at]
+        entry = self.entries[position]
+        if entry[2] != CMD_TABLE_READ or entry[3] != TBL_THROTTLE:
+            return False
+        if any(slot_cycle < reset <= cycle for reset in self.core_resets):
+            return False
+        self.slot_reads.append((cycle, addr, data, position))
+        return True
+
+    def compare_slot_reads(self):
+        for cycle, addr, data, position in self.slot_reads:
+            where = f"APB read cycle {cycle} {register_name(addr)}"
+            slot_cycle = self.entries[position][1]
+            if position not in self.responses:
+                self.fail(f"{where}: the throttle read of the command slot at cycle {slot_cycle} was not modelled",
+                          "read")
+                continue
+            word = (addr - 0x340) // 4
+            expected = self.responses[position][word]
+            mask = live_throttle_mask(CMD_TABLE_READ, TBL_THROTTLE, word)
+            if data & mask != expected & mask:
+                self.fail(f"{where}: {data:08x}, model {expected:08x} at the throttle read of the command slot at "
+                          f"cycle {slot_cycle}", "read")
 
     def note(self, text):
         if text not in self.report:

@@ -3683,7 +3683,6 @@ THR_START = T0 + 1_000_000
 IRQ_ALL = 0xFF
 TRIGGER_MIX = ((ADD, 50), (CANCEL, 25), (REPLACE, 25))
 STREAM_LEAD = 600
-READ_LAG = 450
 
 
 def thr_ctrl(enable=True, max_level=3):
@@ -3979,7 +3978,8 @@ def test_throttle_seed_switch(g):
     for number in range(40):
         desk.at(after + number * 5 * US + 9, abuser, on_first)
     desk.send()
-    throttle_finish(g, busy + [abuser], throttle_raises_min=1, ALERTS=2)
+    throttle_finish(g, busy + [abuser], throttle_raises_min=1, throttle_raises_max=1,
+                    throttle_unraised=",".join(map(str, busy)), ALERTS=2)
 
 
 @test
@@ -4309,18 +4309,13 @@ def test_throttle_table(g):
     for index in (0, g.size["participants"] - 1, g.size["participants"], 0xFFFF):
         g.script.table_read(TABLE_THROTTLE, index)
 
-    # reads of an entry while its participant triggers around them. The
-    # response is read only after READ_LAG cycles, because the checker runs the
-    # model up to that long before each read.
+    # reads of an entry while its participant triggers around them, each
+    # response read as soon as the command is done
     desk.every(streamed, 250 * US, 550 * US, US // 2)
     desk.send(settled=False)
-    for _ in range(6):
-        g.script.write(TBL_INDEX, streamed)
-        g.script.write(TBL_CTRL, OP_READ | (TABLE_THROTTLE << 4))
-        g.script.wait(READ_LAG)
-        g.script.poll(TBL_STATUS, 3, 2)
-        for number in range(TABLE_WORDS[TABLE_THROTTLE]):
-            g.script.read(TBL_RDATA + 4 * number)
+    for _ in range(12):
+        g.script.table_read(TABLE_THROTTLE, streamed)
+        g.script.table_read(TABLE_THROTTLE, one)
     settle(g)
 
     # ends passed, then a release-all

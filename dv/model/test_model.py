@@ -2721,8 +2721,9 @@ def test_throttle_software_release_with_guard():
 
 def test_throttle_software_set_ignores_maximum_and_enable():
     feed = ThrottleFeed(enable=0, max_level=1)
+    # a trigger while disabled is not a free slot
     feed.add(6, T0)
-    assert feed.model.slot_busy == "maybe"
+    assert feed.model.slot_busy == "trigger"
     feed.model.command(5, 0, 5, 3 | (200 << 32) | (20 << 64))
     assert feed.model.slot_busy == "command"
     assert feed.entry(5) == (3, 0, T0 + 200_000, T0 + 20_000)
@@ -3027,7 +3028,8 @@ def test_throttle_checker_flags_the_first_commands_and_caps(tmp_path):
     beats[number] = (beats[number][0], beats[number][1] ^ (1 << 16))
     write_throttle(tmp_path, header, beats)
     problems = throttle_problems(tmp_path)
-    assert any("model caps (1000, 200, 50)" in problem for problem in problems), problems
+    assert any("caps (1000, 200, 51) (sequence 1" in problem and "no split into runs" in problem
+               for problem in problems), problems
     write_throttle(tmp_path, header, beats[1:])
     problems = throttle_problems(tmp_path)
     assert any("not a release-all and the caps" in problem for problem in problems), problems
@@ -3210,3 +3212,157 @@ def test_throttle_checker_holds_the_throttle_targets(tmp_path):
     assert problems == ["target: throttle_ends 2, the test needs at least 3"], problems
     (tmp_path / "gen.log").write_text("target throttle_raise_min 1\n")
     assert throttle_problems(tmp_path) == ["target: throttle_raise_min is not a target the checker knows"]
+
+
+def backlog_script(heads):
+    """Twenty raises of twenty participants, then the given table commands, each
+    followed by 300 idle cycles, more than a sweep pass of the reduced build."""
+    script = ThrottleScript()
+    for participant in range(20):
+        script.add(20 + participant, participant * 10)
+    for step in heads:
+        if step[0] == "C":
+            script.command(*step[1:])
+        else:
+            script.steps.append(step)
+        script.idle(300)
+    return script
+
+
+def stall_beats(beats, first, until):
+    """The beats from position first on, held by the gateway until cycle until."""
+    return beats[:first] + [(max(cycle, until + number), data)
+                            for number, (cycle, data) in enumerate(beats[first:])]
+
+
+def command_cycles(directory, op):
+    lines = (directory / "merge.log").read_text().splitlines()
+    return [int(line.split()[1], 16) for line in lines if line.startswith("C ") and int(line.split()[2]) == op]
+
+
+def test_throttle_checker_second_release_all_waits_for_the_first_to_enter(tmp_path):
+    script = backlog_script([("C", 6), ("C", 6)])
+    script.idle(600)
+    script.write(tmp_path, gateway="stall")
+    header, beats = throttle_lines(tmp_path)
+    first, second = command_cycles(tmp_path, 6)
+    assert [data >> 60 for _, data in beats[:2]] == [0, 1] and beats[22][1] >> 60 == 0
+    assert throttle_problems(tmp_path) == []
+    # the release-all at position 22 waits behind position 6 until after the second one's slot
+    write_throttle(tmp_path, header, stall_beats(beats, 2, second + 50))
+    problems = throttle_problems(tmp_path)
+    assert any(f"the release-all at cycle {second} entered the pipeline while the one at cycle {first} had not "
+               "entered the FIFO" in problem for problem in problems), problems
+    # held only up to the second one's slot: position 6 taken before it
+    write_throttle(tmp_path, header, stall_beats(beats, 2, second - 30))
+    assert throttle_problems(tmp_path) == []
+
+
+def test_throttle_checker_merges_a_caps_command_that_finds_one_waiting(tmp_path):
+    script = backlog_script([("C", 7), ("C", 7)])
+    script.idle(600)
+    script.write(tmp_path, gateway="stall")
+    header, beats = throttle_lines(tmp_path)
+    first, second = command_cycles(tmp_path, 7)
+    caps = [number for number, (_, data) in enumerate(beats) if data >> 60 == THR_CAPS]
+    assert caps == [1, 22, 23 + 20]
+    assert throttle_problems(tmp_path) == []
+    # the first refresh's caps waits behind position 6 past the second refresh, which adds none
+    merged = stall_beats(beats[:caps[2]] + beats[caps[2] + 1:], 2, second + 200)
+    write_throttle(tmp_path, header, merged)
+    set_read(tmp_path, 0x4C4, len(merged))
+    assert throttle_problems(tmp_path) == []
+    # both sent although the first still waited when the second came
+    write_throttle(tmp_path, header, stall_beats(beats, 2, second + 200))
+    problems = throttle_problems(tmp_path)
+    assert any("3 caps commands" in problem and "no split into runs" in problem for problem in problems), problems
+    # one caps command although the first had been taken before the second refresh
+    write_throttle(tmp_path, header, beats[:caps[2]] + beats[caps[2] + 1:])
+    problems = throttle_problems(tmp_path)
+    assert any("2 caps commands" in problem and "no split into runs" in problem for problem in problems), problems
+    # nothing waits while the gateway takes every beat
+    write_throttle(tmp_path, "# gateway steady", merged)
+    problems = throttle_problems(tmp_path)
+    assert any("2 caps commands" in problem and "no split into runs" in problem for problem in problems), problems
+
+
+def test_throttle_checker_merged_caps_carry_the_last_caps(tmp_path):
+    script = backlog_script([("C", 7)])
+    script.steps += [("W", 0x1A4, 900), ("W", 0x010, 1)]
+    script.add(60, 7_000_000)
+    script.idle(600)
+    script.write(tmp_path, gateway="stall")
+    header, beats = throttle_lines(tmp_path)
+    caps = [number for number, (_, data) in enumerate(beats) if data >> 60 == THR_CAPS]
+    assert [beats[number][1] >> 44 & 0x3FFF for number in caps] == [1000, 1000, 900]
+    epoch_cycle = int([line for line in (tmp_path / "merge.log").read_text().splitlines()
+                       if line.startswith("E ")][-1].split()[1], 16)
+    held = stall_beats(beats, 2, epoch_cycle + 200)
+    # one command for the refresh and the load, carrying the caps loaded last
+    merged = held[:caps[1]] + held[caps[1] + 1:]
+    write_throttle(tmp_path, header, merged)
+    set_read(tmp_path, 0x4C4, len(merged))
+    assert throttle_problems(tmp_path) == []
+    # the same command with the caps of the refresh
+    old = held[:caps[2]] + held[caps[2] + 1:]
+    write_throttle(tmp_path, header, old)
+    problems = throttle_problems(tmp_path)
+    assert any("no split into runs" in problem for problem in problems), problems
+
+
+def test_throttle_checker_first_caps_may_absorb_a_load_before_the_first_message(tmp_path):
+    script = ThrottleScript()
+    script.steps.insert(-2, ("W", 0x1A4, 900))
+    script.add(5, 0)
+    script.idle(600)
+    model = script.write(tmp_path)
+    caps = [item for item in model.throttle_log if item.kind == THR_CAPS]
+    assert [(item.caps[0], item.early) for item in caps] == [(1000, True), (900, True)]
+    header, beats = throttle_lines(tmp_path)
+    assert [data >> 60 for _, data in beats] == [0, 1, 1, 2]
+    assert throttle_problems(tmp_path) == []
+    # the load came before the first caps command was queued
+    write_throttle(tmp_path, header, beats[:1] + beats[2:])
+    set_read(tmp_path, 0x4C4, 3)
+    assert throttle_problems(tmp_path) == []
+    # a lone caps command with the caps of the reset
+    write_throttle(tmp_path, header, beats[:2] + beats[3:])
+    problems = throttle_problems(tmp_path)
+    assert any("no split into runs" in problem for problem in problems), problems
+
+
+def test_throttle_checker_holds_the_unraised_and_maximum_targets(tmp_path):
+    throttle_case(tmp_path)
+    (tmp_path / "gen.log").write_text("target throttle_raises_max 5\ntarget throttle_unraised 3,4,8\n")
+    assert throttle_problems(tmp_path) == []
+    (tmp_path / "gen.log").write_text("target throttle_raises_max 4\ntarget throttle_unraised 4,9\n")
+    problems = throttle_problems(tmp_path)
+    assert "target: raises 5, the test allows at most 4" in problems, problems
+    assert "target: the model raises participants [9], which the test must leave unthrottled" in problems, problems
+    assert any(problem.startswith("target: raise participant 9 level 1") for problem in problems), problems
+
+
+def test_throttle_checker_compares_a_table_read_at_its_command_slot(tmp_path):
+    script = ThrottleScript()
+    script.add(5, 0)
+    script.command(3, 5, table=12)
+    # participant 5 climbs right after the read
+    script.add(5, 200_000)
+    script.add(5, 400_000)
+    script.idle(600)
+    words = list(range(0x340, 0x358, 4))
+    script.write(tmp_path, reads=words + THR_READS)
+    slot = command_cycles(tmp_path, 3)[0]
+    lines = (tmp_path / "apb.log").read_text().splitlines()
+    reads = [line for line in lines if line.startswith("R ")]
+    assert int(reads[0].split()[3], 16) == 0x101
+    # every response word read 20 cycles after the command slot, during the climb
+    moved = [" ".join(["R", f"{slot + 20 + 3 * number:x}"] + line.split()[2:])
+             for number, line in enumerate(reads[:len(words)])]
+    (tmp_path / "apb.log").write_text("\n".join([line for line in lines if not line.startswith("R ")] + moved
+                                                + reads[len(words):]) + "\n")
+    assert throttle_problems(tmp_path) == []
+    set_read(tmp_path, 0x340, 0x102)
+    problems = throttle_problems(tmp_path)
+    assert any(f"TBL_RDATA0: 00000102, model 00000101 at the throttle read of the command slot at cycle {slot}"
+               in problem for problem in problems), problems

@@ -1059,9 +1059,10 @@ class ThrottleEntry:
 class ThrottleItem:
     """A throttle command of the model, or a mark in a participant's history,
     with the slot that caused it."""
-    __slots__ = ("kind", "participant", "level", "classes", "caps", "time", "cycle", "position", "epoch")
+    __slots__ = ("kind", "participant", "level", "classes", "caps", "time", "cycle", "position", "epoch",
+                 "early")
 
-    def __init__(self, kind, participant, level, classes, caps, time, cycle, position, epoch):
+    def __init__(self, kind, participant, level, classes, caps, time, cycle, position, epoch, early=False):
         self.kind = kind
         self.participant = participant
         self.level = level
@@ -1071,6 +1072,8 @@ class ThrottleItem:
         self.cycle = cycle
         self.position = position
         self.epoch = epoch
+        # noted before the first message after a core reset
+        self.early = early
 
     def __repr__(self):
         what = f"caps {self.caps}" if self.kind == THR_CAPS else \
@@ -1953,7 +1956,7 @@ class Model:
 
     def throttle_note(self, kind, participant=0, level=0, classes=0, caps=None):
         item = ThrottleItem(kind, participant, level, classes, caps, self.stream_time, self.slot_cycle,
-                            self.slot_position, self.throttle_epoch)
+                            self.slot_position, self.throttle_epoch, not self.started)
         self.throttle_log.append(item)
         return item
 
@@ -1998,11 +2001,9 @@ class Model:
         if not mask:
             return
         control = self.cfg("THR_CTRL")
-        if not control & 1:
-            # a trigger while disabled; whether the sweep may use its slot is left open
-            self.slot_busy = self.slot_busy or "maybe"
-            return
         self.slot_busy = "trigger"
+        if not control & 1:
+            return
         now = self.stream_time
         duration = self.cfg("THR_DURATION") * 1000
         hold = self.cfg("THR_HOLD") * 1000

@@ -8,13 +8,15 @@ from vq_model import (
 
 # a slot at the merge to the beat of its command, while the gateway takes every beat
 THR_PATH = 120
+FIFO_DEPTH = 16
+MAX_SHOWN = 8
 COUNT_SLACK = 4
 RELEASES_ADDR, DEFERRED_ADDR, TAKEN_ADDR = 0x4B8, 0x4C0, 0x4C4
 FREE_COUNTERS = (RELEASES_ADDR, DEFERRED_ADDR, TAKEN_ADDR)
 STEADY = "steady"
 LEVEL_KINDS = (THR_RAISE, THR_SET)
 THROTTLE_TARGETS = {"throttle_raises_min", "throttle_level3_min", "throttle_ends_min", "throttle_sets_min",
-                    "throttle_deferred_min"}
+                    "throttle_deferred_min", "throttle_raises_max", "throttle_unraised"}
 
 
 class ThrottleLogError(Exception):
@@ -255,21 +257,28 @@ class ThrottleChecker:
             if len(beats) < 2 or beats[0].code != THR_RELEASE_ALL or beats[1].code != THR_CAPS:
                 shown = ", ".join(str(beat) for beat in beats[:2]) or "nothing"
                 self.fail(f"{where}: the first two commands are {shown}, not a release-all and the caps")
-            elif beats[1].caps != items[1].caps:
-                self.fail(f"{where}: {beats[1]}, model caps {items[1].caps}")
 
         lost_from = end - THR_PATH if self.steady else -1
         losable = (lambda item: not final and item.cycle is not None and item.cycle > lost_from)
         self.compare_global(where, beats, items, THR_RELEASE_ALL, "release-all", losable)
-        self.compare_global(where, beats, items, THR_CAPS, "caps", losable)
+        self.compare_caps(where, beats, items, losable)
 
-        # a second software release-all waits one pass
+        # A second software release-all waits one pass, and until the first has
+        # entered the FIFO, which it cannot do before the beat FIFO_DEPTH
+        # commands ahead of it is taken.
         software = [item for item in items if item.kind == THR_RELEASE_ALL][1:]
-        for first, second in zip(software, software[1:]):
+        positions = [index for index, beat in enumerate(beats) if beat.code == THR_RELEASE_ALL][1:]
+        for number, (first, second) in enumerate(zip(software, software[1:])):
             free = count_free(self.busy_max, first.cycle + 1, second.cycle - 1)
             if free < self.passes:
                 self.fail(f"{where}: the release-all at cycle {second.cycle} follows the one at cycle "
                           f"{first.cycle} after {free} free slots, less than one sweep pass of {self.passes}")
+            if number < len(positions) and positions[number] >= FIFO_DEPTH:
+                ahead = beats[positions[number] - FIFO_DEPTH]
+                if second.cycle <= ahead.cycle:
+                    self.fail(f"{where}: the release-all at cycle {second.cycle} entered the pipeline while the "
+                              f"one at cycle {first.cycle} had not entered the FIFO, {FIFO_DEPTH} commands "
+                              f"behind {ahead}")
 
         self.check_participants(where, beats, items, end, final, losable)
 
@@ -283,6 +292,48 @@ class ThrottleChecker:
             self.fail(f"{where}: {len(seen)} {name} commands, model {len(model)}")
         elif len(seen) < len(model) and not all(losable(item) for item in model[len(seen):]):
             self.fail(f"{where}: {len(seen)} {name} commands, model {len(model)}")
+
+    def compare_caps(self, where, beats, items, losable):
+        """Splits the model's caps commands into runs, one run to each caps beat.
+        A caps command that finds another one waiting joins it, and the waiting
+        one carries the caps of the last of its run. While the gateway takes
+        every beat nothing waits, so only the loads before the first message
+        after a core reset, which the first caps command may absorb, can join."""
+        seen = [(index, beat) for index, beat in enumerate(beats) if beat.code == THR_CAPS]
+        model = [item for item in items if item.kind == THR_CAPS]
+
+        def may_join(number, run):
+            item = model[number]
+            if item.early:
+                return True
+            return not self.steady and item.cycle is not None and seen[run][1].cycle > item.cycle
+
+        def must_join(number, run):
+            index = seen[run][0]
+            item = model[number]
+            if index < FIFO_DEPTH or item.cycle is None or item.early:
+                return False
+            return beats[index - FIFO_DEPTH].cycle > item.cycle + THR_PATH
+
+        reached = {0}
+        for run, (_, beat) in enumerate(seen):
+            following = set()
+            for first in sorted(reached):
+                for last in range(first, len(model)):
+                    if last > first and not may_join(last, run):
+                        break
+                    if beat.caps == model[last].caps and (last + 1 == len(model) or not must_join(last + 1, run)):
+                        following.add(last + 1)
+            reached = following
+            if not reached:
+                break
+        if any(all(losable(item) for item in model[first:]) for first in reached):
+            return
+        shown_seen = ", ".join(str(beat) for _, beat in seen[:MAX_SHOWN]) or "none"
+        shown_model = ", ".join(f"{item.caps} at cycle {item.cycle}" for item in model[:MAX_SHOWN]) or "none"
+        self.fail(f"{where}: {len(seen)} caps commands ({shown_seen}) for the model's {len(model)} ({shown_model}), "
+                  f"with no split into runs that each waited at the head of the line and carry the caps of "
+                  f"the last of their run")
 
     # participants
     def check_participants(self, where, beats, items, end, final, losable):
@@ -633,11 +684,28 @@ class ThrottleChecker:
         path = self.owner.path("gen.log")
         lines = open(path).read().splitlines() if os.path.exists(path) else []
         for words in (line.split() for line in lines):
-            if len(words) != 3 or words[0] != "target" or words[1] not in counts:
+            if len(words) != 3 or words[0] != "target":
                 continue
             name, value = words[1], words[2]
-            if counts[name] < int(value):
+            if name == "throttle_raises_max":
+                if counts["throttle_raises_min"] > int(value):
+                    self.fail(f"target: raises {counts['throttle_raises_min']}, the test allows at most {value}")
+            elif name == "throttle_unraised":
+                self.check_unraised({int(text) for text in value.split(",")})
+            elif name in counts and counts[name] < int(value):
                 self.fail(f"target: {name[:-4]} {counts[name]}, the test needs at least {value}")
+
+    def check_unraised(self, participants):
+        """Participants that the scenario must leave at level 0: no raise in the
+        model, and no command above level 0 on the stream."""
+        raised = sorted({item.participant for item in self.owner.model.throttle_log
+                         if item.kind == THR_RAISE and item.participant in participants})
+        if raised:
+            self.fail(f"target: the model raises participants {raised}, which the test must leave unthrottled")
+        for beat in self.beats:
+            if beat.code != THR_CAPS and beat.participant in participants and beat.level:
+                self.fail(f"target: {beat} throttles a participant that the test must leave unthrottled")
+                break
 
     def summarize(self):
         counts = {}
