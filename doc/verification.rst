@@ -365,7 +365,7 @@ Tests
      - a participant triggering on a symbol made suspect by a duplicate order ID and then on a clean symbol, one triggering on symbols quarantined by a gap, and both raised after the session and symbol resynchronizations
      - suspect and quarantined symbols
    * - ``throttle_seed_switch``
-     - eight busy participants over 16 symbols with the pair class in ``THR_CLASS``, hash seeds changed at an epoch, a pair abuser inside the padded window that raises pair alerts and no throttle, and the same abuser raised after the window while the busy participants stay at level 0
+     - eight busy participants over 16 symbols with the pair class in ``THR_CLASS``, hash seeds changed at an epoch, a pair abuser inside the padded window that raises pair alerts and no throttle, and the same abuser raised after the window while the busy participants stay at level 0, with targets of exactly one raise and of no raise and no command above level 0 for any busy participant
      - review T1
    * - ``throttle_caps``
      - two participants held at level 3 while the caps change at an epoch whose slot is a trigger, a refresh and a second one during its pass, an epoch that changes no cap, and the largest caps
@@ -401,7 +401,7 @@ Tests
      - a core reset while the stalled gateway holds a command beat, an APB read in the first cycle after it, and the block set up again, after which the stream starts with a release-all and the caps and the participants are raised again
      - reset rule of the requirements
    * - ``throttle_table``
-     - table 12 read for entries at levels 1 to 3, set by software, released by a set, never raised and out of range, reads of an entry while its participant triggers around them, and reads after the ends and after a release-all
+     - table 12 read for entries at levels 1 to 3, set by software, released by a set, never raised and out of range, 24 reads of two entries while one participant triggers around them, each response read as soon as the command is done, and reads after the ends and after a release-all
      - table read
    * - ``throttle_line_rate``
      - a warm-up in which every participant raises its one rate alert, then ``line_rate`` traffic with ``RATE_ON`` 0, so that every accepted event is a trigger, and a pair alert at the end of every hot burst, with the gateway steady, every raise timed and no message lost
@@ -757,15 +757,19 @@ table lists the unit tests that have none.
 =========================  ======  ============================================================
 Target                     Result  Runs
 =========================  ======  ============================================================
-``test-throttle``          pass    Directed cases at 8 and 16 entries, random traffic over 8,
+``test-throttle``          fail    Directed cases at 8 and 16 entries, random traffic over 8,
                                    16 and 256 entries with the gateway taking every beat,
                                    taking beats at random and stalling for up to 3,000
                                    cycles, core resets in mid-traffic with a beat held, and
                                    the reset case from a random start state, each on a fixed
-                                   seed
-``test-throttle-limits``   fail    Durations and hold-offs of over an hour, eight release-all
-                                   and 24 caps commands behind a stalled gateway, and a
-                                   request in the first cycle after a core reset
+                                   seed. Runs 1, 3, 4 and 7 pass; the others fail on the
+                                   release-all hold, and run 2 also on merged caps
+``test-throttle-limits``   fail    Durations and hold-offs of over an hour (pass), twelve
+                                   rounds of refreshes, cap changes and release-alls given
+                                   only while ``release_ready_o`` is high, behind a gateway
+                                   that opens for four cycles every third round (fail), and
+                                   a trigger in the first cycle after the initialization
+                                   sweep (fail on the release-all hold later in the run)
 =========================  ======  ============================================================
 
 The throttle testbench applies every slot to a reference table of entries
@@ -777,5 +781,23 @@ where a later update of the entry came within one sweep pass of free slots
 after the end. After the stream drains, the last command of every
 participant must carry its level, and ``THR_DEFERRED`` must equal the level
 changes applied less the raise, release and set commands sent. Table reads
-are compared exactly except for the deferred bit. A caps command that waited
-at the head of the line may carry caps loaded while it waited.
+are compared exactly except for the deferred bit. A trigger while the
+throttle is disabled is not a free slot.
+
+Every refresh and every load that changes a cap is a caps event, and the
+testbench splits the events into runs, one run to each caps beat, which must
+carry the caps of the last event of its run. An event may join the run
+before it only while that run's command can still be waiting: its beat not
+yet taken at the event's slot, and the gateway not having taken every beat
+since well before the previous event. An event must join when the command
+cannot yet have entered the FIFO, which is while the beat 16 positions ahead
+of it has not been taken. A raise or set lies on the same side of each caps
+beat as its slot lies of the first event of the beat's run.
+
+The testbench gives a release-all only while ``release_ready_o`` is high, and
+it fails the run when ``release_ready_o`` rises after a software release-all
+before the beat 16 positions ahead of that release-all's beat has been taken,
+before one whole pass of free slots after it, or stays low once both are
+over. After a core reset ``release_ready_o`` must be high without a software
+release-all. With ``+early`` the reset case triggers in the first cycle in
+which ``init_done_o`` is high, and that trigger must raise its participant.

@@ -19,8 +19,9 @@ test-throttle:
 	$(call sim_run,$(THROTTLE_F),tb_throttle,9,+test=random +ready=long +slots=20000)
 	$(call sim_run_random,$(THROTTLE_F),tb_throttle,10,vq_throttle,+test=reset +slots=10000 -GENTRIES=16)
 
-# durations and hold-offs of over an hour, many release-all and caps commands
-# behind a stalled gateway, and a request in the first cycle after a reset
+# durations and hold-offs of over an hour, refreshes, cap changes and
+# release-alls behind a gateway that opens for a few beats every third round,
+# and a trigger in the first cycle after the initialization sweep
 test-throttle-limits:
 	$(call sim_run,$(THROTTLE_F),tb_throttle,11,+test=long -GENTRIES=8)
 	$(call sim_run,$(THROTTLE_F),tb_throttle,12,+test=stall -GENTRIES=8)
