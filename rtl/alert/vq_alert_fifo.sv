@@ -21,21 +21,28 @@ module vq_alert_fifo #(
   end
 
   T                   mem_q       [DEPTH];
+  T                   head_q      [    2];
+  logic               head_sel_q;
   logic [  PTR_W-1:0] write_ptr_q;
   logic [  PTR_W-1:0] read_ptr_q;
+  logic [  PTR_W-1:0] read_next_q;
   logic [COUNT_W-1:0] count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
+      read_next_q <= PTR_W'(1);
       count_q <= '0;
+      head_sel_q <= 1'b0;
     end else begin
       if (write_i) begin
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       if (pop_i) begin
-        read_ptr_q <= read_ptr_q + 1'b1;
+        read_ptr_q  <= read_next_q;
+        read_next_q <= read_next_q + 1'b1;
+        head_sel_q  <= !head_sel_q;
       end
       count_q <= count_q + COUNT_W'(write_i) - COUNT_W'(pop_i);
     end
@@ -47,13 +54,32 @@ module vq_alert_fifo #(
     end
   end
 
+  // Prefetched head. One of two registers holds the head and the other the
+  // record behind it, so a pop only flips the selection and loads no data
+  // register from the stream's ready. A write into an empty FIFO, or behind
+  // a lone head, goes straight to the register it belongs in.
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < 2; i++) begin
+      if (head_sel_q != 1'(i)) begin
+        head_q[i] <= write_i && count_q == COUNT_W'(1) ? data_i : mem_q[read_next_q];
+      end else if (write_i && count_q == '0) begin
+        head_q[i] <= data_i;
+      end
+    end
+  end
+
   assign valid_o = count_q != '0;
-  assign head_o  = mem_q[read_ptr_q];
+  assign head_o  = head_q[head_sel_q];
   assign count_o = count_q;
 
   `VQ_ASSERT_NEVER(a_fifo_overflow, clk_i, rst_ni, write_i && !pop_i && count_q == COUNT_W'(DEPTH))
   `VQ_ASSERT_NEVER(a_fifo_underflow, clk_i, rst_ni, pop_i && count_q == '0)
   `VQ_ASSERT(a_fifo_count_range, clk_i, rst_ni, count_q <= COUNT_W'(DEPTH))
+  `VQ_ASSERT(a_fifo_next_ptr, clk_i, rst_ni, read_next_q == read_ptr_q + 1'b1)
+  `VQ_ASSERT(a_fifo_head_copy, clk_i, rst_ni, count_q != '0 |-> head_o == mem_q[read_ptr_q])
+  `VQ_ASSERT(a_fifo_pop_spacing, clk_i, rst_ni, pop_i |=> !pop_i)
+  `VQ_ASSERT(a_fifo_next_copy, clk_i, rst_ni, count_q > COUNT_W'(1) && !$past(pop_i)
+                                              |-> head_q[!head_sel_q] == mem_q[read_next_q])
   `VQ_ASSERT_KNOWN(a_fifo_write_known, clk_i, rst_ni, write_i ? data_i : '0)
   `VQ_ASSERT_KNOWN(a_fifo_control_known, clk_i, rst_ni, {write_i, pop_i})
 
