@@ -225,6 +225,7 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_window_bank``    24,953     2,873      106,336      448     151.3     151.3       361.2    \-      29
 ``vq_pdir``           167,336    22,544     566,788      2,368   41.3      199.2       41.3     \-      -59
 ``vq_heavy``          228,470    40,874     47,813       66      163.6     163.6       381.7    \-      -47
+``vq_alert``          141,808    33,946     404,128      1,664   27.1      57.5        27.1     \-      -35
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
 
 Every unit of this table meets the clock on every path. The tool's own
@@ -235,6 +236,12 @@ bank and chooses the side after them, and its header reads the suspect flag a
 stage early. With the 8% margin and the block's 2 fF load the book on the RTL
 before these changes gave -42.2 ps between registers, in the header's suspect
 flag, where the figure of 2.6 ps had been measured before.
+
+The alert engine's row is that of ``make JOBS=4 synth-vq_alert`` after its
+record FIFOs began to present their heads from registers. On the RTL before,
+the same target missed by 38.6 ps between registers, from the statistics
+FIFO's read pointer through its read multiplexer and the beat multiplexer
+into the stream's beat register (see the alert engine chapter, Synthesis).
 
 These tops were not synthesized again with the present flow. Their figures
 are those of the earlier flow, with the 8% margin and the block's 2 fF load
@@ -249,7 +256,6 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============
 ``vq_sketch``         124,749    20,332     429,267      1,792   -60.5     120.9       \-      15
 ``vq_pattern``        227,818    36,574     564,640      2,316   100.2     100.2       \-      44
-``vq_alert``          135,808    31,793     403,039      1,664   26.7      26.7        \-      30
 ``vq_csr``            22,758     6,289      3,923        0       139.9     139.9       \-      25
 ``vq_top``            1,726,170  250,068    4,656,371    19,228  -7.1      -7.1        244.8   \-
 ====================  =========  =========  ===========  ======  ========  ==========  ======  ============

@@ -326,6 +326,22 @@ each other without a gap, so the stream sustains one alert record every 12
 cycles. A pane record that finds the statistics FIFO full is dropped and
 counted.
 
+Each of the three FIFOs (records, evidence and statistics) presents its head
+record from a register, so the beat multiplexer of the stream never sees the
+FIFO's read multiplexer. Two head registers take turns. The selected one
+holds the head, and the other is loaded in every cycle with the record behind
+it. The stream pops a FIFO when it takes the last beat of a record into its
+beat register, which follows ``dma_tready_i``, and the pop only flips the
+selection and moves the read pointers, so the ready loads no data register. A
+record written into an empty FIFO goes straight into the selected register,
+and one written behind a lone head into the other, so a waiting record still
+has its first beat on the stream in the cycle after the last beat before it
+is taken, and the latency is unchanged. After a pop the other register holds
+the record behind the new head from the second cycle on. Two pops are
+therefore never allowed in consecutive cycles, which holds because every
+record has at least four beats. Assertions check both registers against the
+FIFO's array and the spacing of the pops.
+
 Alert burst
 ~~~~~~~~~~~
 
@@ -454,21 +470,35 @@ Synthesis
 ---------
 
 The unit was synthesized alone at full size at the slow corner with the
-project's constraints (``make synth-vq_alert``), with the three pattern
-classes, the throttle request and every output from a register of its own.
+project's constraints (``make JOBS=4 synth-vq_alert``), against the loads of
+the units that read its outputs and with the 12% margin of the present flow.
 
 =========  =========  ===========  ======  =============  ===============
 Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between
                                            paths (ps)     registers (ps)
 =========  =========  ===========  ======  =============  ===============
-137,658    32,168     403,194      1,664   30.7           30.7
+141,808    33,946     404,128      1,664   27.1           57.5
 =========  =========  ===========  ======  =============  ===============
 
-The clock is met, and the synthesis tool's estimate after layout leaves 37 ps.
-The worst path is ``tau - TOKEN_NS`` of the rate limit in stage 3. The record
-FIFO holds 4,000 bits and the evidence FIFO 1,536, both built from registers.
-The paths from ``dma_tready_i`` have 141 ps to spare (the alert FIFO's count).
-The beat multiplexer of the DMA stream is kept as a net of its own, because
-without it synthesis moved the ready's enable in front of the multiplexer and
-missed the clock by 48 ps from ``dma_tready_i``. The multiplexer now has
-136 ps to spare, and the pair window of the throttle request 149 ps.
+The clock is met on every path. The worst of all paths are the slot outputs
+(``slot_o``) into their 120 fF load, and the worst between registers is a
+digit product of the rate-limit tolerance (``pending_q`` into
+``tau_digit_q``). The synthesis tool's estimate after layout misses by 35 ps
+on the same slot outputs, and by 9.5 ps between registers, in the lag sum of
+the decision loop.
+
+Before the FIFOs presented their heads from registers, the path from the
+statistics FIFO's read pointer through its read multiplexer and the beat
+multiplexer into the stream's beat register missed the clock by 38.6 ps over
+23 levels. That path now starts at the head selection of the alert FIFO,
+whose register drives about 600 loads through two levels of inverters, and
+leaves 59.7 ps. A first version that loaded one head register on every pop
+put ``dma_tready_i`` in front of 900 data registers and missed by 13.7 ps
+from that input. With the two head registers the paths from
+``dma_tready_i`` end at the FIFOs' counts, with 40.6 ps to spare. These
+path figures were read from the written netlist with the flow's libraries,
+constraints and wire estimate. The record FIFO holds 4,000 bits and the
+evidence FIFO 1,536, both built from registers, and each FIFO adds two head
+records. The beat multiplexer of the DMA stream is kept as a net of its own,
+because without it synthesis moved the ready's enable in front of the
+multiplexer and missed the clock from ``dma_tready_i``.

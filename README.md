@@ -145,7 +145,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | the ingest port, front end, sequencer, order table, book, window bank, participant directory and heavy-hitter tracker meet on every path with the present flow: +19.6 ps worst between registers (`vq_book`), +27.1 ps worst from an output register into its load (`vq_order_table`, `vq_book`); with the earlier flow `vq_pattern` +98.4 ps, `vq_alert` +26.7 ps, `vq_csr` +139.9 ps, `vq_sketch` +120.9 ps | `make synth-<unit>` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | the ingest port, front end, sequencer, order table, book, window bank, participant directory, heavy-hitter tracker and alert engine meet on every path with the present flow: +19.6 ps worst between registers (`vq_book`), +57.5 ps (`vq_alert`), +27.1 ps worst from an output register into its load (`vq_order_table`, `vq_book`, `vq_alert`); with the earlier flow `vq_pattern` +98.4 ps, `vq_csr` +139.9 ps, `vq_sketch` +120.9 ps | `make synth-<unit>` |
 | setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, from the unit netlists of the earlier flow; not timed with the present netlists | `make synth-top` |
 | layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the RTL before the output copies, with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
 | whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal, on the RTL before the output copies | `make pnr`, `make pnr-check`, `make pnr-equiv` |
@@ -174,9 +174,9 @@ The chapter Synthesis and layout of the documentation describes both.
   book drives its slot from `INVx2` and `INVx3` cells and every slot output
   meets into 120 fF with 27.1 ps or more (`make synth-<unit>`). `make
   synth-top` has not been run on these netlists, so the whole design's
-  slack is not known. The sketch engine, the pattern tracker, the alert
-  engine and the control unit have not been synthesized with the present
-  flow, whose loads and budget apply to their outputs too.
+  slack is not known. The sketch engine, the pattern tracker and the
+  control unit have not been synthesized with the present flow, whose loads
+  and budget apply to their outputs too.
 - The book meets 575 MHz alone at full size by 19.6 ps (`make
   synth-vq_book`). Its slack moves by up to about 120 ps with small changes
   of its constraints. On the RTL before its far sums were formed per RAM
