@@ -495,9 +495,11 @@ whose register drives about 600 loads through two levels of inverters, and
 leaves 59.7 ps. A first version that loaded one head register on every pop
 put ``dma_tready_i`` in front of 900 data registers and missed by 13.7 ps
 from that input. With the two head registers the paths from
-``dma_tready_i`` end at the FIFOs' counts, with 40.6 ps to spare. These
-path figures were read from the written netlist with the flow's libraries,
-constraints and wire estimate. The record FIFO holds 4,000 bits and the
+``dma_tready_i`` end at the FIFOs' counts, with 40.6 ps to spare. The
+reports of the target list neither path, so these two figures were read from
+its netlist, timed again by hand with the flow's libraries, constraints and
+wire estimate, which give the same 57.5 ps for the worst path between
+registers. The record FIFO holds 4,000 bits and the
 evidence FIFO 1,536, both built from registers, and each FIFO adds two head
 records. The beat multiplexer of the DMA stream is kept as a net of its own,
 because without it synthesis moved the ready's enable in front of the
