@@ -165,6 +165,7 @@ module vq_throttle
   logic                         caps_change;
   logic            [CAPS_W-1:0] caps;
   logic                         room;
+  logic                         release_waiting;
   logic                         push;
   vq_thr_command_t              push_command;
   logic                         table_release_ready;
@@ -199,22 +200,23 @@ module vq_throttle
 
   // command queue and stream
   vq_throttle_queue u_queue (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (clear_done),
-      .started_o    (ready),
-      .release_all_i(release_all),
-      .refresh_i    (refresh),
-      .caps_change_i(caps_change),
-      .caps_i       (caps),
-      .room_o       (room),
-      .push_i       (push),
-      .command_i    (push_command),
-      .tdata_o      (thr_tdata_o),
-      .tvalid_o     (thr_tvalid_o),
-      .tlast_o      (thr_tlast_o),
-      .tready_i     (thr_tready_i),
-      .taken_o      (taken_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (clear_done),
+      .started_o        (ready),
+      .release_all_i    (release_all),
+      .refresh_i        (refresh),
+      .caps_change_i    (caps_change),
+      .caps_i           (caps),
+      .room_o           (room),
+      .release_waiting_o(release_waiting),
+      .push_i           (push),
+      .command_i        (push_command),
+      .tdata_o          (thr_tdata_o),
+      .tvalid_o         (thr_tvalid_o),
+      .tlast_o          (thr_tlast_o),
+      .tready_i         (thr_tready_i),
+      .taken_o          (taken_o)
   );
 
   // outputs
@@ -233,7 +235,7 @@ module vq_throttle
       resp_q <= resp;
       command_done_q <= command_done;
       init_done_q <= ready;
-      release_ready_q <= ready && table_release_ready;
+      release_ready_q <= ready && table_release_ready && !release_waiting;
     end
   end
 

@@ -31,7 +31,6 @@ package vq_throttle_pkg;
   localparam int unsigned ENTRY_GEN_W = 1;
   localparam int unsigned CAPS_W = THR_LEVELS * THR_CAP_W;
   localparam int unsigned COMMAND_W = 64 - THR_SEQ_W;
-  localparam int unsigned WAIT_W = 4;
   localparam int unsigned CREDIT_W = $clog2(THR_FIFO_DEPTH) + 1;
   localparam int unsigned PUSHES = 3;
 

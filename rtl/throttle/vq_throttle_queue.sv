@@ -14,6 +14,7 @@ module vq_throttle_queue
     input  logic                         caps_change_i,
     input  logic            [CAPS_W-1:0] caps_i,
     output logic                         room_o,
+    output logic                         release_waiting_o,
     input  logic                         push_i,
     input  vq_thr_command_t              command_i,
     // stream
@@ -27,20 +28,19 @@ module vq_throttle_queue
   localparam int unsigned DEPTH = THR_FIFO_DEPTH;
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned PUSH_W = $clog2(PUSHES + 1);
-  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
-  // release-all and caps commands waiting at the head of the line; the first
-  // two after reset wait for the initialization sweep
-  logic [  WAIT_W-1:0] release_wait_q;
-  logic [  WAIT_W-1:0] caps_wait_q;
+  // A release-all and a caps command waiting at the head of the line. The
+  // first two after reset wait for the initialization sweep. A caps command
+  // that finds one waiting merges into it, since the waiting one takes the
+  // caps in force when it enters.
+  logic                release_wait_q;
+  logic                caps_wait_q;
   logic                started_q;
   logic [CREDIT_W-1:0] used_q;
 
   logic                caps_add;
-  logic [    WAIT_W:0] release_total;
-  logic [    WAIT_W:0] caps_total;
-  logic [    WAIT_W:0] release_left;
-  logic [    WAIT_W:0] caps_left;
+  logic                release_left;
+  logic                caps_left;
   logic [CREDIT_W-1:0] free;
   logic [CREDIT_W-1:0] free_after_release;
   logic [CREDIT_W-1:0] free_after_caps;
@@ -55,17 +55,15 @@ module vq_throttle_queue
   assign used_next = used_q + CREDIT_W'(push_release) + CREDIT_W'(push_caps) - CREDIT_W'(take);
 
   always_comb begin
-    caps_add = refresh_i || (caps_change_i && started_q);
-    release_total = (WAIT_W + 1)'(release_wait_q) + (WAIT_W + 1)'(release_all_i);
-    caps_total = (WAIT_W + 1)'(caps_wait_q) + (WAIT_W + 1)'(caps_add);
+    caps_add = refresh_i || caps_change_i;
     free = CREDIT_W'(DEPTH) - used_q;
-    push_release = start_i && release_total != '0 && free != '0;
+    push_release = start_i && (release_wait_q || release_all_i) && free != '0;
     free_after_release = free - CREDIT_W'(push_release);
-    push_caps = start_i && caps_total != '0 && free_after_release != '0;
+    push_caps = start_i && (caps_wait_q || caps_add) && free_after_release != '0;
     free_after_caps = free_after_release - CREDIT_W'(push_caps);
-    release_left = release_total - (WAIT_W + 1)'(push_release);
-    caps_left = caps_total - (WAIT_W + 1)'(push_caps);
-    room_o = start_i && release_left == '0 && caps_left == '0 && free_after_caps != '0;
+    release_left = (release_wait_q || release_all_i) && !push_release;
+    caps_left = (caps_wait_q || caps_add) && !push_caps;
+    room_o = start_i && !release_left && !caps_left && free_after_caps != '0;
   end
 
   // commands on their way into the store, in order
@@ -93,14 +91,14 @@ module vq_throttle_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_wait_q <= WAIT_W'(1);
-      caps_wait_q <= WAIT_W'(1);
+      release_wait_q <= 1'b1;
+      caps_wait_q <= 1'b1;
       started_q <= 1'b0;
       used_q <= '0;
       push_count_q <= '0;
     end else begin
-      release_wait_q <= (release_left > (WAIT_W + 1)'(WAIT_MAX)) ? WAIT_MAX : WAIT_W'(release_left);
-      caps_wait_q <= (caps_left > (WAIT_W + 1)'(WAIT_MAX)) ? WAIT_MAX : WAIT_W'(caps_left);
+      release_wait_q <= release_left;
+      caps_wait_q <= caps_left;
       if (start_i && release_left == '0 && caps_left == '0) begin
         started_q <= 1'b1;
       end
@@ -114,6 +112,7 @@ module vq_throttle_queue
   end
 
   assign started_o = started_q;
+  assign release_waiting_o = release_wait_q;
 
   // Store, with one-hot write and read positions so that no pointer is
   // decoded on the way to the entries.
@@ -230,10 +229,8 @@ module vq_throttle_queue
   `VQ_ASSERT(a_queue_credits, clk_i, rst_ni,
              32'(used_q) == 32'(push_count_q) + 32'(stored_q) + 32'(full_q))
   `VQ_ASSERT(a_queue_push_room, clk_i, rst_ni, push_i |-> room_o)
-  `VQ_ASSERT(a_queue_room_blocked, clk_i, rst_ni,
-             (release_left != '0 || caps_left != '0) |-> !room_o)
-  `VQ_ASSERT_NEVER(a_queue_release_saturated, clk_i, rst_ni, release_left > (WAIT_W + 1)'(WAIT_MAX))
-  `VQ_ASSERT_NEVER(a_queue_caps_saturated, clk_i, rst_ni, caps_left > (WAIT_W + 1)'(WAIT_MAX))
+  `VQ_ASSERT(a_queue_room_blocked, clk_i, rst_ni, (release_left || caps_left) |-> !room_o)
+  `VQ_ASSERT_NEVER(a_queue_release_single, clk_i, rst_ni, release_wait_q && release_all_i)
   `VQ_ASSERT_KNOWN(a_queue_stream_known, clk_i, rst_ni, {tvalid_o, tlast_o,
                                                          tvalid_o ? tdata_o : 64'd0})
 
