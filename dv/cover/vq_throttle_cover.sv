@@ -103,7 +103,11 @@ module vq_throttle_cover
   `VQ_COVER(c_thr_release_waits, clk_i, rst_ni, started_i && release_waiting_i)
   `VQ_COVER(c_thr_caps_waits, clk_i, rst_ni, started_i && caps_waiting_i)
   `VQ_COVER(c_thr_both_wait, clk_i, rst_ni, started_i && release_waiting_i && caps_waiting_i)
+  `VQ_COVER(c_thr_caps_merged, clk_i, rst_ni,
+            started_i && caps_waiting_i && (slot_i.refresh || slot_i.caps_change) && !push_caps_i)
   `VQ_COVER(c_thr_release_all_held, clk_i, rst_ni, started_i && !release_ready_i)
+  `VQ_COVER(c_thr_release_held_by_wait, clk_i, rst_ni,
+            started_i && release_waiting_i && !release_pass_i)
   `VQ_COVER(c_thr_release_pass_done, clk_i, rst_ni, started_i && $rose(release_ready_i))
   `VQ_COVER(c_thr_release_all_rewrite, clk_i, rst_ni, slot_i.visit && release_pass_i && stale_i)
 
@@ -121,7 +125,9 @@ module vq_throttle_cover
             slot_i.visit && (source_i != '0) && stored_level_i != '0 && !ended_i)
   `VQ_COVER(c_thr_meet_caps_trigger, clk_i, rst_ni, slot_i.caps_change && started_i && trigger)
   `VQ_COVER(c_thr_meet_full_release_all, clk_i, rst_ni,
-            started_i && release_waiting_i && slot_i.release_all)
+            started_i && slot_i.release_all && !push_release_i)
+  `VQ_COVER(c_thr_meet_full_caps, clk_i, rst_ni,
+            started_i && (slot_i.refresh || slot_i.caps_change) && !push_caps_i)
 
   // stream
   `VQ_COVER(c_thr_stream_held, clk_i, rst_ni, tvalid_i && !tready_i)
