@@ -1,7 +1,9 @@
 // Reference of the throttle table: each slot is applied in slot order to a
 // plain array, with release-all clearing every entry at once, and the
 // controller's decisions, counter pulses, ram writes and read responses are
-// compared with it. Whether the queue has room is the controller's own.
+// compared with it. A queue of its own holds the commands in the order they
+// enter, with one waiting release-all and one waiting caps command at most,
+// and gives the room and every beat on the stream.
 module vq_throttle_check
   import vq_pkg::*, vq_cfg_pkg::*, vq_throttle_pkg::*;
 #(
@@ -47,6 +49,8 @@ module vq_throttle_check
 
   localparam int unsigned DELAY = STAGE_DECIDE;
   localparam int unsigned COUNT_W = $clog2(ENTRIES + 1);
+  localparam int unsigned DEPTH = THR_FIFO_DEPTH;
+  localparam int unsigned SPACE_W = $clog2(DEPTH) + 1;
 
   typedef struct packed {
     logic [THR_LEVEL_W-1:0] level;
@@ -130,42 +134,58 @@ module vq_throttle_check
   end
 
   // reference state
-  ref_entry_t                     table_q         [ENTRIES];
-  vq_cfg_t                        active_q;
-  logic         [      ROW_W-1:0] visit_row_q;
-  logic         [    COUNT_W-1:0] refresh_left_q;
-  logic         [    COUNT_W-1:0] release_left_q;
+  ref_entry_t                        table_q         [ENTRIES];
+  vq_cfg_t                           active_q;
+  logic            [      ROW_W-1:0] visit_row_q;
+  logic            [    COUNT_W-1:0] refresh_left_q;
+  logic            [    COUNT_W-1:0] release_left_q;
+
+  // reference queue
+  vq_thr_command_t                   fifo_q          [  DEPTH];
+  logic            [    SPACE_W-2:0] head_q;
+  logic            [    SPACE_W-2:0] tail_q;
+  logic            [    SPACE_W-1:0] count_q;
+  logic                              release_wait_q;
+  logic                              caps_wait_q;
+  logic                              started_q;
+  logic                              release_due;
+  logic                              caps_due;
+  logic            [    SPACE_W-1:0] space;
+  logic                              enter_release;
+  logic                              enter_caps;
+  logic                              room;
+  logic                              take;
 
   // one slot
-  vq_thr_req_t                    req;
-  logic                           load;
-  vq_cfg_t                        cfg;
-  logic                           command;
-  logic                           trigger;
-  logic                           controller;
-  logic                           table_read;
-  logic                           in_range;
-  logic                           entry_slot;
-  logic                           visit;
-  logic                           set;
-  logic         [      ROW_W-1:0] row;
-  ref_entry_t                     entry;
-  ref_entry_t                     updated;
-  logic         [     TIME_W-1:0] t;
-  logic         [     TIME_W-1:0] end_new;
-  logic         [     TIME_W-1:0] hold_new;
-  logic                           ended;
-  logic         [THR_LEVEL_W-1:0] level;
-  logic         [THR_LEVEL_W-1:0] max_level;
-  logic                           change;
-  logic                           resend;
-  logic                           raise;
-  logic                           release_end;
-  vq_thr_kind_e                   kind;
-  logic         [THR_LEVEL_W-1:0] command_level;
-  logic         [    CLASSES-1:0] command_classes;
-  logic                           push;
-  vq_tbl_resp_t                   resp;
+  vq_thr_req_t                       req;
+  logic                              load;
+  vq_cfg_t                           cfg;
+  logic                              command;
+  logic                              trigger;
+  logic                              controller;
+  logic                              table_read;
+  logic                              in_range;
+  logic                              entry_slot;
+  logic                              visit;
+  logic                              set;
+  logic            [      ROW_W-1:0] row;
+  ref_entry_t                        entry;
+  ref_entry_t                        updated;
+  logic            [     TIME_W-1:0] t;
+  logic            [     TIME_W-1:0] end_new;
+  logic            [     TIME_W-1:0] hold_new;
+  logic                              ended;
+  logic            [THR_LEVEL_W-1:0] level;
+  logic            [THR_LEVEL_W-1:0] max_level;
+  logic                              change;
+  logic                              resend;
+  logic                              raise;
+  logic                              release_end;
+  vq_thr_kind_e                      kind;
+  logic            [THR_LEVEL_W-1:0] command_level;
+  logic            [    CLASSES-1:0] command_classes;
+  logic                              push;
+  vq_tbl_resp_t                      resp;
 
   always_comb begin
     req = req_q[DELAY];
@@ -189,6 +209,16 @@ module vq_throttle_check
     ended = entry.level != '0 && entry.end_time <= t;
     level = ended ? '0 : entry.level;
     max_level = (cfg.thr_max_level == '0) ? THR_LEVEL_W'(1) : cfg.thr_max_level;
+
+    // a release-all first, then a caps command, then the slot's own
+    release_due = release_wait_q || (ready_q[DELAY] && command && req.cmd.op == CMD_THR_RELEASE);
+    caps_due = caps_wait_q || (ready_q[DELAY] && command && req.cmd.op == CMD_THR_REFRESH) ||
+        (load && cfg_q[DELAY].thr_cap != active_q.thr_cap);
+    space = SPACE_W'(DEPTH) - count_q;
+    enter_release = !clear_i && release_due && space != '0;
+    enter_caps = !clear_i && caps_due && space - SPACE_W'(enter_release) != '0;
+    room = !clear_i && release_due == enter_release && caps_due == enter_caps &&
+        space - SPACE_W'(enter_release) - SPACE_W'(enter_caps) != '0;
 
     updated = entry;
     change = 1'b0;
@@ -249,9 +279,9 @@ module vq_throttle_check
       end
     end
 
-    push = (change || resend) && room_i;
+    push = (change || resend) && room;
     if (change || resend) begin
-      updated.deferred = !room_i;
+      updated.deferred = !room;
     end
 
     resp = '0;
@@ -302,6 +332,51 @@ module vq_throttle_check
     end
   end
 
+  // reference queue, a command counted from the cycle it enters until its
+  // beat is taken
+  logic [SPACE_W-2:0] caps_position;
+  logic [SPACE_W-2:0] push_position;
+
+  assign take = tvalid_i && tready_i;
+  assign caps_position = tail_q + (SPACE_W - 1)'(enter_release);
+  assign push_position = caps_position + (SPACE_W - 1)'(enter_caps);
+
+  always_ff @(posedge clk_i) begin
+    if (enter_release) begin
+      fifo_q[tail_q] <= level_command(THR_KIND_RELEASE_ALL, '0, '0, '0);
+    end
+    if (enter_caps) begin
+      fifo_q[caps_position] <= caps_command(cfg.thr_cap);
+    end
+    if (push) begin
+      fifo_q[push_position] <=
+          level_command(kind, command_level, command_classes, PARTICIPANT_W'(row));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      count_q <= '0;
+      release_wait_q <= 1'b1;
+      caps_wait_q <= 1'b1;
+      started_q <= 1'b0;
+    end else begin
+      tail_q <= push_position + (SPACE_W - 1)'(push);
+      if (take) begin
+        head_q <= head_q + 1'b1;
+      end
+      count_q <= count_q + SPACE_W'(enter_release) + SPACE_W'(enter_caps) + SPACE_W'(push) -
+          SPACE_W'(take);
+      release_wait_q <= release_due && !enter_release;
+      caps_wait_q <= caps_due && !enter_caps;
+      if (!clear_i && release_due == enter_release && caps_due == enter_caps) begin
+        started_q <= 1'b1;
+      end
+    end
+  end
+
   // results a cycle and two cycles after the decision
   logic                     raise_q;
   logic                     release_q;
@@ -333,8 +408,8 @@ module vq_throttle_check
       release_q <= release_end;
       software_q <= set || (ready_q[DELAY] && command &&
                             (req.cmd.op == CMD_THR_RELEASE || req.cmd.op == CMD_THR_REFRESH));
-      deferred_q <= change && !room_i;
-      release_ready_q <= ready_i && release_left_q == '0;
+      deferred_q <= change && !room;
+      release_ready_q <= ready_i && release_left_q == '0 && !release_wait_q;
       write_q[1] <= entry_slot;
       row_q[1] <= row;
       updated_q[1] <= updated;
@@ -375,6 +450,7 @@ module vq_throttle_check
   logic resp_ok;
   logic ready_ok;
   logic stream_ok;
+  logic queue_ok;
 
   assign times_ok = end_us_i == arrival_end_us && hold_us_i == arrival_hold_us;
   assign decision_ok = push_i == push && (!push || command_i == level_command(
@@ -390,6 +466,8 @@ module vq_throttle_check
       write_entry_i.hold_time == updated_q[2].hold_time)));
   assign resp_ok = tbl_resp_i == resp_q[2] && cmd_done_i == command_q[2];
   assign ready_ok = release_ready_i == release_ready_q;
+  assign queue_ok = room_i == room && ready_i == started_q &&
+      (!tvalid_i || (count_q != '0 && tdata_i[63:THR_SEQ_W] == fifo_q[head_q]));
   assign stream_ok = (!hold_q || (tvalid_i && tdata_i == tdata_q)) &&
       (!tvalid_i || (init_done_i && tdata_i[THR_SEQ_W-1:0] == next_seq_q));
 
@@ -410,6 +488,8 @@ module vq_throttle_check
   assert property (@(posedge clk_i) !rst_ni || ready_ok);
   ap_stream :
   assert property (@(posedge clk_i) !rst_ni || stream_ok);
+  ap_queue :
+  assert property (@(posedge clk_i) !rst_ni || queue_ok);
 `else
   ap_times :
   assert property (@(posedge clk_i) disable iff (!rst_ni) times_ok)
@@ -435,6 +515,9 @@ module vq_throttle_check
   ap_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stream_ok)
   else $error("%m: stream beat not held or out of sequence");
+  ap_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_ok)
+  else $error("%m: room, start or beat differs from the reference queue");
 `endif
 
 endmodule

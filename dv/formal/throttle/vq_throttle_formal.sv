@@ -196,7 +196,12 @@ module vq_throttle_formal
   cover property (@(posedge clk) u_dut.u_table.raise && u_dut.u_table.level == 2'd2);
   cover property (@(posedge clk) u_dut.u_table.slot.visit && u_dut.u_table.ended);
   cover property (@(posedge clk) u_dut.u_table.slot.read && u_dut.u_table.source_q[1]);
-  cover property (@(posedge clk) u_dut.u_table.change && u_dut.u_queue.caps_wait_q != '0);
+  cover property (@(posedge clk) u_dut.u_table.change && u_dut.u_queue.caps_wait_q);
+  cover property (@(posedge clk) u_dut.u_queue.caps_wait_q && u_dut.u_table.slot.refresh);
+  cover property (@(posedge clk) u_dut.u_queue.release_wait_q && u_dut.u_queue.caps_wait_q &&
+                                 u_dut.ready);
+  cover property (@(posedge clk) u_dut.u_queue.release_wait_q && u_dut.u_table.release_left_q == '0 &&
+                                 u_dut.ready);
   cover property (@(posedge clk) u_dut.u_table.slot.visit && u_dut.u_table.prior.gen != u_dut.u_table.gen_q);
 
 endmodule
