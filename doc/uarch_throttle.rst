@@ -158,8 +158,9 @@ full size and 800 at reduced size. A release therefore comes within one pass
 of free slots after the first free slot whose stream time reaches the end.
 
 A refresh starts a count of ``ENTRIES`` visits, and every visit inside it
-resends an entry above level 0. A release-all starts its own count, and
-``release_ready_o`` is high while that count is zero.
+resends an entry above level 0. A release-all starts its own count in its
+decision, whether or not its command finds room. ``release_ready_o`` is high
+while that count is zero and no release-all waits at the head of the line.
 
 Release-all and generation
 --------------------------
@@ -168,9 +169,17 @@ A release-all flips the one-bit generation in its decision, so every entry
 written before it reads as cleared from the next slot on. Visits rewrite the
 old entries as cleared with the new generation. The control unit offers a
 release-all only while ``release_ready_o`` is high, and a release-all lowers
-it in the cycle of its own ``cmd_done_o``. The next release-all therefore
-comes after a whole pass has rewritten every entry, and a stale entry can
-never match the generation again.
+it in the cycle of its own ``cmd_done_o``. It stays low until the release-all
+has entered the FIFO and a whole pass of visits has followed its decision.
+
+The one-bit generation is safe because the flip happens in the decision and
+not when the command enters the FIFO. The pass that the second release-all
+waits for starts at the first one's flip, so by the time the generation can
+flip back every entry has been rewritten with the current generation, and a
+stale entry can never match it again. A release-all that waits behind a full
+FIFO only delays the next one further. The release-all that follows reset
+flips nothing and enters before ``init_done_o`` rises, so it holds no later
+one.
 
 Queue
 -----
@@ -186,24 +195,30 @@ command and the slot's own level command.
 
 Release-all and caps commands never go into the store out of turn. A slot's
 release-all or caps command (from a refresh, or from a configuration load
-that changes a cap) is added to a count of waiting commands of its kind. In
-every cycle a waiting release-all enters if there is room, then a waiting
-caps command. While either count is not zero, every level change of that
-cycle is deferred. A caps command carries the caps of the slot in the
-decision stage when it enters, so a caps command that waited carries the
-latest caps. The counts hold up to 15 commands each, which an assertion
-checks.
+that changes a cap) sets a waiting flag of its kind. In every cycle a
+waiting release-all enters if there is room, then a waiting caps command.
+While either flag is set after these, every level change of that cycle is
+deferred.
+
+A caps command carries the caps of the slot in the decision stage when it
+enters, so a caps command that waited carries the caps in force. A caps
+command that finds the flag already set adds nothing. A second release-all
+cannot find its flag set, because ``release_ready_o`` stays low while one
+waits, and an assertion checks this.
 
 Reset
 -----
 
 A core reset clears the queue, the sequence number, the generation and the
 passes. The initialization sweep writes every entry as cleared, one per
-cycle, and the startup release-all and caps are then counted as waiting and
-enter the store in the first cycle after the sweep. ``init_done_o`` rises two
+cycle. Both waiting flags are set by the reset, so the startup release-all
+and caps enter the store in the first cycle after the sweep. ``init_done_o`` rises two
 cycles later, and ``thr_tvalid_o`` one cycle after it. The caps
 are those of the active configuration when they enter the store, so a load
-during the sweep is part of them and sends no caps command of its own.
+during the sweep merges into them. The control unit holds every table
+command until the initialization sweep of the whole core has ended, so only
+empty slots reach the controller before ``init_done_o``, which an assertion
+checks.
 
 Assertions
 ----------
@@ -221,9 +236,11 @@ Assertion                        Checks
 ``a_queue_push_room``            a level command is queued only with room
 ``a_queue_room_blocked``         no room for a level change while a release-all or caps
                                  command waits
+``a_queue_release_single``       no release-all reaches the queue while another waits
 ``a_queue_valid_started``        no beat before the startup commands are queued
 ``a_table_deferred_rule``        a level change is queued exactly when there is room, and
                                  deferred otherwise
+``a_throttle_slot_before_init``  only empty slots before the controller is ready
 ``a_table_source_onehot``        one forwarding source at most
 ``a_table_end_tag_onehot``       one time named by each tag
 ``a_times_sum``                  the new times equal ``t + 1000 x``
@@ -239,9 +256,12 @@ with release-all clearing every entry at once. It checks every decision and
 command, the counter pulses, every RAM write, every read response and
 ``cmd_done_o``, ``release_ready_o``, the durations handed to the sums, that
 every level change is queued or deferred, and the stream's hold and sequence
-numbers. Requests are free after ``init_done_o``, except that a release-all
-is offered only as the control unit does. The first slot arrives in cycle 7
-and is decided in cycle 14.
+numbers. A reference queue of its own, with one waiting flag for each of
+release-all and caps, gives the room of every decision, the start of the
+controller and the command of every beat on the stream. Requests are free
+after ``init_done_o``, except that a release-all is offered only as the
+control unit does. The first slot arrives in cycle 7 and is decided in
+cycle 14.
 
 =========  =========================================================  =====  ========
 Task       Scope                                                      Depth  Result
@@ -252,9 +272,11 @@ wide       command FIFO of 16, every bit of stream time and           18     pas
            durations free
 times      ``t + 1000 x`` of the sums against the product              6      proved
 compare    compare trees against word compares                         4      proved
-cover      each forwarding distance, deferral, head-of-line wait,      22     all 13
+cover      each forwarding distance, deferral, head-of-line wait,      22     all 16
            resend, climb to level 3, release, read after a trigger,          reached
-           rewrite after a release-all
+           rewrite after a release-all, a refresh merged into a
+           waiting caps command, both commands waiting, a release-all
+           held only by its wait
 =========  =========================================================  =====  ========
 
 The prove task's first slots reach every forwarding distance, the last one
@@ -266,8 +288,9 @@ the table tasks take the sums as the times module gives them.
 The cover points of ``dv/cover/vq_throttle_cover.sv`` are bound into every
 instance of the controller and name each row of the level table, each
 command kind, deferral, each forwarding distance, the head-of-line and
-release-all waits, the refresh pass and each throttle row of Requests that
-meet.
+release-all waits, a caps command merged into a waiting one, a release-all
+held only by its wait, the refresh pass and each throttle row of Requests
+that meet.
 
 Synthesis
 ---------

@@ -158,11 +158,18 @@ The chapter Synthesis and layout of the documentation describes both.
   A `THR_DURATION`, `THR_HOLD` or software duration or guard of 3,700,000,000
   us or more comes out 2^36 ns (68.7 s) too long in the entry's times, while
   2,147,483,648 us and less are exact. With the gateway stalled while eight
-  release-all and 24 caps commands are requested, 5 caps commands are never
-  sent, and the controller's own assertions report its counts of waiting
-  release-all and caps commands saturated. A request in the first cycle after a core reset trips the
-  controller's assertion that no slot arrives before its initialization
-  sweep ends.
+  release-all and 24 caps commands are requested, the testbench expects a
+  caps command for every request, where a caps command that finds another
+  waiting now adds none, and expects `release_ready_o` high a pass after a
+  release-all that still waits behind the full FIFO. A request in the first
+  cycle after a core reset trips the controller's assertion that no slot
+  arrives before its initialization sweep ends, which the specification
+  now rules out.
+- The throttle controller fails its unit test (`make test-throttle`) in 7 of
+  its 10 simulations, because the testbench still expects a caps command for
+  every refresh or cap change, and `release_ready_o` high a whole pass
+  after a release-all while that release-all still waits at the head of the
+  line. The first simulation fails at cycle 3169.
 - The whole `vq_top` at full size, timed from the unit netlists of the
   earlier flow, missed 575 MHz by 7.1 ps on one path between units (`make
   synth-top`). A bit of the book's slot, which 136 inputs of the
