@@ -303,12 +303,15 @@ Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between   Estim
                                            paths (ps)     registers (ps)   after layout
                                                                            (ps)
 =========  =========  ===========  ======  =============  ===============  ===========
-20,911     4,797      47,280       192     152.0          152.0            77
+20,856     4,791      47,278       192     199.8          199.8            -21
 =========  =========  ===========  ======  =============  ===============  ===========
 
 The macros take 44,030 um2 of the area. The latest register-to-register path
-is the scaling of a duration in stage 2. The estimate's latest path runs from
-the forwarding source through the decision to the credit count.
+is the scaling of a duration in stage 2. The estimate misses only on the
+outputs, the latest being ``thr_tlast_o`` (a register and an inverter into
+the port's stated load), as it does in most units. Its latest path between
+registers runs from the initialization sweep's flag through the decision to
+the credit count, with 27.9 ps to spare.
 
 Two paths were changed after synthesis showed them. The store was first
 written through a decoded pointer, whose fan-out missed the period by
