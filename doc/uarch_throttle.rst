@@ -212,8 +212,8 @@ Reset
 A core reset clears the queue, the sequence number, the generation and the
 passes. The initialization sweep writes every entry as cleared, one per
 cycle. Both waiting flags are set by the reset, so the startup release-all
-and caps enter the store in the first cycle after the sweep. ``init_done_o`` rises two
-cycles later, and ``thr_tvalid_o`` one cycle after it. The caps
+and caps enter the store in the first cycle after the sweep. ``init_done_o``
+rises two cycles later, and ``thr_tvalid_o`` one cycle after it. The caps
 are those of the active configuration when they enter the store, so a load
 during the sweep merges into them. The control unit holds every table
 command until the initialization sweep of the whole core has ended, so only
