@@ -5,8 +5,8 @@ for an exchange's drop-copy network. It takes two 25GbE feeds of 32-byte
 order events in Ethernet/IPv4/UDP frames, keeps the live orders and a
 full-depth book per symbol, counts every participant and participant-symbol
 pair over sliding windows, follows spoofing, layering and momentum-ignition
-episodes per participant and symbol, and writes alert records to a host DMA
-stream.
+episodes per participant and symbol, writes alert records to a host DMA
+stream, and tells the exchange's order gateway which participants to slow.
 
 ```
             MAC clock            |                         core clock, 575 MHz
@@ -14,10 +14,13 @@ stream.
                                  |            merge -> validate -> sequencer -> order table -> book
  mac1 AXIS -> ingest -> FIFO ====|=> decode --/                                                  |
                                  |   participant directory <-----------------------------------------+
-                                 |        |                                                      |
-                                 |   sketch -> alert engine -> alert/statistics FIFOs -> DMA AXIS  |
-                                 |        \-> heavy hitters -----^         ^                       |
-                                 |                                         |                       |
+                                 |        |                                                          |
+                                 |   sketch -> alert engine -> alert/statistics FIFOs -> DMA AXIS    |
+                                 |        |      ^    |       ^                                      |
+                                 |        |      |    |       +-- heavy hitters <--+                 |
+                                 |        +------|----|----------------------------+                 |
+                                 |               |    +-> throttle controller -> command FIFO        |
+                                 |               |        -> gateway AXIS                            |
                                  |   pattern tracker <-----------------------------------------------+
                                  |   APB -> control and status (registers, configuration, counters, interrupts)
 ```
@@ -48,6 +51,13 @@ stream.
   against the best price before each event, exits against the exit side's
   own best at the opening, one alert class tested without a divide, and the
   episode's evidence in the alert record.
+- Throttle output to the order gateway: a level from 0 to 3 per
+  participant in a table of 4,096 entries, raised by the classes chosen in
+  `THR_CLASS`, with a hold-off between raises, an end that only moves
+  later, a sweep that releases ended throttles, software set, release-all
+  and refresh commands ordered with events, and a 64-bit command stream with
+  sequence numbers, a FIFO of 16 commands and deferral that never stalls
+  events.
 - APB4 registers, shadowed configuration switched at a pane boundary,
   counters for every drop and reject cause, and interrupts.
 
