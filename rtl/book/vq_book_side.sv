@@ -210,10 +210,15 @@ module vq_book_side
   logic [AGG_W-1:0] older_level2_q;
 
   // The select and the operation's compare values are registered once per far level and
-  // once per occupancy slice, so that no single flop drives the whole row. The copies are
-  // kept apart, because synthesis merges equal registers.
+  // once per occupancy slice, so that no single flop drives the whole row. The tests have
+  // copies of their own, apart from the ones that steer the row. The copies are kept
+  // apart, because synthesis merges equal registers.
   (* keep *)
   vq_side_sel_t [OVERFLOW_LEVELS-1:0] lane_sel2_q;
+  (* keep *)
+  vq_side_sel_t [OVERFLOW_LEVELS-1:0] test_sel2_q;
+  (* keep *)
+  vq_side_sel_t window_sel2_q;
   (* keep *)
   vq_side_sel_t [OVERFLOW_LEVELS-1:0] agg_sel2_q;
   (* keep *)
@@ -226,14 +231,18 @@ module vq_book_side
       level_sel2_q <= '0;
       slice2_q <= '0;
       lane_sel2_q <= '0;
+      test_sel2_q <= '0;
+      window_sel2_q <= '0;
       agg_sel2_q <= '0;
     end else begin
       level_sel2_q <= {level_sel1[1] || level_sel1[2], level_sel1[0]};
+      window_sel2_q <= sel1;
       for (int s = 0; s <= OCC_SLICES; s++) begin
         slice2_q[s] <= sel1;
       end
       for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
         lane_sel2_q[i] <= sel1;
+        test_sel2_q[i] <= sel1;
         agg_sel2_q[i]  <= sel1;
       end
     end
@@ -256,6 +265,16 @@ module vq_book_side
     end
   end
 
+  // The execute loop reads a copy of the latest result of its own. The result register
+  // also drives the write data of the RAMs, about thirty macro pins a bit, and the
+  // forwarding and search stages.
+  (* keep *)
+  vq_side_row_t latest_row3_q;
+  (* keep *)
+  logic [OCC_BITS-1:0] latest_occ3_q;
+  (* keep *)
+  logic [AGG_W-1:0] latest_level3_q;
+
   // execute on the state left by every older operation
   vq_side_row_t [1:0] bank_row;
   vq_side_row_t ram_row;
@@ -275,7 +294,7 @@ module vq_book_side
     top = slice2_q[OCC_SLICES];
     ram_row.anchor = bank_row[top.side].anchor;
     row_old.anchor = top.older ? older_row2_q.anchor : ram_row.anchor;
-    row_in.anchor = top.young ? res3.row.anchor : row_old.anchor;
+    row_in.anchor = top.young ? latest_row3_q.anchor : row_old.anchor;
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       vq_side_sel_t sel;
       sel = lane_sel2_q[i];
@@ -285,7 +304,7 @@ module vq_book_side
       row_old.level[i].valid = sel.older ? older_row2_q.level[i].valid : ram_row.level[i].valid;
       row_old.level[i].price = sel.older ? older_row2_q.level[i].price : ram_row.level[i].price;
       row_old.level[i].agg = agg_sel2_q[i].older ? older_row2_q.level[i].agg : ram_row.level[i].agg;
-      row_in.level[i] = sel.young ? res3.row.level[i] : row_old.level[i];
+      row_in.level[i] = sel.young ? latest_row3_q.level[i] : row_old.level[i];
     end
     for (int s = 0; s < OCC_SLICES; s++) begin
       vq_side_sel_t sel;
@@ -294,12 +313,12 @@ module vq_book_side
       occ_old[s*OCC_SLICE_W+:OCC_SLICE_W] =
           sel.older ? older_occ2_q[s*OCC_SLICE_W+:OCC_SLICE_W] : ram_occ[s*OCC_SLICE_W+:OCC_SLICE_W];
       occ_in[s*OCC_SLICE_W+:OCC_SLICE_W] =
-          sel.young ? res3.occ[s*OCC_SLICE_W+:OCC_SLICE_W] : occ_old[s*OCC_SLICE_W+:OCC_SLICE_W];
+          sel.young ? latest_occ3_q[s*OCC_SLICE_W+:OCC_SLICE_W] : occ_old[s*OCC_SLICE_W+:OCC_SLICE_W];
     end
   end
 
   assign level_old = level_sel2_q[1] ? older_level2_q : level_rdata;
-  assign level_in  = level_sel2_q[0] ? res3.level : level_old;
+  assign level_in  = level_sel2_q[0] ? latest_level3_q : level_old;
 
   // Sums with the operation's quantity are formed on the latest result and on the older
   // state alike, so that the loop through the latest result holds no forwarding select
@@ -320,25 +339,64 @@ module vq_book_side
   (* keep *)
   logic [1:0][OVERFLOW_LEVELS-1:0][AGG_W-1:0] far_bank;
 
+  // The far sums use the prefix adder, because synthesis rebuilt the 8-bit pieces of
+  // these sums as one ripple chain with the carry of the pieces below fed into the top.
+  // The carry out is dropped, as the aggregate tests decide overflow and drain.
+  // verilator lint_off PINCONNECTEMPTY
+  for (genvar i = 0; i < OVERFLOW_LEVELS; i++) begin : g_far
+    vq_prefix_adder #(
+        .WIDTH(AGG_W)
+    ) u_young (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .left_i (latest_row3_q.level[i].agg),
+        .right_i(lane2_q[i].addend),
+        .carry_i(!lane2_q[i].add),
+        .sum_o  (far_young[i]),
+        .carry_o()
+    );
+
+    vq_prefix_adder #(
+        .WIDTH(AGG_W)
+    ) u_older (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .left_i (older_row2_q.level[i].agg),
+        .right_i(lane2_q[i].addend),
+        .carry_i(!lane2_q[i].add),
+        .sum_o  (far_older[i]),
+        .carry_o()
+    );
+
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      vq_prefix_adder #(
+          .WIDTH(AGG_W)
+      ) u_bank (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .left_i (bank_row[b].level[i].agg),
+          .right_i(lane2_q[i].addend),
+          .carry_i(!lane2_q[i].add),
+          .sum_o  (far_bank[b][i]),
+          .carry_o()
+      );
+    end
+  end
+  // verilator lint_on PINCONNECTEMPTY
+
   always_comb begin
     logic [  AGG_W:0] sum_young;
     logic [  AGG_W:0] sum_old;
     logic [AGG_W-1:0] diff_young;
     logic [AGG_W-1:0] diff_old;
-    sum_young  = add32(res3.level, op2.qty, 1'b0);
+    sum_young  = add32(latest_level3_q, op2.qty, 1'b0);
     sum_old    = add32(level_old, op2.qty, 1'b0);
-    diff_young = AGG_W'(sub32(res3.level, op2.qty));
+    diff_young = AGG_W'(sub32(latest_level3_q, op2.qty));
     diff_old   = AGG_W'(sub32(level_old, op2.qty));
     level_sum  = level_sel2_q[0] ? sum_young : sum_old;
     level_diff = level_sel2_q[0] ? diff_young : diff_old;
-    level_drains = level_sel2_q[0] ? !gt32(res3.level, op2.qty) : !gt32(level_old, op2.qty);
+    level_drains = level_sel2_q[0] ? !gt32(latest_level3_q, op2.qty) : !gt32(level_old, op2.qty);
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
-      far_young[i] = AGG_W'(add32(res3.row.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
-      far_older[i] = AGG_W'(add32(older_row2_q.level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
-      for (int b = 0; b < 2; b++) begin
-        far_bank[b][i] =
-            AGG_W'(add32(bank_row[b].level[i].agg, lane2_q[i].addend, !lane2_q[i].add));
-      end
       if (agg_sel2_q[i].young) begin
         far_updated[i] = far_young[i];
       end else if (agg_sel2_q[i].older) begin
@@ -349,22 +407,36 @@ module vq_book_side
     end
   end
 
-  // The execute stage's tests are made on every candidate state at once, so that the
-  // forwarding select comes after them and the loop through the latest result holds no
-  // wide compare in series with the select.
-  localparam int unsigned CANDIDATES = 3;
+  // The execute stage's tests are made on every candidate state at once, the word of
+  // each RAM bank among them, so that the forwarding select and the side's bank select
+  // come after them and the loop through the latest result holds no wide compare in
+  // series with a select.
+  localparam int unsigned CANDIDATES = 4;
+  localparam int unsigned CAND_BANK = 2;
+
+  function automatic int unsigned source(input vq_side_sel_t sel);
+    if (sel.young) begin
+      return 0;
+    end
+    if (sel.older) begin
+      return 1;
+    end
+    return (sel.side == SIDE_BID) ? CAND_BANK : CAND_BANK + 1;
+  endfunction
 
   vq_side_row_t [CANDIDATES-1:0] row_cand;
   logic [CANDIDATES-1:0][OCC_BITS-1:0] occ_cand;
   vq_row_test_t [CANDIDATES-1:0] test_cand;
   vq_row_test_t test_in;
 
-  assign row_cand[0] = res3.row;
+  assign row_cand[0] = latest_row3_q;
   assign row_cand[1] = older_row2_q;
-  assign row_cand[2] = ram_row;
-  assign occ_cand[0] = res3.occ;
+  assign row_cand[CAND_BANK] = bank_row[0];
+  assign row_cand[CAND_BANK+1] = bank_row[1];
+  assign occ_cand[0] = latest_occ3_q;
   assign occ_cand[1] = older_occ2_q;
-  assign occ_cand[2] = ram_occ;
+  assign occ_cand[CAND_BANK] = occ_rdata[0];
+  assign occ_cand[CAND_BANK+1] = occ_rdata[1];
 
   always_comb begin
     for (int c = 0; c < CANDIDATES; c++) begin
@@ -375,13 +447,17 @@ module vq_book_side
       anchor = row_cand[c].anchor;
       for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
         vq_ovf_level_t level;
-        logic [PRICE_W-1:0] better;
-        logic [PRICE_W-1:0] worse;
+        logic above;
+        logic at;
+        logic ahead;
+
+        // the side picks the direction after the compare, not its operands before it
         level = row_cand[c].level[i];
-        better = (lane_sel2_q[i].side == SIDE_BID) ? level.price : lane2_q[i].order_price;
-        worse = (lane_sel2_q[i].side == SIDE_BID) ? lane2_q[i].order_price : level.price;
+        above = gt32(level.price, lane2_q[i].order_price);
+        at = level.price == lane2_q[i].order_price;
+        ahead = (test_sel2_q[i].side == SIDE_BID) ? above : !(above || at);
         test_cand[c].equal[i] = level.valid && (level.price == lane2_q[i].match_price);
-        test_cand[c].ahead[i] = level.valid && gt32(better, worse);
+        test_cand[c].ahead[i] = level.valid && ahead;
         test_cand[c].drains[i] = !gt32(level.agg, lane2_q[i].qty);
         test_cand[c].carry[i] = gt32(level.agg, ~lane2_q[i].qty);
       end
@@ -397,25 +473,13 @@ module vq_book_side
   end
 
   always_comb begin
-    if (slice2_q[OCC_SLICES].young) begin
-      test_in.occupied  = test_cand[0].occupied;
-      test_in.in_window = test_cand[0].in_window;
-    end else if (slice2_q[OCC_SLICES].older) begin
-      test_in.occupied  = test_cand[1].occupied;
-      test_in.in_window = test_cand[1].in_window;
-    end else begin
-      test_in.occupied  = test_cand[2].occupied;
-      test_in.in_window = test_cand[2].in_window;
-    end
+    int unsigned window_source;
+    window_source = source(window_sel2_q);
+    test_in.occupied = test_cand[window_source].occupied;
+    test_in.in_window = test_cand[window_source].in_window;
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       int unsigned c;
-      if (lane_sel2_q[i].young) begin
-        c = 0;
-      end else if (lane_sel2_q[i].older) begin
-        c = 1;
-      end else begin
-        c = 2;
-      end
+      c = source(test_sel2_q[i]);
       test_in.equal[i]  = test_cand[c].equal[i];
       test_in.ahead[i]  = test_cand[c].ahead[i];
       test_in.drains[i] = test_cand[c].drains[i];
@@ -491,6 +555,9 @@ module vq_book_side
         occ: occ_out,
         level: level_out
     };
+    latest_row3_q <= row_out;
+    latest_occ3_q <= occ_out;
+    latest_level3_q <= level_out;
     res4_q <= res3_q;
     read_data3_q <= read_data;
   end
@@ -515,6 +582,7 @@ module vq_book_side
   logic row_outside;
   logic occ_level_known;
   logic sel_copies_agree;
+  logic latest_copy_agrees;
 
   // far levels stay packed, strictly sorted best first, non-empty and outside the window
   always_comb begin
@@ -553,7 +621,8 @@ module vq_book_side
   always_comb begin
     sel_copies_agree = 1'b1;
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
-      if ((lane_sel2_q[i] != slice2_q[0]) || (agg_sel2_q[i] != slice2_q[0])) begin
+      if ((lane_sel2_q[i] != slice2_q[0]) || (test_sel2_q[i] != slice2_q[0]) ||
+          (agg_sel2_q[i] != slice2_q[0])) begin
         sel_copies_agree = 1'b0;
       end
     end
@@ -562,7 +631,13 @@ module vq_book_side
         sel_copies_agree = 1'b0;
       end
     end
+    if (window_sel2_q != slice2_q[0]) begin
+      sel_copies_agree = 1'b0;
+    end
   end
+
+  assign latest_copy_agrees = (latest_row3_q === res3_q.row) && (latest_occ3_q === res3_q.occ) &&
+      (latest_level3_q === res3_q.level);
 
   `VQ_ASSERT(a_row_sorted, clk_i, rst_ni, res3.row_we |-> row_sorted)
   `VQ_ASSERT(a_row_outside, clk_i, rst_ni, res3.row_we |-> row_outside)
@@ -576,6 +651,7 @@ module vq_book_side
   `VQ_ASSERT(a_sel_onehot, clk_i, rst_ni, !(slice2_q[0].young && slice2_q[0].older))
   `VQ_ASSERT(a_level_sel_onehot, clk_i, rst_ni, $onehot0(level_sel2_q))
   `VQ_ASSERT(a_sel_copies, clk_i, rst_ni, sel_copies_agree)
+  `VQ_ASSERT(a_latest_copy, clk_i, rst_ni, latest_copy_agrees)
 `endif
 
 endmodule
