@@ -152,10 +152,11 @@ package vq_book_pkg;
   } vq_side_sel_t;
 
   // execute-stage copy of the operation for one far level, with the quantity already
-  // inverted for a subtract
+  // inverted for a subtract. An aggregate above the bound overflows on an add and is
+  // left non-zero by a subtract.
   typedef struct packed {
     logic               add;
-    logic [QTY_W-1:0]   qty;
+    logic [QTY_W-1:0]   bound;
     logic [QTY_W-1:0]   addend;
     logic [PRICE_W-1:0] match_price;
     logic [PRICE_W-1:0] order_price;

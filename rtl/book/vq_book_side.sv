@@ -258,7 +258,7 @@ module vq_book_side
     older_level2_q <= older_level1;
     for (int i = 0; i < OVERFLOW_LEVELS; i++) begin
       lane2_q[i].add <= op1.kind == SOP_ADD;
-      lane2_q[i].qty <= op1.qty;
+      lane2_q[i].bound <= (op1.kind == SOP_ADD) ? ~op1.qty : op1.qty;
       lane2_q[i].addend <= (op1.kind == SOP_ADD) ? op1.qty : ~op1.qty;
       lane2_q[i].match_price <= match_price1;
       lane2_q[i].order_price <= order_price1;
@@ -450,6 +450,7 @@ module vq_book_side
         logic above;
         logic at;
         logic ahead;
+        logic above_bound;
 
         // the side picks the direction after the compare, not its operands before it
         level = row_cand[c].level[i];
@@ -458,8 +459,11 @@ module vq_book_side
         ahead = (test_sel2_q[i].side == SIDE_BID) ? above : !(above || at);
         test_cand[c].equal[i] = level.valid && (level.price == lane2_q[i].match_price);
         test_cand[c].ahead[i] = level.valid && ahead;
-        test_cand[c].drains[i] = !gt32(level.agg, lane2_q[i].qty);
-        test_cand[c].carry[i] = gt32(level.agg, ~lane2_q[i].qty);
+        // one compare serves both tests, since an add reads only the carry and a
+        // subtract only the drain
+        above_bound = gt32(level.agg, lane2_q[i].bound);
+        test_cand[c].drains[i] = !above_bound;
+        test_cand[c].carry[i] = above_bound;
       end
       test_cand[c].occupied = |(occ_cand[c] & tick_onehot2_q);
 
