@@ -221,7 +221,7 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_front``          20,122     5,596      10,505       32      29.2      142.9       29.2     \-      -28
 ``vq_sequencer``      44,901     12,518     11,528       16      29.1      138.2       29.1     \-      -35
 ``vq_order_table``    368,259    37,855     1,343,800    5,632   27.1      193.8       27.1     \-      -46
-``vq_book``           387,127    29,674     1,271,759    5,328   19.6      19.6        27.1     \-      -34
+``vq_book``           385,928    32,173     1,272,103    5,328   27.1      56.8        27.1     \-      -53
 ``vq_window_bank``    24,953     2,873      106,336      448     151.3     151.3       361.2    \-      29
 ``vq_pdir``           167,336    22,544     566,788      2,368   41.3      199.2       41.3     \-      -59
 ``vq_heavy``          228,470    40,874     47,813       66      163.6     163.6       381.7    \-      -47
@@ -230,9 +230,12 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 Every unit of this table meets the clock on every path. The tool's own
 estimate after layout misses in every unit but the port and the window bank,
 and in each of these its latest path is an output to another unit, whose
-stated load already holds the wire estimate of the whole die. The book's execute stage forms its far sums on the word of each RAM
-bank and chooses the side after them, and its header reads the suspect flag a
-stage early. With the 8% margin and the block's 2 fF load the book on the RTL
+stated load already holds the wire estimate of the whole die. The book's
+row is from ``make synth-vq_book`` on the RTL whose execute stage makes its
+tests and far sums on the word of each RAM bank and chooses the side after
+them, and whose execute loop reads a copy of the result register of its own.
+The same target on the RTL before that missed by 98.8 ps between registers.
+The book's header reads the suspect flag a stage early. With the 8% margin and the block's 2 fF load the book on the RTL
 before these changes gave -42.2 ps between registers, in the header's suspect
 flag, where the figure of 2.6 ps had been measured before.
 

@@ -54,9 +54,10 @@ Cycle  Work
        and the header
 1      decode the tick, derive the compare prices, select the forwarding sources
        and copy the older forwarded result
-2      execute: test the operation against the RAM word, the latest result and
-       the older forwarded one, take the side state and its tests from one of
-       them, apply the operation to the window level or the overflow row
+2      execute: test the operation against the word of each RAM bank, the
+       latest result and the older forwarded one, take the side state and its
+       tests from one of them, apply the operation to the window level or the
+       overflow row
 3      write the level, occupancy and overflow RAMs; scan the window in groups of
        16 ticks, classify the far levels against the anchor
 4      lowest and highest occupied ticks, best price of the touched side; stream
@@ -69,8 +70,9 @@ Cycle  Work
 =====  ============================================================================
 
 The side state is a read-modify-write loop that closes in one cycle in the
-execute stage. The next operation on the same side takes the result register
-of the previous one directly. The two results before that are held in
+execute stage. The next operation on the same side takes the result of the
+previous one directly, from a copy of the result register that only the
+execute stage reads. The two results before that are held in
 registers until the RAM write has landed, and the one that applies is known
 at cycle 1, so it is copied there into a single forwarding register. The
 execute stage then chooses only among the latest result, that register and
@@ -98,27 +100,42 @@ Synthesis builds a plain sum or difference as a ripple chain of full adders,
 about 57 ps a bit at the slow corner, so every sum of 32 or 64 bits in the
 unit is written as 8-bit pieces, each formed for both carries in and chosen by
 the piece below, and the magnitude compares of the execute stage are built
-from 8-bit pieces too. The execute stage makes its compares (far prices
-against the operation's prices, far aggregates against its quantity, window
-membership and the occupancy of the tick) on all three candidate states at
-once, and the forwarding select then picks one set of results. The far sums
-with the operation's quantity are formed side by side in the same way, on the
-latest result, on the older state and on the word of each of the two RAM
-banks, so that the side's select also comes after the sum. They are held on
-kept nets, because synthesis otherwise shares one adder among them and puts
-the select back in front of it. The
-quantity is inverted for a subtract at cycle 1, so that the sums need no
-choice between add and subtract. The loop through the latest result therefore
-holds one set of compares or sums and the edit of the row, but not the select
-in front of them.
+from 8-bit pieces too. The far sums of the execute stage are the exception.
+Synthesis rebuilt their pieces as one ripple chain with the carry of the
+lower pieces fed into the top piece, so they use the library's prefix adder.
+
+The execute stage makes its compares (far prices against the operation's
+prices, far aggregates against its quantity, window membership and the
+occupancy of the tick) on four candidate states at once: the latest result,
+the older state and the word of each of the two RAM banks. The forwarding
+select and the side then pick one set of results, so neither select lies in
+front of a compare. The far sums with the operation's quantity are formed
+side by side on the same four states, so that both selects also come after
+the sum. They are held on kept nets, because synthesis otherwise shares one
+adder among them and puts the select back in front of it. The quantity is
+inverted for a subtract at cycle 1, so that the sums need no choice between
+add and subtract. A far aggregate is compared once, with a bound registered
+at cycle 1 that is the quantity for a subtract and its complement for an
+add, because an add reads only the overflow and a subtract only the drain.
+Whether a far level lies ahead of the operation's price comes from a
+greater-than and an equality compare of the two prices, and the side picks
+the direction after them. The loop through the latest result therefore holds
+one set of compares or sums and the edit of the row, but no select in front
+of them.
 
 The select and the operation's quantity and compare prices are registered at
 cycle 1 once for every far level, and the select once more for every 64 ticks
-of occupancy and for the anchor. No flop of the execute stage then drives
-more than about a hundred inputs. The copies are kept, because synthesis
-merges equal registers. With a single select flop the layout placed a tree of
-about ten buffers between it and the row, and the execute loop missed the
-period. The header merge in front of the time since the crossing is chosen a
+of occupancy and for the anchor. The tests of each far level and the window
+tests have select copies of their own, apart from those that steer the row
+into the edit. The result register at cycle 3 has a copy for the execute
+loop, because the register itself drives the write data of the RAMs (32 or
+more macro pins a bit at full size), the forwarding at cycle 1 and the
+search. No flop of the execute stage then drives more than about a hundred
+inputs. The copies are kept, because synthesis merges equal registers. With a
+single select flop the layout placed a tree of about ten buffers between it
+and the row, and the execute loop missed the period.
+
+The header merge in front of the time since the crossing is chosen a
 cycle early, and its select is registered once for every 16 bits of the
 time. The suspect flag is written a cycle after its test and
 forwarded to the next operation on the symbol. It is read a stage early, at
@@ -130,34 +147,34 @@ so a slot that enters the book is seen by the engine one cycle later, before
 a step can follow it.
 
 Synthesis of the unit alone at full size (``make synth-vq_book``) gives
-387,127 cells, 29,674 registers and 1,271,759 um2 with 5,328 macros. The
-period is met before layout with 19.6 ps of setup slack at the slow corner
-and no failing endpoint, and the slot output meets its budget into 120 fF
-with 27.1 ps. The register-to-register paths with the least slack are these:
+385,928 cells, 32,173 registers and 1,272,103 um2 with 5,328 macros. The
+period is met before layout at the slow corner with no failing endpoint. The
+slot output meets its budget into 120 fF with 27.1 ps, and the least slack
+between registers is 56.8 ps. The timing report gives each endpoint its worst
+path, and the 2,000 endpoints with the least slack, down to 260.4 ps, are
+reached from these registers:
 
 =================================================================  ==========
 Path                                                               Slack (ps)
 =================================================================  ==========
-execute loop, from the latest result back to the result register   19.6
-execute loop, from the operation's copies to the result register   21.9
-execute loop, from the older state to the result register          76.8
-suspect flag, from the symbol written last                         81.4
-header written at stage 6, from the symbol written last            86.9
-time since the crossing, from the header written last              88.6
+execute loop, from the operation's copies through a far sum to     56.8
+the result register
+time since the crossing, from the header operation at stage 4      74.5
+search, from the result register to the group scan                 148.1
 =================================================================  ==========
 
-The synthesis tool's own estimate after layout misses by 34 ps, on the path
-from the copy of the sweep flag into ``init_done_o``. The same target on the
-RTL before the far sums were formed per bank and the suspect flag was read a
-stage early, with an 8% optimization margin and a load of 2 fF on every
-output, missed by 42.2 ps in the suspect flag. On that RTL the worst path
-moved between the execute loop and the header, from -84.9 to +34.0 ps, as the
-output load, the port buffers and the output budget of the present flow were
-brought in one at a time. With the far sums per bank the select of the RAM
-bank leaves the execute loop with 120.3 ps to spare.
+The synthesis tool's own estimate after layout misses by 53 ps, on the path
+from the copy of the sweep flag into ``init_done_o``. On the RTL before the
+tests were made per RAM bank and the loop had its own copy of the result,
+the same target missed by 98.8 ps between registers, on the path from the
+bank select of one far aggregate through its drain compare and the removal
+of the level into the result register. Its estimate missed by 37 ps on the
+same output.
 
 Layout of the unit alone at reduced size (``make pnr PNR_TOP=vq_book``) passes
 sign-off at both corners, and its routed netlist is proved equal to the RTL.
+These figures are of the RTL before the tests were made per RAM bank, and
+the layout has not been run again since.
 
 =============================  ========  ========
 Result                         WC        BC
