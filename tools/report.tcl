@@ -103,8 +103,15 @@ foreach clock [get_clocks *] {
       "register_end_$name $end"
 }
 
-lassign [worst_path $out/output_ends.txt $out/output_paths.txt] slack depth start end
-lappend summary "output_slack $slack" "output_depth $depth" "output_start $start" "output_end $end"
+# The glue of the whole design, synthesized with every unit a black box, has
+# no register that drives an output, so only there an empty report is no error.
+set glue [expr {[info exists boxes] && [llength $boxes] > 0}]
+if {$glue && ![regexp -line {^Endpoint } [read_text $out/output_ends.txt]]} {
+  lappend summary "output_slack none"
+} else {
+  lassign [worst_path $out/output_ends.txt $out/output_paths.txt] slack depth start end
+  lappend summary "output_slack $slack" "output_depth $depth" "output_start $start" "output_end $end"
+}
 
 set channel [open $out/summary.txt w]
 puts $channel [join $summary "\n"]
