@@ -219,99 +219,69 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
 ``vq_port``           11,570     3,055      2,348        7       353.8     903.3       353.8    398.0   31
 ``vq_front``          20,122     5,596      10,505       32      29.2      142.9       29.2     \-      -28
-``vq_sequencer``      44,901     12,518     11,528       16      29.1      138.2       29.1     \-      -35
-``vq_order_table``    368,259    37,855     1,343,800    5,632   27.1      193.8       27.1     \-      -46
+``vq_sequencer``      44,940     12,518     11,522       16      29.1      126.4       29.1     \-      -36
+``vq_order_table``    371,571    37,855     1,343,902    5,632   148.6     156.1       148.6    \-      -58
 ``vq_book``           385,928    32,173     1,272,103    5,328   27.1      56.8        27.1     \-      -53
 ``vq_window_bank``    24,953     2,873      106,336      448     151.3     151.3       361.2    \-      29
-``vq_pdir``           167,336    22,544     566,788      2,368   41.3      199.2       41.3     \-      -59
-``vq_heavy``          228,470    40,874     47,813       66      163.6     163.6       381.7    \-      -47
+``vq_pdir``           187,686    22,544     568,816      2,368   41.3      209.4       41.3     \-      -68
+``vq_sketch``         123,295    20,332     429,134      1,792   -251.2    202.8       41.3     \-      -31
+``vq_heavy``          228,687    40,874     47,821       66      179.8     179.8       381.6    \-      -52
+``vq_pattern``        226,319    36,574     564,607      2,316   81.0      81.0        380.7    \-      -41
 ``vq_alert``          141,808    33,946     404,128      1,664   27.1      57.5        27.1     \-      -35
+``vq_csr``            28,529     8,086      4,967        0       177.3     177.3       358.1    \-      -36
+``vq_throttle``       20,856     4,791      47,278       192     199.8     199.8       377.4    \-      -21
+``vq_top``            1,804,201  261,405    4,709,653    19,420  27.6      27.6        \-       221.1   \-
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
 
-Every unit of this table meets the clock on every path. The tool's own
-estimate after layout misses in every unit but the port and the window bank,
-and in each of these its latest path is an output to another unit, whose
-stated load already holds the wire estimate of the whole die. The book's
-row is from ``make synth-vq_book`` on the RTL whose execute stage makes its
-tests and far sums on the word of each RAM bank and chooses the side after
-them, and whose execute loop reads a copy of the result register of its own.
-The same target on the RTL before that missed by 98.8 ps between registers.
-The book's header reads the suspect flag a stage early. With the 8% margin and the block's 2 fF load the book on the RTL
-before these changes gave -42.2 ps between registers, in the header's suspect
-flag, where the figure of 2.6 ps had been measured before.
-
-The alert engine's row is that of ``make JOBS=4 synth-vq_alert`` after its
-record FIFOs began to present their heads from registers. On the RTL before,
-the same target missed by 38.6 ps between registers, from the statistics
-FIFO's read pointer through its read multiplexer and the beat multiplexer
-into the stream's beat register (see the alert engine chapter, Synthesis).
-
-These tops were not synthesized again with the present flow. Their figures
-are those of the earlier flow, with the 8% margin and the block's 2 fF load
-on every output, and the ``vq_top`` row was timed by ``make synth-top`` from
-the netlists of that flow, before the output registers above had copies of
-their own.
-
-====================  =========  =========  ===========  ======  ========  ==========  ======  ============
-Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,       MAC     Estimate
-                                                                 all (ps)  registers   (ps)    after
-                                                                           (ps)                layout (ps)
-====================  =========  =========  ===========  ======  ========  ==========  ======  ============
-``vq_sketch``         124,749    20,332     429,267      1,792   -60.5     120.9       \-      15
-``vq_pattern``        227,818    36,574     564,640      2,316   100.2     100.2       \-      44
-``vq_csr``            22,758     6,289      3,923        0       139.9     139.9       \-      25
-``vq_top``            1,726,170  250,068    4,656,371    19,228  -7.1      -7.1        244.8   \-
-====================  =========  =========  ===========  ======  ========  ==========  ======  ============
-
-The worst path of all of the sketch engine starts at ``slot_i`` under the
-30% port budget.
+Every unit meets the clock between registers, and every unit but the sketch
+engine meets it on every path. The sketch engine's worst path starts at
+``slot_i`` under the 30% port budget and runs into its hash products. In the
+whole design the same path starts at the participant directory's slot
+register and meets with 177.0 ps to spare. The tool's own estimate after
+layout misses in every unit but the port and the window bank, in most of
+them on an output to another unit, whose stated load already holds the wire
+estimate of the whole die. The ``vq_top`` row is ``make synth-top``, timed
+from the unit netlists above, with 1,804,201 cells. Its worst path lies
+inside the sequencer, from its stage 2 register into its record register.
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
-words, and is also part of ``vq_pdir`` and ``vq_sketch``. The worst path of
-``vq_sketch`` starts at its slot input, which comes from a register in
-``vq_top``. The MAC column of ``vq_top`` is the worse of the two MAC clocks,
-which are alike. The whole design has no estimate after layout, because it
-is timed as written rather than synthesized.
+words, and is also part of ``vq_pdir`` and ``vq_sketch``. The MAC column of
+``vq_top`` is the worse of the two MAC clocks, which are alike. The whole
+design has no estimate after layout, because it is timed as written rather
+than synthesized.
 
 Every output of a unit that goes to another unit comes from a register that
 drives that output and nothing else, apart from the exceptions that the
 units' chapters list (the front end's ``cmd_ready_o`` and the participant
 directory's ``init_done_o``). A register's own hold path counts as part of
-it. In the whole design timed from the earlier netlists every path of a unit
-meets the clock, and the worst paths between units are these, from
+it. The worst paths between units of ``make synth-top``, from
 ``build/synth/vq_top/boundary_core.txt``, which keeps the worst path between
-each pair of units among the 20,000 worst register endpoints:
+each pair of units among the 20,000 worst register endpoints, are these:
 
 ========================  =============================================  ==========
 From                      To                                             Slack (ps)
 ========================  =============================================  ==========
-book, slot register       participant directory, away test (stage 1)     -7.1
-book, slot register       pattern tracker, stage 1                       74.0
-control unit, pending     heavy-hitter tracker                           129.4
+control unit, pending     sketch engine, hash products                   157.2
 configuration
-participant directory,    sketch engine, hash products                   251.8
+participant directory,    sketch engine, hash products                   177.0
 slot register
-control unit, pending     sketch engine, hash products                   254.6
-configuration
 ========================  =============================================  ==========
 
-The one miss is a bit of the book's slot that 136 inputs of the participant
-directory and the pattern tracker read. The book's netlist drives it
-through an ``INVx1`` on the register's inverted output, sized for the lone
-unit's 2 fF load, which takes 741 ps into 113 fF with the wire estimate of
-the whole die, and its slow edge slows the directory's own buffer. Before
-the outputs became registers the same net missed by 18.2 ps through a
-``NOR2x1``. A 120 fF load on the slot alone did not size that driver,
-because synthesis took the load to lie behind a port buffer of layout, and
-the book's stage 2 missed by 120.3 ps in that run. The whole design is timed
-as written, so nothing buffers the net, which layout would do.
+No other pair of units has a path among those endpoints. Before the outputs
+were sized for the whole design's loads, a bit of the book's slot that 136
+inputs of the participant directory and the pattern tracker read left the
+book through an ``INVx1`` and missed by 7.1 ps. The book now drives its slot
+from ``INVx2`` and ``INVx3`` cells.
 
-With the present flow the book drives its slot from ``INVx2`` and ``INVx3``
-cells (946 and 181 of the 1,127 bits) in place of ``INVx1``, and every slot
-output of the units above meets its 70% budget into 120 fF with 27.1 ps or
-more (``make synth-<unit>``). ``make synth-top`` has not been run on these
-netlists, so the path above has not been timed again.
+The book's row is from the RTL whose execute stage makes its tests and far
+sums on the word of each RAM bank and chooses the side after them, and whose
+execute loop reads a copy of the result register of its own. The same target
+on the RTL before that missed by 98.8 ps between registers. The alert
+engine's row is from the RTL whose record FIFOs present their heads from
+registers. The same target on the RTL before missed by 38.6 ps between
+registers, from the statistics FIFO's read pointer through its read
+multiplexer and the beat multiplexer into the stream's beat register.
 
 Layout
 ------
