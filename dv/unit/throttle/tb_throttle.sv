@@ -162,14 +162,23 @@ module tb_throttle;
   bit              release_all_open;
   longint unsigned release_all_ready;
   longint unsigned release_all_taken;
-  // first caps event of each caps beat, and the first event no beat carries
-  int unsigned     caps_first     [$];
-  int unsigned     caps_covered;
+  // splits of the caps events into the runs of the caps beats, and the
+  // raises and sets that order them
+  int unsigned     caps_stride;
+  bit              caps_allowed   [];
+  bit              caps_alive     [];
+  longint unsigned caps_low       [];
+  longint unsigned caps_high      [];
+  bit              caps_open;
   bit              caps_unsplit;
+  caps_order_t     caps_orders    [$];
+  // a matching pass that only narrows the splits, with its failures left to the last pass
+  bit              narrowing;
   int unsigned     errors;
   bit              verbose;
 
   function automatic void fail(input string text);
+    if (narrowing) return;
     $error("tb_throttle: %s (cycle %0d)", text, cycle);
     errors++;
   endfunction
@@ -199,8 +208,7 @@ module tb_throttle;
     release_all_open = 1'b0;
     release_all_ready = 0;
     release_all_taken = 0;
-    caps_first.delete();
-    caps_covered = 0;
+    caps_orders.delete();
     caps_unsplit = 1'b0;
   endfunction
 
@@ -466,80 +474,181 @@ module tb_throttle;
         beat_cycles[position-THR_FIFO_DEPTH] > u_ref.caps_events[k].cycle + LATENCY;
   endfunction
 
-  // Splits the caps events into the runs that each caps beat carries. A beat
-  // carries the caps of the last event of its run.
-  function automatic void group_caps(input string name, input bit drained);
+  // Beat j can carry the run of caps events k to m: its beat comes after
+  // event k, events k + 1 to m may join it, it carries the caps of event m,
+  // and event m + 1 did not have to join it.
+  function automatic bit caps_run(input int unsigned j, input int unsigned k, input int unsigned m);
+    if (seen_caps[j].cycle <= u_ref.caps_events[k].cycle) return 1'b0;
+    for (int unsigned n = k + 1; n <= m; n++) if (!caps_may_join(n, j)) return 1'b0;
+    if (seen_caps[j].caps != u_ref.caps_events[m].caps) return 1'b0;
+    return m + 1 == u_ref.caps_events.size() || !caps_must_join(m + 1, j);
+  endfunction
+
+  // Splits the caps events into runs, one for each caps beat. Node (j, k)
+  // stands for beat j carrying a run that starts at event k, and node
+  // (count, k) for events k onwards still on their way, which a drained stream
+  // does not allow. Only the nodes set in caps_allowed are used, and
+  // caps_alive ends up holding the nodes that lie on a whole split.
+  function automatic bit split_caps(input bit drained);
     int unsigned events;
     int unsigned count;
-    int unsigned stride;
-    int          from [];
-    int          last;
+    bit          reach [];
+    bit          found;
     events = u_ref.caps_events.size();
     count = seen_caps.size();
-    stride = events + 1;
-    from = new[(count + 1) * stride];
-    foreach (from[n]) from[n] = -2;
-    from[0] = -1;
+    caps_stride = events + 1;
+    reach = new[(count + 1) * caps_stride];
+    caps_alive = new[(count + 1) * caps_stride];
+    foreach (reach[n]) reach[n] = 1'b0;
+    foreach (caps_alive[n]) caps_alive[n] = 1'b0;
+    reach[0] = caps_allowed[0];
     for (int unsigned j = 0; j < count; j++) begin
       for (int unsigned k = 0; k < events; k++) begin
-        if (from[j*stride+k] == -2) continue;
+        if (!reach[j*caps_stride+k]) continue;
         for (int unsigned m = k; m < events; m++) begin
           if (m > k && !caps_may_join(m, j)) break;
-          if (seen_caps[j].caps == u_ref.caps_events[m].caps &&
-              (m + 1 == events || !caps_must_join(m + 1, j)) && from[(j+1)*stride+m+1] == -2) begin
-            from[(j+1)*stride+m+1] = k;
+          if (caps_allowed[(j+1)*caps_stride+m+1] && caps_run(j, k, m)) begin
+            reach[(j+1)*caps_stride+m+1] = 1'b1;
           end
         end
       end
     end
-    last = -1;
-    if (drained) begin
-      if (from[count*stride+events] != -2) last = events;
-    end else begin
-      for (int k = events; k >= 0 && last < 0; k--) if (from[count*stride+k] != -2) last = k;
+    found = 1'b0;
+    for (int unsigned k = drained ? events : 0; k <= events; k++) begin
+      caps_alive[count*caps_stride+k] = reach[count*caps_stride+k];
+      found |= reach[count*caps_stride+k];
     end
-    caps_first.delete();
-    caps_unsplit = 1'b0;
-    if (last < 0) begin
-      for (int unsigned n = 0; n < events || n < count; n++) begin
-        if (n < events) begin
-          $display("  caps event %0d: slot %0d %0d %0d %0d", n, u_ref.caps_events[n].cycle,
-                   u_ref.caps_events[n].caps[0], u_ref.caps_events[n].caps[1],
-                   u_ref.caps_events[n].caps[2]);
-        end
-        if (n < count) begin
-          $display("  caps beat %0d: position %0d cycle %0d %0d %0d %0d", n, seen_caps[n].position,
-                   seen_caps[n].cycle, seen_caps[n].caps[0], seen_caps[n].caps[1],
-                   seen_caps[n].caps[2]);
+    for (int j = int'(count) - 1; j >= 0; j--) begin
+      for (int unsigned k = 0; k < events; k++) begin
+        if (!reach[j*caps_stride+k]) continue;
+        for (int unsigned m = k; m < events && !caps_alive[j*caps_stride+k]; m++) begin
+          if (m > k && !caps_may_join(m, j)) break;
+          if (caps_alive[(j+1)*caps_stride+m+1] && caps_run(j, k, m)) begin
+            caps_alive[j*caps_stride+k] = 1'b1;
+          end
         end
       end
-      fail($sformatf(
-           "%s: %0d caps commands for %0d caps events, with no split into runs that wait at the head of the line and carry the caps of their last event",
-           name, count, events));
-      caps_unsplit = 1'b1;
-      return;
     end
-    caps_covered = last;
-    for (int unsigned j = count; j > 0; j--) begin
-      caps_first.push_front(from[j*stride+last]);
-      last = from[j*stride+last];
+    return found;
+  endfunction
+
+  // earliest and latest slot at which each beat's run can start
+  function automatic void caps_bounds();
+    int unsigned events;
+    int unsigned count;
+    events = u_ref.caps_events.size();
+    count = seen_caps.size();
+    caps_low = new[count + 1];
+    caps_high = new[count + 1];
+    caps_open = 1'b0;
+    for (int unsigned j = 0; j <= count; j++) begin
+      caps_low[j] = '1;
+      caps_high[j] = 0;
+      for (int unsigned k = 0; k < events; k++) begin
+        if (!caps_alive[j*caps_stride+k]) continue;
+        if (u_ref.caps_events[k].cycle < caps_low[j]) caps_low[j] = u_ref.caps_events[k].cycle;
+        if (u_ref.caps_events[k].cycle > caps_high[j]) caps_high[j] = u_ref.caps_events[k].cycle;
+      end
+    end
+    caps_open = caps_alive[count*caps_stride+events];
+  endfunction
+
+  function automatic void show_caps();
+    for (int unsigned n = 0; n < u_ref.caps_events.size() || n < seen_caps.size(); n++) begin
+      if (n < u_ref.caps_events.size()) begin
+        $display("  caps event %0d: slot %0d %0d %0d %0d", n, u_ref.caps_events[n].cycle,
+                 u_ref.caps_events[n].caps[0], u_ref.caps_events[n].caps[1],
+                 u_ref.caps_events[n].caps[2]);
+      end
+      if (n < seen_caps.size()) begin
+        $display("  caps beat %0d: position %0d cycle %0d %0d %0d %0d", n, seen_caps[n].position,
+                 seen_caps[n].cycle, seen_caps[n].caps[0], seen_caps[n].caps[1],
+                 seen_caps[n].caps[2]);
+      end
     end
   endfunction
 
+  // every split that the caps beats allow
+  function automatic void group_caps(input string name, input bit drained);
+    caps_allowed = new[(seen_caps.size() + 1) * (u_ref.caps_events.size() + 1)];
+    foreach (caps_allowed[n]) caps_allowed[n] = 1'b1;
+    caps_orders.delete();
+    caps_unsplit = !split_caps(drained);
+    if (caps_unsplit) begin
+      show_caps();
+      fail($sformatf(
+           "%s: %0d caps commands for %0d caps events, with no split into runs that wait at the head of the line and carry the caps of their last event",
+           name, seen_caps.size(), u_ref.caps_events.size()));
+      return;
+    end
+    caps_bounds();
+  endfunction
+
   // A caps command is never overtaken and overtakes nothing, so a raise or set
-  // is on the same side of every caps beat as its slot is of the beat's first
-  // event. Without a valid split the order is not checked, the split having failed already.
+  // is on the same side of every caps beat as its slot is of the first event
+  // of the beat's run. While the participants are matched, each beat is taken
+  // on its own with every run start of some split. Without a split the order
+  // is not checked, the split having failed already.
   function automatic bit caps_in_order(input longint unsigned slot, input longint unsigned position);
     if (caps_unsplit) return 1'b1;
-    foreach (caps_first[j]) begin
-      if ((slot >= u_ref.caps_events[caps_first[j]].cycle) != (position > seen_caps[j].position)) begin
-        return 1'b0;
+    foreach (seen_caps[j]) begin
+      if (position > seen_caps[j].position ? slot < caps_low[j] : slot >= caps_high[j]) return 1'b0;
+    end
+    if (!caps_open && slot >= caps_high[seen_caps.size()]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Then one split must put every matched raise and set on its side of every
+  // caps beat at once.
+  function automatic bit settle_caps(input string name, input bit drained);
+    int unsigned     events;
+    int unsigned     count;
+    longint unsigned earliest [];
+    longint unsigned latest  [];
+    bit              previous [];
+    if (caps_unsplit) return 1'b0;
+    previous = caps_alive;
+    events = u_ref.caps_events.size();
+    count = seen_caps.size();
+    earliest = new[count + 1];
+    latest = new[count + 1];
+    for (int unsigned j = 0; j <= count; j++) begin
+      earliest[j] = 0;
+      latest[j] = '1;
+    end
+    foreach (caps_orders[n]) begin
+      for (int unsigned j = 0; j <= count; j++) begin
+        if (j < count && caps_orders[n].position > seen_caps[j].position) begin
+          if (caps_orders[n].last < latest[j]) latest[j] = caps_orders[n].last;
+        end else if (caps_orders[n].first + 1 > earliest[j]) begin
+          earliest[j] = caps_orders[n].first + 1;
+        end
       end
     end
-    if (caps_covered < u_ref.caps_events.size() && slot >= u_ref.caps_events[caps_covered].cycle) begin
+    for (int unsigned j = 0; j <= count; j++) begin
+      for (int unsigned k = 0; k <= events; k++) begin
+        caps_allowed[j*caps_stride+k] = caps_alive[j*caps_stride+k] &&
+            (k == events || (u_ref.caps_events[k].cycle >= earliest[j] &&
+                             u_ref.caps_events[k].cycle <= latest[j]));
+      end
+    end
+    if (!split_caps(drained)) begin
+      if (narrowing) begin
+        caps_alive = previous;
+        return 1'b0;
+      end
+      show_caps();
+      for (int unsigned j = 0; j <= count; j++) begin
+        $display("  run of caps beat %0d: from slot %0d to %0d, raises and sets put it at %0d to %0d",
+                 j, caps_low[j], caps_high[j], earliest[j], latest[j]);
+      end
+      fail($sformatf(
+           "%s: no split of the caps events puts every raise and set on its side of every caps command",
+           name));
+      caps_unsplit = 1'b1;
       return 1'b0;
     end
-    return 1'b1;
+    return caps_alive != previous;
   endfunction
 
   function automatic void match_participant(input int unsigned p, input bit drained);
@@ -633,11 +742,27 @@ module tb_throttle;
                                  expected[j].deadline, command.cycle));
                 end
               end
+              if (command.kind != THR_KIND_RELEASE) begin
+                caps_order_t order;
+                order.position = command.position;
+                order.first = expected[j].cycle;
+                order.last = expected[j].cycle;
+                for (int unsigned k = j + 1; narrowing && k < expected.size(); k++) begin
+                  if (expected[k].cycle >= command.cycle) break;
+                  if (expected[k].kind == command.kind && expected[k].level == command.level &&
+                      expected[k].classes == command.classes &&
+                      caps_in_order(expected[k].cycle, command.position)) begin
+                    order.last = expected[k].cycle;
+                  end
+                end
+                caps_orders.push_back(order);
+              end
               i = j + 1;
               found = 1'b1;
             end
           end
         end
+        if (!found && narrowing) return;
         if (!found) begin
           fail($sformatf(
                "participant %0d generation %0d: %s level %0d classes %h at cycle %0d matches no update after the %0d-th, or none on its side of the caps commands",
@@ -693,7 +818,22 @@ module tb_throttle;
     skipped_mandatory = 0;
     skipped_optional = 0;
     group_caps(name, drained);
+    // Each narrowing pass keeps the run starts that some matching of the
+    // participants allows, taking every update that a command may stand for
+    // from the earliest match on.
+    narrowing = 1'b1;
+    for (int unsigned pass = 0; !caps_unsplit && pass < 64; pass++) begin
+      caps_orders.delete();
+      for (int unsigned p = 0; p < ENTRIES; p++) match_participant(p, drained);
+      if (!settle_caps(name, drained)) break;
+      caps_bounds();
+    end
+    narrowing = 1'b0;
+    skipped_mandatory = 0;
+    skipped_optional = 0;
+    caps_orders.delete();
     for (int unsigned p = 0; p < ENTRIES; p++) match_participant(p, drained);
+    void'(settle_caps(name, drained));
 
     // refresh passes while the gateway took every beat
     foreach (u_ref.refreshes[r]) begin
@@ -1468,6 +1608,7 @@ module tb_throttle;
 
   initial begin
     errors = 0;
+    narrowing = 1'b0;
     cycle = 0;
     now = 64'd1_000_000;
     epoch_next = 1'b0;

@@ -33,6 +33,14 @@ package tb_throttle_pkg;
     longint unsigned                      ready_low;
   } caps_t;
 
+  // the caps-beat order a raise or set puts on the split: its position, and
+  // the earliest and latest slot of the updates it can stand for
+  typedef struct {
+    longint unsigned position;
+    longint unsigned first;
+    longint unsigned last;
+  } caps_order_t;
+
   typedef struct {
     logic [TBL_DATA_W-1:0] data;
     bit                    in_range;
