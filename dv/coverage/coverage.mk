@@ -28,6 +28,9 @@ COVERAGE_SOURCES := $(wildcard dv/cover/*.sv) dv/tb/tb.sv dv/tb/vq_tb_mac.sv dv/
 # runs hit the same points in a sixth of the time.
 VERILATOR_OPTIONS_tb += --unroll-count 1024 --unroll-stmts 1000000
 
+# the throttle controller's cover points, bound into its unit testbench
+VERILATOR_OPTIONS_tb_throttle := dv/cover/vq_throttle_cover.sv dv/cover/vq_throttle_cover_bind.sv
+
 .PHONY: coverage coverage-runs coverage-start coverage-model-tb coverage-testbench coverage-report $(COVERAGE_JOBS)
 coverage:
 	@$(MAKE) --no-print-directory -j$(JOBS) coverage-runs
