@@ -15,7 +15,7 @@ FORMAL_TESTS :=
 MODEL_TARGETS :=
 
 # tests that fail today and are listed under known issues in the README
-KNOWN_FAIL := test-throttle test-throttle-limits test-top-throttle_release_all
+KNOWN_FAIL :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 

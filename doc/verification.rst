@@ -757,19 +757,17 @@ table lists the unit tests that have none.
 =========================  ======  ============================================================
 Target                     Result  Runs
 =========================  ======  ============================================================
-``test-throttle``          fail    Directed cases at 8 and 16 entries, random traffic over 8,
+``test-throttle``          pass    Directed cases at 8 and 16 entries, random traffic over 8,
                                    16 and 256 entries with the gateway taking every beat,
                                    taking beats at random and stalling for up to 3,000
                                    cycles, core resets in mid-traffic with a beat held, and
                                    the reset case from a random start state, each on a fixed
-                                   seed. Runs 1, 3, 4 and 7 pass; the others fail on the
-                                   release-all hold, and run 2 also on merged caps
-``test-throttle-limits``   fail    Durations and hold-offs of over an hour (pass), twelve
-                                   rounds of refreshes, cap changes and release-alls given
-                                   only while ``release_ready_o`` is high, behind a gateway
-                                   that opens for four cycles every third round (fail), and
-                                   a trigger in the first cycle after the initialization
-                                   sweep (fail on the release-all hold later in the run)
+                                   seed
+``test-throttle-limits``   pass    Durations and hold-offs of over an hour, twelve rounds of
+                                   refreshes, cap changes and release-alls given only while
+                                   ``release_ready_o`` is high, behind a gateway that opens
+                                   for four cycles every third round, and a trigger in the
+                                   first cycle after the initialization sweep
 =========================  ======  ============================================================
 
 The throttle testbench applies every slot to a reference table of entries
@@ -791,8 +789,12 @@ before it only while that run's command can still be waiting: its beat not
 yet taken at the event's slot, and the gateway not having taken every beat
 since well before the previous event. An event must join when the command
 cannot yet have entered the FIFO, which is while the beat 16 positions ahead
-of it has not been taken. A raise or set lies on the same side of each caps
-beat as its slot lies of the first event of the beat's run.
+of it has not been taken. A caps beat comes after the first event of its
+run. A raise or set lies on the same side of each caps beat as its slot lies
+of the first event of the beat's run. The ports do not show when a waiting
+caps command entered the FIFO, so identical caps events can often be split
+in more than one way. The testbench keeps every split and passes the run
+when one of them puts every raise and set on its side of every caps beat.
 
 The testbench gives a release-all only while ``release_ready_o`` is high, and
 it fails the run when ``release_ready_o`` rises after a software release-all

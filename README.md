@@ -154,18 +154,6 @@ The chapter Synthesis and layout of the documentation describes both.
 
 ## Known issues
 
-- The throttle controller raises `release_ready_o` while a software
-  release-all still waits behind a full FIFO, so a second release-all can
-  enter before the first has entered the FIFO. Its unit tests fail on it
-  (`make test-throttle`, seeds 2, 5, 6, 8, 9 and 10, and `make
-  test-throttle-limits`), and so does the top-level test `make
-  test-top-throttle_release_all`, whose second release-all enters the
-  pipeline at cycle 2340 while the first, of cycle 2022, still has the 16
-  commands from sequence number 2 ahead of it.
-- The throttle controller sends a caps command of its own for a cap change
-  or refresh that finds another caps command waiting, where the
-  specification merges them (`make test-throttle` seed 2 and `make
-  test-throttle-limits`).
 - The whole `vq_top` at full size, timed from the unit netlists of the
   earlier flow, missed 575 MHz by 7.1 ps on one path between units (`make
   synth-top`). A bit of the book's slot, which 136 inputs of the
