@@ -164,40 +164,31 @@ The chapter Synthesis and layout of the documentation describes both.
 
 ## Known issues
 
-- The whole `vq_top` at full size, timed from the unit netlists of the
-  earlier flow, missed 575 MHz by 7.1 ps on one path between units (`make
-  synth-top`). A bit of the book's slot, which 136 inputs of the
-  participant directory and the pattern tracker read, left the book's
-  netlist through an `INVx1` sized for a lone unit's 2 fF load. Every
-  output between units now comes from a register that drives it alone,
-  and each unit is synthesized against the load of the units that read it
-  (120 fF on the slot) and an output budget of 30% of the period, so the
-  book drives its slot from `INVx2` and `INVx3` cells and every slot output
-  meets into 120 fF with 27.1 ps or more (`make synth-<unit>`). `make
-  synth-top` has not been run on these netlists, so the whole design's
-  slack is not known. The sketch engine, the pattern tracker and the
-  control unit have not been synthesized with the present flow, whose loads
-  and budget apply to their outputs too.
-- The book meets 575 MHz alone at full size by 19.6 ps (`make
-  synth-vq_book`). Its slack moves by up to about 120 ps with small changes
-  of its constraints. On the RTL before its far sums were formed per RAM
-  bank and its suspect flag was read a stage early, the earlier flow gave
-  -42.2 ps here, where 2.6 ps had been recorded, and the same RTL gave
-  -84.9 to +34.0 ps as the loads, the port buffers and the output budget
-  came in one at a time. Optimization now counts paths between registers
-  12% longer than they are, not 8%.
-- The synthesis tool's own estimate after layout misses by 28 to 59 ps in
-  the front end, sequencer, order table, book, participant directory and
-  heavy-hitter tracker, each time on an output to another unit, whose load
-  already holds the wire estimate of the whole die (`make synth-<unit>`).
+- The whole reduced `vq_top` has not been laid out with the throttle
+  controller, and the layouts of the other unit tops alone were made on the
+  RTL before this release's output copies, the book's execute stage, the
+  alert engine's record FIFOs and the pattern tracker's split arithmetic.
+  Only `make pnr PNR_TOP=vq_throttle` was run on the present RTL. A whole
+  layout took 146 minutes with a peak of 18.1 GB, so `make pnr`, `make
+  pnr-gates` and `make pnr-reset` were not rerun.
+- The sketch engine misses 575 MHz alone by 251.2 ps on its path from
+  `slot_i` into the hash products, which the unit's 30% input budget times
+  (`make synth-vq_sketch`). Between registers it has 202.8 ps to spare, and
+  in the whole design the path from the participant directory's slot
+  register meets with 177.0 ps (`make synth-top`).
+- The book meets 575 MHz alone at full size by 56.8 ps between registers
+  (`make synth-vq_book`), short of the 60 ps aimed at after the execute
+  stage was changed, in two attempts. Its slack has moved by up to about
+  120 ps with small changes of its RTL or constraints, and the same target
+  on the RTL before the change missed by 98.8 ps. Optimization counts paths
+  between registers 12% longer than they are.
+- The synthesis tool's own estimate after layout misses by 21 to 68 ps in
+  every unit top but the ingest port and the window bank, in most of them on
+  an output to another unit, whose load already holds the wire estimate of
+  the whole die (`make synth-<unit>`).
 - The participant directory's `init_done_o` is the window bank's own sweep
   flag, which the directory also reads, because the bank serves the sketch
   engine too and has a single flag output.
-- The pattern tracker's layouts, alone and in the whole reduced `vq_top`,
-  were made before its views' subtracts were split and its stage 7 word was
-  registered, and have not been repeated. Those changes took the synthesis
-  tool's own estimate after layout from -35 ps to +44 ps at full size
-  (`make synth-vq_pattern`).
 - The pattern tracker's proof does not reach five back-to-back events into
   one set. After three attempts (24 steps with six events, narrowed clock
   steps, and each control word checked against one reference step from the
@@ -253,15 +244,11 @@ The chapter Synthesis and layout of the documentation describes both.
   Status and counter reads under traffic are accepted against any model
   state of the last 400 cycles, because the specification gives no latency
   for them.
-- The checker holds an alert record to the alert FIFO's depth of 8 from the
-  record's merge cycle, not from its later enqueue, so a record that may
-  have met a full FIFO follows the design's stream (26 of 62 records in
-  `make test-top-seed_switch_burst`). Drops of statistics records follow the
-  design's stream with no bound, and no test combines a core reset with DMA
-  backpressure or pane statistics.
-- The C register header has no field macros for several table reads, for
-  the low fields of alert beats 1 and 2, or for the pane and heavy-hitter
-  records (`make test-regs` checks every macro that it has).
+- The checker bounds pane record drops leniently, because the
+  specification gives no cycle at which a pane record is queued, and holds
+  heavy-hitter records only to the tracker's round rule. In `make
+  test-top-core_reset_slow_sink` no alert record is dropped or lost at the
+  reset.
 - The arrays on register-file macros are simulated only in `make test-ram`,
   which `make coverage` does not run, and in the netlist test.
 - The heavy-hitter tracker has 40,874 registers at full size against an aim
@@ -273,3 +260,19 @@ The chapter Synthesis and layout of the documentation describes both.
 - At BC the libraries leave out the A to Y arcs of several XOR2 and XNOR2
   cells, which the router reports and passes by, so BC paths through those
   cells may not be timed.
+- The throttle checker applies the release bound, the latency bound and
+  exact counters only while the gateway takes every beat. Under
+  backpressure it checks resends, counters and releases within ranges, and
+  a `THR_DEFERRED` read exactly only after the stream has drained. It counts
+  free slots on the merge log's cycles, and treats the epoch slot of a cap
+  change as busy for the release bound.
+- The throttle unit testbench matches each participant's identical updates
+  greedily against the possible splits of caps events, so a stream that
+  only a different matching explains would fail falsely.
+- The throttle controller's bounded proof checks about four decided slots
+  at full width (18 cycles) and, with a command FIFO of 4, 22 cycles. It
+  does not prove that a queued command is eventually sent, and it checks
+  the stream's beats against its own reference queue (`make formal`).
+- Of the throttle controller's cover points, the head-of-line waits, the
+  refresh without room and the meeting of a set and a trigger are hit only
+  by its unit test, which `make coverage` counts beside the top-level tests.
