@@ -186,6 +186,13 @@ The chapter Synthesis and layout of the documentation describes both.
   every unit top but the ingest port and the window bank, in most of them on
   an output to another unit, whose load already holds the wire estimate of
   the whole die (`make synth-<unit>`).
+- The pattern tracker's estimate after layout at full size misses by
+  40.6 ps on its output registers into their 120 fF load and by 16.8 ps
+  inside, on a way's deadline in the pair tables (`make synth-vq_pattern`).
+  The estimate counts paths between registers 12% longer than they are,
+  like the optimization. With the earlier 8% the same RTL's estimate met by
+  44 ps, after the views' subtracts were split and the stage 7 word was
+  registered, where it had missed by 35 ps before.
 - The participant directory's `init_done_o` is the window bank's own sweep
   flag, which the directory also reads, because the bank serves the sketch
   engine too and has a single flag output.
