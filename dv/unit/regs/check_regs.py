@@ -436,7 +436,11 @@ def build():
                 expect.value(f"{macro}_WORD", whole_word(field), spec)
             else:
                 expect.accessor(macro, f"w{word}", 32, high - 32 * word, low - 32 * word, spec)
-    agree(len(gen.TABLE_WORDS), len(RESPONSE_TABLES) + 3, "the tables the testbench reads")
+    # the participant, pattern, momentum and throttle tables are checked above
+    agree(len(gen.TABLE_WORDS), len(RESPONSE_TABLES) + 4, "the tables the testbench reads")
+    agree(gen.TABLE_THROTTLE, TABLE_THROTTLE, "the throttle table")
+    if THR_ENTRY["HOLD"][0] // 32 >= gen.TABLE_WORDS[gen.TABLE_THROTTLE]:
+        fail(f"the throttle entry's hold-off end lies past the {gen.TABLE_WORDS[gen.TABLE_THROTTLE]} words the testbench reads")
     for name, value in SESSION_STATES.items():
         expect.value(f"VQ_SESSION_{name}", value, spec)
     if (model.UNSYNCED, model.IN_SEQUENCE, model.GAP_OPEN) != tuple(SESSION_STATES.values()):
