@@ -28,10 +28,11 @@ sim_verdict = { test -f $(SIM_RECORD).status && awk 'NR == 1 { first = $$1; coun
 # Under Verilator the model of a file list, top and parameter set is built
 # once and reused, and every run writes its own coverage data under the
 # test's name. A random start state covers the whole model, not MODULE alone.
-# With VERILATOR_BUILD_ONLY=1 a call only builds its model.
+# With VERILATOR_BUILD_ONLY=1 a call only builds its model. A run of a
+# test's part writes its data under COVERAGE_NAME, the whole test's name.
 else ifeq ($(SIM),verilator)
 verilator_run = python3 dv/coverage/simulate.py --models $(BUILD)/verilator/models \
-  --data $(BUILD)/verilator/data/$@ --filelist $(1) --top $(2) --seed $(3) \
+  --data $(BUILD)/verilator/data/$(or $(COVERAGE_NAME),$@) --filelist $(1) --top $(2) --seed $(3) \
   --build-options '$(VERILATOR_OPTIONS_$(2))' $(if $(VERILATOR_BUILD_ONLY),--build-only)
 sim_run = $(call verilator_run,$(1),$(2),$(3)) -- $(4)
 sim_run_random = $(call verilator_run,$(1),$(2),$(3)) --random-state -- $(5)
