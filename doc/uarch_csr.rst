@@ -181,8 +181,11 @@ A symbol resync is offered only once ``resync_ready_i`` is high, which
 ``resync_ready_o``, so the resync waits for both scrubbers' passes. A
 throttle release-all (operation 6, whatever the table field) is offered only
 once ``release_ready_i`` is high, so a second release-all waits until the
-throttle controller's sweep has made a whole pass since the first. The
-offer is a register, so a waiting command is offered in the cycle after its
+throttle controller's sweep has made a whole pass since the first and the
+first has entered the controller's FIFO. Every command also waits for
+``init_done_i``, because the merge takes commands once the front end's own
+sweep has ended, which can be before the throttle controller's. The offer
+is a register, so a waiting command is offered in the cycle after its
 ready rises, and other commands in the cycle after the ``TBL_CTRL`` write as
 before. Once raised, the offer holds until it is taken.
 

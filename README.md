@@ -63,20 +63,18 @@ stream, and tells the exchange's order gateway which participants to slow.
 
 ## Release
 
-Main holds release 1.0 and the first two additions of the later work,
-spoofing and layering detection and momentum ignition (`VERSION`
-0x00010200). Momentum ignition is complete in the RTL, the specification,
-the reference model, the unit and top-level tests, the cover points and the
-planted faults. The pattern tracker, the alert engine and the control unit
-meet 575 MHz alone at full size, every unit passes layout alone at reduced
-size, and the whole reduced `vq_top` with every unit passes layout at both
-corners, with its routed netlist proved equal to the RTL, all on the RTL
-before the output copies and book changes of the latest full-size
-synthesis. The tracker's bounded proof reaches four slots after the
-sweep, not five, and the whole design at full size, last timed from the
-unit netlists before their outputs were sized for the whole design's loads,
-missed 575 MHz by 7.1 ps on one path between units. Both are listed under
-the known issues.
+Main holds release 1.0 and the first three additions of the later work:
+spoofing and layering detection, momentum ignition and the throttle output
+to the order gateway (`VERSION` 0x00010300). The throttle output is complete
+in the specification, the RTL, the reference model, the unit and top-level
+tests, the cover points, the bounded proof and the planted faults. Every
+unit and the whole `vq_top` meet 575 MHz at full size between registers
+(`make synth-units`, `make synth-top`), and the throttle controller passes
+layout alone at reduced size at both corners with its routed netlist proved
+equal to the RTL. The whole reduced `vq_top` has not been laid out with the
+throttle controller, and the other unit tops' layouts were made on earlier
+RTL. Both are listed under the known issues, with the tracker's proof,
+which reaches four slots after the sweep, not five.
 
 ## Layout
 
