@@ -380,10 +380,12 @@ from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
 Results
 ~~~~~~~
 
-Every unit top of the design passed ``make pnr PNR_TOP=<top>`` on the RTL
-before the output copies and the book changes of the full-size synthesis
-above, with a port clock latency for each corner. The layouts have not been
-made again since. Slacks, unrouted
+Every unit top of the design passed ``make pnr PNR_TOP=<top>`` with a port
+clock latency for each corner. The throttle controller's row is of the
+present RTL. The other rows are of the RTL before the output copies, the
+book's execute stage, the alert engine's record FIFOs and the pattern
+tracker's split arithmetic, and those layouts have not been made again
+since. Slacks, unrouted
 nets and violations are from its ``make pnr-check``, and the proof from its
 ``make pnr-equiv``. Cells and tiles are those of synthesis, before the
 buffers of layout. Every port of these units has a minimum and a maximum
@@ -405,6 +407,7 @@ Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hol
 ``vq_pdir``            81,359   148    370 x 370  294.5    33.4     799.8    17.2     0         0           equal
 ``vq_alert``           90,234   16     237 x 237  284.5    34.5     777.1    18.7     0         0           equal
 ``vq_csr``             22,780   0      110 x 110  354.2    69.1     814.6    18.4     0         0           equal
+``vq_throttle``        15,889   12     128 x 128  493.3    49.8     882.5    18.1     0         0           equal
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
 
 At reduced size the heavy-hitter tracker's pane RAMs are below the macro size
@@ -438,6 +441,7 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_pattern``      \-             3,779          324 to 376           184 to 227           13
 ``vq_pdir``         27,832         12,844         383 to 450           221 to 275           9
 ``vq_alert``        21,152         8,951          292 to 332           169 to 197           5
+``vq_throttle``     \-             1,478          157 to 184           88 to 108            \-
 ``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
 ==================  =============  =============  ===================  ===================  ======
 
