@@ -441,8 +441,8 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_pattern``      \-             3,779          324 to 376           184 to 227           13
 ``vq_pdir``         27,832         12,844         383 to 450           221 to 275           9
 ``vq_alert``        21,152         8,951          292 to 332           169 to 197           5
-``vq_throttle``     \-             1,478          157 to 184           88 to 108            \-
 ``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
+``vq_throttle``     \-             1,478          157 to 184           88 to 108            \-
 ==================  =============  =============  ===================  ===================  ======
 
 The whole reduced ``vq_top``, with every unit on the same RTL, is laid
