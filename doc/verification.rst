@@ -586,12 +586,70 @@ cause.
      - ``c_gateway_held_at_reset``, ``c_gateway_long_stall``
      - ``throttle_core_reset``, ``throttle_stall``, ``throttle_sweep``,
        ``throttle_release_all``
-     - not yet measured
+     - 1, 17
+   * - each row of the throttle level table: a raise from level 0 or an ended
+       entry, a trigger in the hold-off from level 0 or an ended entry,
+       a climb (to level 3), a trigger at the maximum level or in the
+       hold-off, an end extended or kept, a maximum level of 0
+     - ``c_thr_row_open_raise``, ``c_thr_row_ended_raise``,
+       ``c_thr_row_open_hold``, ``c_thr_row_ended_hold``,
+       ``c_thr_row_climb``, ``c_thr_row_climb_to_3``,
+       ``c_thr_row_at_max``, ``c_thr_row_in_hold``,
+       ``c_thr_row_end_extended``, ``c_thr_row_end_kept``,
+       ``c_thr_max_level_zero``
+     - ``throttle_raise``, ``throttle_settings``, ``test-throttle``
+     - hit, counts in the coverage report
+   * - each throttle command kind, a set to level 0 and of a participant out of
+       range, caps at a configuration load, a trigger while disabled
+     - ``c_thr_command_release_all``, ``c_thr_command_caps``,
+       ``c_thr_command_raise``, ``c_thr_command_release``,
+       ``c_thr_command_set``, ``c_thr_command_set_zero``,
+       ``c_thr_command_resend``, ``c_thr_set_out_of_range``,
+       ``c_thr_caps_at_load``, ``c_thr_trigger_disabled``
+     - ``throttle_*``, ``test-throttle``
+     - hit, counts in the coverage report
+   * - deferral of a raise, a release and a set, a resend of a deferred entry
+       and of a held one, a full queue, a refresh without room, a held
+       beat
+     - ``c_thr_deferred_raise``, ``c_thr_deferred_release``,
+       ``c_thr_deferred_set``, ``c_thr_resend_deferred``,
+       ``c_thr_resend_held``, ``c_thr_queue_full``,
+       ``c_thr_refresh_no_room``, ``c_thr_stream_held``
+     - ``throttle_sweep``, ``throttle_stall``, ``test-throttle``
+     - hit, counts in the coverage report
+   * - the throttle table's forwarding from one to six slots ahead
+     - ``c_thr_forward_1`` to ``_6``
+     - ``throttle_line_rate``, ``test-throttle``
+     - hit, counts in the coverage report
+   * - head-of-line waits of a release-all, of caps and of both, a merged caps
+       command, a release-all held by the pass or by the wait, the end
+       of its pass, the rewrite of cleared entries, a refresh pass and
+       its restart
+     - ``c_thr_head_of_line``, ``c_thr_release_waits``, ``c_thr_caps_waits``,
+       ``c_thr_both_wait``, ``c_thr_caps_merged``,
+       ``c_thr_release_all_held``, ``c_thr_release_held_by_wait``,
+       ``c_thr_release_pass_done``, ``c_thr_release_all_rewrite``,
+       ``c_thr_refresh_resend``, ``c_thr_refresh_restart``
+     - ``throttle_release_all``, ``throttle_caps``, ``test-throttle``, ``test-
+       throttle-limits``
+     - hit, counts in the coverage report
+   * - the throttle requests that meet: two triggers, a trigger and a set
+       either way, a read after a trigger, the sweep beside a trigger,
+       caps at a load that triggers, a release-all and a caps command
+       with no room
+     - ``c_thr_meet_triggers``, ``c_thr_meet_trigger_set``,
+       ``c_thr_meet_set_trigger``, ``c_thr_meet_read_trigger``,
+       ``c_thr_meet_sweep_trigger``, ``c_thr_meet_caps_trigger``,
+       ``c_thr_meet_full_release_all``, ``c_thr_meet_full_caps``
+     - ``throttle_table``, ``throttle_caps``, ``test-throttle``
+     - hit, counts in the coverage report
 
 The run of ``make coverage`` that the code coverage chapter reports hit
-every property of the table. The counts of the earlier rows come from a run
-before the latest momentum tests and testbench changes, and those of the last
-five rows were not copied into it.
+every property of the table, 176 in all. The counts of the earlier rows
+come from a run before the latest momentum tests and testbench changes, and
+those of the momentum and throttle rows were not copied into it. The
+throttle controller's cover points are bound into the controller, so both
+its unit test and the top-level tests count them.
 
 The frame drop causes are covered by cause. Their variants (EtherType,
 version, IHL and protocol, fragment by flag and by offset, filter by MAC,
