@@ -122,11 +122,7 @@ Results
 -------
 
 The figures below were measured with ``make coverage`` in one run of
-``.ci/run`` on a clean clone, before the eleven top-level tests that were
-left out and ``core_reset_slow_sink`` were run under coverage, and have not
-been measured again with them. Those twelve tests alone reach 2,975 of 3,058
-lines (97.3%) and 1,361 of 1,430 branches (95.2%) in ``make coverage-report``
-over them.
+``.ci/run`` on a clean clone, with every top-level test run under coverage.
 
 .. list-table::
    :header-rows: 1
@@ -136,35 +132,38 @@ over them.
      - Lines
      - Branches
    * - ``alert``
-     - 486 of 486 (100%)
-     - 152 of 152 (100%)
+     - 515 of 515 (100%)
+     - 170 of 170 (100%)
    * - ``book``
-     - 588 of 590 (99.7%)
-     - 253 of 260 (97.3%)
+     - 586 of 588 (99.7%)
+     - 261 of 270 (96.7%)
    * - ``csr``
-     - 150 of 152 (98.7%)
-     - 82 of 82 (100%)
+     - 169 of 170 (99.4%)
+     - 84 of 84 (100%)
    * - ``front``
-     - 71 of 71 (100%)
+     - 72 of 72 (100%)
      - 52 of 52 (100%)
    * - ``ingest``
-     - 152 of 153 (99.3%)
+     - 153 of 154 (99.4%)
      - 155 of 156 (99.4%)
    * - ``lib``
      - 41 of 41 (100%)
      - 21 of 22 (95.5%)
    * - ``order``
-     - 449 of 449 (100%)
+     - 450 of 450 (100%)
      - 191 of 194 (98.5%)
    * - ``pattern``
-     - 491 of 491 (100%)
-     - 170 of 170 (100%)
+     - 499 of 499 (100%)
+     - 168 of 168 (100%)
    * - ``seq``
      - 128 of 128 (100%)
      - 78 of 78 (100%)
    * - ``sketch``
-     - 297 of 306 (97.1%)
+     - 285 of 294 (96.9%)
      - 160 of 160 (100%)
+   * - ``throttle``
+     - 262 of 263 (99.6%)
+     - 102 of 102 (100%)
    * - ``top``
      - 5 of 5 (100%)
      - none
@@ -172,19 +171,20 @@ over them.
      - 191 of 191 (100%)
      - 106 of 106 (100%)
    * - Total
-     - 3,049 of 3,063 (99.5%)
-     - 1,420 of 1,432 (99.2%)
+     - 3,356 of 3,370 (99.6%)
+     - 1,548 of 1,562 (99.1%)
 
-Every one of the 120 cover properties was hit, the 118 of ``vq_top_cover``
-(54 of them the pattern tracker's) and the testbench's ``c_frame_padding``
-and ``c_frame_empty_payload``. The testbench's cross
-``c_alert_frame_position``, two ports by 46 message positions, had all 92
-bins hit. The figures come from ``make ci`` on a clean clone, which ran the
-coverage jobs among those of the other CI targets and took 24.6 minutes on
-8 cores with nothing else running. The testbench's model is built with its
-loops unrolled, which before the last tests were added was run on each of
-the 35 top-level tests of the list against the model before, and every test
-wrote the same logs and hit the same points.
+Every one of the 176 cover properties was hit: the 118 of ``vq_top_cover``
+(54 of them the pattern tracker's), the 54 of the throttle controller's
+``vq_throttle_cover``, the testbench's ``c_frame_padding`` and
+``c_frame_empty_payload``, and the gateway model's ``c_gateway_held_at_reset``
+and ``c_gateway_long_stall``. The throttle controller's points are bound into
+the controller, so its unit test counts them beside the top-level tests. The
+testbench's cross ``c_alert_frame_position``, two ports by 46 message
+positions, had all 92 bins hit. The run of ``make ci`` that measured them
+took 26.7 minutes on 8 cores with nothing else running. The alert engine's
+and the throttle controller's unit tests are made of one target per
+simulation, so that their models are built side by side under coverage.
 
 The folder ``rtl/window`` holds the participant directory as well as the
 window bank, and ``rtl/sketch`` holds the heavy-hitter tracker, so the

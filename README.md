@@ -137,6 +137,10 @@ The chapter Synthesis and layout of the documentation describes both.
 | latency of spoofing and layering alerts in line-rate traffic | 120 core cycles | 63 worst, 48 pattern alerts | `make test-top-pattern_line_rate` |
 | latency of momentum alerts in line-rate traffic with spoofing and layering mixed in | 120 core cycles | 67 worst, 12 momentum alerts among 52 | `make test-top-momentum_line_rate` |
 | alert latency with DMA backpressure and statistics records | 120 core cycles | 81 worst | `make test-top-backpressure` |
+| throttle latency, last byte at the MAC to first beat of the command, line rate on both ports with every event a trigger, gateway taking every beat | 120 core cycles | 71 worst over 3,472 raises, alert latency 80 worst over 375 alerts, no message lost | `make test-top-throttle_line_rate` |
+| the same on the full build | 120 core cycles | 69 worst over 8 raises | `make test-top-throttle_smoke_full` |
+| throttle cases of the design review (T1 to T5), each participant's commands, every table read and counter against the model | pass | pass | `make test-top-throttle_seed_switch`, `_caps`, `_duration`, `_guard`, `_sweep` and the other 14 `test-top-throttle_*` |
+| throttle controller against an independent reference: every forwarding distance, the sweep meeting triggers, the FIFO full, head-of-line waits, durations over an hour | pass | pass, 13 simulations | `make test-throttle`, `make test-throttle-limits` |
 | events lost or reordered at line rate on both ports, table at 90% load, reduced build (3,686 orders) | none | none in 12,886 messages, 20.1% of adds relocating (923 of 4,600) | `make test-top-throughput` |
 | the same on the full build (117,964 orders) | none | none in 127,164 messages, 11.5% of adds relocating (530 of 4,600) | `make test-top-throughput_full` |
 | wait of a stash entry for its relocation step, and steps of one relocation | at most 128 idle slots and 13 steps (specification) | 3 idle slots and 7 steps (reduced), 1 and 9 (full) | `make test-top-throughput`, `make test-top-throughput_full` |
@@ -147,18 +151,19 @@ The chapter Synthesis and layout of the documentation describes both.
 | spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass, unchanged with momentum ignition | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
 | momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
-| planted faults caught by their unit test | every row, at most two waived | 64 of 68 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | 99.5% of lines, 99.2% of branches | `make coverage` |
-| cover points of the test plan | every point hit | 120 of 120 cover properties hit (54 of them the pattern tracker's), and the alert position cross of the testbench with all 92 bins | `make coverage` |
+| planted faults caught by their unit test | every row, at most two waived | 78 of 83 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, every top-level test run | `make coverage` |
+| cover points of the test plan | every point hit | 176 of 176 cover properties hit (54 of them the pattern tracker's and 54 the throttle controller's), and the alert position cross of the testbench with all 92 bins | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
+| throttle controller's pipelined table against one slot at a time, no level change lost | proved | bounded proofs at 4 entries: 22 cycles with a command FIFO of 4, 18 cycles with every time bit free; the scaled sums and compare trees by induction | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | the ingest port, front end, sequencer, order table, book, window bank, participant directory, heavy-hitter tracker and alert engine meet on every path with the present flow: +19.6 ps worst between registers (`vq_book`), +57.5 ps (`vq_alert`), +27.1 ps worst from an output register into its load (`vq_order_table`, `vq_book`, `vq_alert`); with the earlier flow `vq_pattern` +98.4 ps, `vq_csr` +139.9 ps, `vq_sketch` +120.9 ps | `make synth-<unit>` |
-| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -7.1 ps on one bit of the book's slot into the participant directory, from the unit netlists of the earlier flow; not timed with the present netlists | `make synth-top` |
-| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | all 11 unit tops pass on the RTL before the output copies, with a port clock latency per corner; worst setup slack +59.2 ps at WC (`vq_sketch`), worst hold slack +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
-| whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal, on the RTL before the output copies | `make pnr`, `make pnr-check`, `make pnr-equiv` |
-| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass, on the RTL before the output copies (812,580 cells) | `make pnr-gates` |
-| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, on the RTL before the output copies | `make pnr-reset` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets between registers: +56.8 ps worst (`vq_book`), `vq_alert` +57.5 ps, `vq_pattern` +81.0 ps, `vq_throttle` +199.8 ps; outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | +27.6 ps (inside the sequencer); worst path between units +157.2 ps | `make synth-top` |
+| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | `vq_throttle` on the present RTL: setup +493.3 / +882.5 ps, hold +49.8 / +18.1 ps at WC / BC, proved equal; the other 11 unit tops passed on earlier RTL, worst setup +59.2 ps at WC (`vq_sketch`), worst hold +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
+| whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | not run with the throttle controller; on the RTL before this release 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal | `make pnr`, `make pnr-check`, `make pnr-equiv` |
+| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | not run with the throttle controller; passed on the RTL before this release (812,580 cells) | `make pnr-gates` |
+| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | not run with the throttle controller; all 40,000 cycles on the RTL before this release | `make pnr-reset` |
 
 ## Known issues
 
@@ -216,10 +221,10 @@ The chapter Synthesis and layout of the documentation describes both.
 - The momentum totals word is 145 bits, three tile columns of 64, so 47
   bits of each of its rows are unused.
 - CI on a clean clone with an empty HOME (`.ci/run`, which runs `make ci`)
-  took 24.6 minutes on the 8-core machine with nothing else running, within
-  the half-hour aim. Its last 5 minutes hold only the alert engine's unit
-  test under coverage, whose five models are built one after another, so
-  building them side by side would shorten it.
+  took 26.7 minutes on the 8-core machine with nothing else running, within
+  the half-hour aim. The run before the alert engine's and the throttle
+  controller's unit tests built their models side by side under coverage
+  took 35.6 minutes. It was not measured on a machine with fewer cores.
 - The session protocol model with two sessions took 595 s under a load of
   35 to 45, over the five-minute limit; it took 216 s on a quiet machine
   (`make model`).
@@ -278,6 +283,3 @@ The chapter Synthesis and layout of the documentation describes both.
   at full width (18 cycles) and, with a command FIFO of 4, 22 cycles. It
   does not prove that a queued command is eventually sent, and it checks
   the stream's beats against its own reference queue (`make formal`).
-- Of the throttle controller's cover points, the head-of-line waits, the
-  refresh without room and the meeting of a set and a trigger are hit only
-  by its unit test, which `make coverage` counts beside the top-level tests.
