@@ -789,6 +789,40 @@ Test                                   Result  Measured
                                                8 beats
 =====================================  ======  =========================================================
 
+The throttle tests, on the reduced build but for ``throttle_smoke_full``. The
+throttle latency is held to 120 cycles only while the gateway takes every beat.
+
+========================  ======  =============================================================
+Test                      Result  Measured
+========================  ======  =============================================================
+``throttle_raise``        pass    8 raises, 3 releases, 2 sets, worst throttle latency 69
+                                  cycles
+``throttle_smoke``        pass    8 raises, worst throttle latency 69 cycles
+``throttle_smoke_full``   pass    8 raises, worst throttle latency 69 cycles
+``throttle_classes``      pass    5 raises, each with its class, gateway random
+``throttle_suspect``      pass    3 raises, none on a suspect or quarantined symbol
+``throttle_seed_switch``  pass    1 raise, of the pair abuser after the padded window, none of
+                                  the busy participants
+``throttle_caps``         pass    6 caps commands, 7 raises, 5 resends of the refresh pass
+``throttle_duration``     pass    3 raises, the second raise's end kept by the longer first
+``throttle_guard``        pass    2 raises and 3 sets, no raise before the guard
+``throttle_sweep``        pass    16 raises, 9 changes deferred and 9 resends
+``throttle_limits``       pass    28 raises, worst throttle latency 69 cycles behind a stalled
+                                  DMA stream
+``throttle_stall``        pass    41 raises, 330 changes deferred, 55 resends
+``throttle_release_all``  pass    3 release-alls, the second held until the first had entered
+                                  the FIFO and a pass had passed, 11 changes deferred
+``throttle_silence``      pass    1 raise after a silence of over an hour and one jump
+``throttle_disabled``     pass    2 raises, none while disabled
+``throttle_settings``     pass    104 raises and 4 caps commands over five epochs
+``throttle_core_reset``   pass    2 release-alls and 2 caps commands, 10 changes deferred, a
+                                  beat held at the reset
+``throttle_table``        pass    24 live reads of the throttle table, every word as the model
+                                  gives
+``throttle_line_rate``    pass    3,472 raises, worst throttle latency 71 cycles, alert latency
+                                  80 cycles over 375 alerts, no message lost
+========================  ======  =============================================================
+
 The third symbol resynchronization of ``momentum_scrub`` is written as soon
 as the second is seen done, so it waits for both scrubbers to finish a pass
 after the second. The order table's pass of ``BUCKETS + 1`` idle slots (257 on
