@@ -381,11 +381,10 @@ Results
 ~~~~~~~
 
 Every unit top of the design passed ``make pnr PNR_TOP=<top>`` with a port
-clock latency for each corner. The throttle controller's row is of the
-present RTL. The other rows are of the RTL before the output copies, the
-book's execute stage, the alert engine's record FIFOs and the pattern
-tracker's split arithmetic, and those layouts have not been made again
-since. Slacks, unrouted
+clock latency for each corner. The rows of the throttle controller, the
+alert engine and the pattern tracker are of the present RTL. The other rows
+are of the RTL before the output copies and the book's execute stage, and
+those layouts have not been made again since. Slacks, unrouted
 nets and violations are from its ``make pnr-check``, and the proof from its
 ``make pnr-equiv``. Cells and tiles are those of synthesis, before the
 buffers of layout. Every port of these units has a minimum and a maximum
@@ -403,9 +402,9 @@ Top                    Cells    Tiles  Die (um)   Setup    Hold     Setup    Hol
 ``vq_book``            130,795  333    530 x 530  110.5    32.9     572.2    14.5     0         0           equal
 ``vq_sketch``          72,507   112    330 x 330  59.2     36.0     638.7    18.6     0         0           equal
 ``vq_heavy``           141,443  0      248 x 248  323.7    43.1     834.3    17.7     0         0           equal
-``vq_pattern``         121,393  72     324 x 324  156.3    37.6     753.1    17.5     0         0           equal
+``vq_pattern``         124,163  72     324 x 324  184.1    36.1     789.3    15.9     0         0           equal
 ``vq_pdir``            81,359   148    370 x 370  294.5    33.4     799.8    17.2     0         0           equal
-``vq_alert``           90,234   16     237 x 237  284.5    34.5     777.1    18.7     0         0           equal
+``vq_alert``           97,904   16     244 x 244  330.6    44.4     875.2    20.6     0         0           equal
 ``vq_csr``             22,780   0      110 x 110  354.2    69.1     814.6    18.4     0         0           equal
 ``vq_throttle``        15,889   12     128 x 128  493.3    49.8     882.5    18.1     0         0           equal
 =====================  =======  =====  =========  =======  =======  =======  =======  ========  ==========  =======
@@ -438,9 +437,9 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_book``         34,186         10,491         457 to 530           274 to 326           19
 ``vq_sketch``       25,022         11,002         354 to 413           200 to 245           10
 ``vq_heavy``        3,522          1,426          361 to 393           210 to 231           8
-``vq_pattern``      \-             3,779          324 to 376           184 to 227           13
+``vq_pattern``      \-             4,410          328 to 383           189 to 228           \-
 ``vq_pdir``         27,832         12,844         383 to 450           221 to 275           9
-``vq_alert``        21,152         8,951          292 to 332           169 to 197           5
+``vq_alert``        21,152         9,156          289 to 326           166 to 187           \-
 ``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
 ``vq_throttle``     \-             1,478          157 to 184           88 to 108            \-
 ==================  =============  =============  ===================  ===================  ======

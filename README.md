@@ -69,11 +69,11 @@ to the order gateway (`VERSION` 0x00010300). The throttle output is complete
 in the specification, the RTL, the reference model, the unit and top-level
 tests, the cover points, the bounded proof and the planted faults. Every
 unit and the whole `vq_top` meet 575 MHz at full size between registers
-(`make synth-units`, `make synth-top`), and the throttle controller passes
-layout alone at reduced size at both corners with its routed netlist proved
-equal to the RTL. The whole reduced `vq_top` has not been laid out with the
-throttle controller, and the other unit tops' layouts were made on earlier
-RTL. Both are listed under the known issues, with the tracker's proof,
+(`make synth-units`, `make synth-top`), and the throttle controller, the alert engine
+and the pattern tracker pass layout alone at reduced size at both corners
+with their routed netlists proved equal to the RTL. The whole reduced
+`vq_top` has not been laid out with the throttle controller, and the other
+unit tops' layouts were made on earlier RTL. Both are listed under the known issues, with the tracker's proof,
 which reaches four slots after the sweep, not five.
 
 ## Layout
@@ -160,7 +160,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
 | setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets between registers: +56.8 ps worst (`vq_book`), `vq_alert` +57.5 ps, `vq_pattern` +81.0 ps, `vq_throttle` +199.8 ps; outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
 | setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | +27.6 ps (inside the sequencer); worst path between units +157.2 ps | `make synth-top` |
-| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | `vq_throttle` on the present RTL: setup +493.3 / +882.5 ps, hold +49.8 / +18.1 ps at WC / BC, proved equal; the other 11 unit tops passed on earlier RTL, worst setup +59.2 ps at WC (`vq_sketch`), worst hold +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
+| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | on the present RTL `vq_throttle` (setup +493.3 / +882.5 ps, hold +49.8 / +18.1 ps at WC / BC), `vq_alert` (+330.6 / +875.2, +44.4 / +20.6) and `vq_pattern` (+184.1 / +789.3, +36.1 / +15.9), each proved equal; the other 9 unit tops passed on earlier RTL, worst setup +59.2 ps at WC (`vq_sketch`), worst hold +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
 | whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | not run with the throttle controller; on the RTL before this release 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal | `make pnr`, `make pnr-check`, `make pnr-equiv` |
 | synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | not run with the throttle controller; passed on the RTL before this release (812,580 cells) | `make pnr-gates` |
 | synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | not run with the throttle controller; all 40,000 cycles on the RTL before this release | `make pnr-reset` |
@@ -168,10 +168,9 @@ The chapter Synthesis and layout of the documentation describes both.
 ## Known issues
 
 - The whole reduced `vq_top` has not been laid out with the throttle
-  controller, and the layouts of the other unit tops alone were made on the
-  RTL before this release's output copies, the book's execute stage, the
-  alert engine's record FIFOs and the pattern tracker's split arithmetic.
-  Only `make pnr PNR_TOP=vq_throttle` was run on the present RTL. A whole
+  controller, and the layouts of the unit tops alone other than `vq_throttle`,
+  `vq_alert` and `vq_pattern` were made on the RTL before this release's
+  output copies and the book's execute stage. A whole
   layout took 146 minutes with a peak of 18.1 GB, so `make pnr`, `make
   pnr-gates` and `make pnr-reset` were not rerun.
 - The sketch engine misses 575 MHz alone by 251.2 ps on its path from
