@@ -1127,22 +1127,7 @@ def test_core_reset_frame(g):
 @test
 def test_core_reset_slow_sink(g):
     burst = 21
-    g.speed = 8
-    g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
-            SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
-            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
-    participants = g.size["participants"]
-    background = range(participants * 3 // 4)
-    hot = list(range(participants * 3 // 4, participants))
-    half = len(hot) // 2
-    lanes = []
-    for port in (0, 1):
-        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
-                    for number in range(6)]
-        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
-                                       hot[half * port:half * (port + 1)])
-                        for number in (6, 7)]
-        lanes.append((sessions, hot_sessions, hot[half * port:half * (port + 1)]))
+    hot, lanes = hot_lanes(g, burst)
 
     # Port 0 runs half a frame behind port 1, so the reset falls inside its last
     # frame. Port 1 ends its last frame just before the reset, so that the frame
@@ -1174,6 +1159,29 @@ def test_core_reset_slow_sink(g):
     g.drain()
     g.read_state(sessions=range(16), participants=hot[::4], alerts=hot[::4], orders=0,
                  levels=False, heavy=True)
+
+
+def hot_lanes(g, burst):
+    """Both ports with statistics on, six background sessions each and two
+    sessions of a hot half of the last quarter of the participants, whose
+    bursts of burst messages raise the rate class."""
+    g.speed = 8
+    g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
+            SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
+            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
+    participants = g.size["participants"]
+    background = range(participants * 3 // 4)
+    hot = list(range(participants * 3 // 4, participants))
+    half = len(hot) // 2
+    lanes = []
+    for port in (0, 1):
+        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
+                    for number in range(6)]
+        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
+                                       hot[half * port:half * (port + 1)])
+                        for number in (6, 7)]
+        lanes.append((sessions, hot_sessions, hot[half * port:half * (port + 1)]))
+    return hot, lanes
 
 
 def clean_setup_again(g):
@@ -1252,22 +1260,7 @@ RATE_BURST = 13
 @test
 def test_backpressure(g):
     burst = 21
-    g.speed = 8
-    g.setup(ctrl=CTRL_P0 | CTRL_P1 | CTRL_PANE_STATS | CTRL_HEAVY_STATS, PANE_NS=6250,
-            SKEW_NS=MASK32, CLASS_ENABLE=CLASS_RATE, RATE_ON=burst - 1, RATE_OFF=8,
-            TOKEN_NS=1, TOKEN_DEPTH=255, **g.seeds())
-    participants = g.size["participants"]
-    background = range(participants * 3 // 4)
-    hot = list(range(participants * 3 // 4, participants))
-    half = len(hot) // 2
-    lanes = []
-    for port in (0, 1):
-        sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]), background)
-                    for number in range(6)]
-        hot_sessions = [g.feed.session(8 * port + number, range(g.size["symbols"]),
-                                       hot[half * port:half * (port + 1)])
-                        for number in (6, 7)]
-        lanes.append((sessions, hot_sessions, hot[half * port:half * (port + 1)]))
+    hot, lanes = hot_lanes(g, burst)
 
     def phase(frames, every, shift):
         for port, (sessions, hot_sessions, pool) in enumerate(lanes):
