@@ -163,11 +163,13 @@ The timing exceptions and their reasons:
 ==================================  ==========================================================
 Exception                           Reason
 ==================================  ==========================================================
-``set_max_delay`` of one period of  Every crossing goes through the synchronizer wrapper or
-the receiving clock, clock latency  the message FIFO. The limit keeps the bits of a Gray
-left out, between every pair of     pointer within one capture edge of each other, and keeps
-clocks                              the quasi-static port settings (destination addresses and
-                                    port) ordinary short paths into the MAC domain.
+``set_max_delay`` of the shorter    Every crossing goes through the synchronizer wrapper or
+of the two periods (the core's),    the message FIFO. A Gray pointer is sampled correctly only
+clock latency left out, between     while the skew between its bits stays below the period of
+every pair of clocks                the launching clock, and the core advances the FIFO's read
+                                    pointer every cycle. The limit also keeps the quasi-static
+                                    port settings (destination addresses and port) ordinary
+                                    short paths into the MAC domain.
 ``set_false_path -hold`` between    Hold has no meaning between asynchronous clocks, and the
 every pair of clocks                first stage of a synchronizer may go metastable by design.
 ``set_false_path`` to asynchronous  Reset nets are buffered only at placement, so recovery and

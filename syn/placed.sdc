@@ -47,13 +47,15 @@ foreach port [all_outputs] {
   set_output_delay -clock ${clock}_ports -min [expr {-0.05 * $period($clock)}] $port
 }
 
-# crossings between the asynchronous domains, as for the real clocks
+# crossings between the asynchronous domains, each held to the shorter
+# period as for the real clocks
 foreach from $real_clocks {
   foreach to $real_clocks {
     if {$from ne $to} {
       foreach launch [list $from ${from}_ports] {
         foreach capture [list $to ${to}_ports] {
-          set_max_delay $period($to) -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture]
+          set limit [expr {min($period($from), $period($to))}]
+          set_max_delay $limit -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture]
           set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
         }
       }

@@ -16,15 +16,17 @@ foreach clock {mac0 mac1 mac} {
 set clocks [concat core $mac_clocks]
 
 # Every crossing between the asynchronous domains goes through the
-# synchronizer wrapper or the message fifo. Each crossing is held to one
-# period of the receiving clock without clock latency, so the bits of a Gray
-# pointer arrive within one capture edge of each other and the quasi-static
-# port settings stay ordinary short paths. Hold has no meaning between
-# asynchronous clocks, so it is not checked there.
+# synchronizer wrapper or the message fifo. Each crossing is held, without
+# clock latency, to the shorter of the two periods. A Gray pointer is read
+# correctly only while the skew between its bits stays below the period of
+# the clock that launches it, and the core clock advances the message fifo's
+# read pointer every cycle. The bound also keeps the quasi-static port
+# settings ordinary short paths. Hold has no meaning between asynchronous
+# clocks, so it is not checked there.
 foreach from $clocks {
   foreach to $clocks {
     if {$from ne $to} {
-      if {$to eq "core"} {
+      if {$from eq "core" || $to eq "core"} {
         set limit $core_period
       } else {
         set limit $mac_period
