@@ -355,17 +355,21 @@ module vq_pdir
       .carry_o(pre_restart_carry)
   );
 
-  // slot delay line and output registers
+  // Slot delay line and output registers. The line has no reset, so a stage
+  // that no slot has reached since reset is passed on as an empty slot.
   vq_slot_t [RESULT_AT-1:0] slot_line_q;
+  logic     [RESULT_AT-1:0] live_line_q;
   logic     [RESULT_AT-1:0] counted_line_q;
   logic     [RESULT_AT-1:0] read_line_q;
   logic     [RESULT_AT-1:0] range_line_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_line_q    <= '0;
       counted_line_q <= '0;
       read_line_q    <= '0;
     end else begin
+      live_line_q    <= {live_line_q[RESULT_AT-2:0], 1'b1};
       counted_line_q <= {counted_line_q[RESULT_AT-2:0], counted && bank_ready};
       read_line_q    <= {read_line_q[RESULT_AT-2:0], table_read};
     end
@@ -383,15 +387,16 @@ module vq_pdir
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slot_q       <= '0;
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= read_line_q[RESULT_AT-1];
+      slot_q        <= live_line_q[RESULT_AT-1] ? slot_line_q[RESULT_AT-1] : '0;
+      slot_q.counts <= counted_line_q[RESULT_AT-1] ? bank_res_total : '0;
+      read_valid_q  <= read_line_q[RESULT_AT-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slot_q <= slot_line_q[RESULT_AT-1];
-    slot_q.counts <= counted_line_q[RESULT_AT-1] ? bank_res_total : '0;
     pre_restart_q <= counted_line_q[RESULT_AT-1] ?
         TOTAL_W'(WINDOW_W'(pre_restart_sum)) : '0;
     read_data_q   <= (read_line_q[RESULT_AT-1] && range_line_q[RESULT_AT-1]) ?
