@@ -268,7 +268,9 @@ module vq_sketch
     end
   end
 
-  // slot information along the pipeline
+  // Slot information along the pipeline. The slot line has no reset, so a
+  // stage that no slot has reached since reset is passed on as an empty slot.
+  logic     [LINE-1:0]              live_line_q;
   logic     [LINE-1:0]              counted_line_q;
   logic     [LINE-1:0]              read_line_q;
   logic     [LINE-1:0]              range_line_q;
@@ -279,9 +281,11 @@ module vq_sketch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      live_line_q    <= '0;
       counted_line_q <= '0;
       read_line_q    <= '0;
     end else begin
+      live_line_q    <= {live_line_q[LINE-2:0], 1'b1};
       counted_line_q <= {counted_line_q[LINE-2:0], bank_ready && counted};
       read_line_q    <= {read_line_q[LINE-2:0], table_read};
     end
@@ -349,15 +353,16 @@ module vq_sketch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slot_q       <= '0;
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= read_line_q[RESULT_AT-1];
+      slot_q               <= live_line_q[LINE-1] ? slot_line_q[LINE-1] : '0;
+      slot_q.pair_estimate <= counted_line_q[RESULT_AT-1] ? estimate : '0;
+      read_valid_q         <= read_line_q[RESULT_AT-1];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    slot_q <= slot_line_q[LINE-1];
-    slot_q.pair_estimate <= counted_line_q[RESULT_AT-1] ? estimate : '0;
     read_data_q <= '0;
     if (range_line_q[RESULT_AT-1]) begin
       read_data_q[31:0]  <= res_total[row_line_q[RESULT_AT-1]];
