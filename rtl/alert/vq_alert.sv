@@ -243,6 +243,20 @@ module vq_alert
       .init_done_o(pair_init_done)
   );
 
+  // Symbol flags for the decision and the trigger. The second book operation
+  // of a replace rides the empty slot behind it, so that slot's suspect flag
+  // counts for the replace too. Formed a stage early.
+  logic blocked_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= 1'b0;
+    end else begin
+      blocked_q <= slot_q[STAGE_DECIDE-1].suspect || slot_q[STAGE_DECIDE-1].quarantined ||
+                   (slot_q[STAGE_DECIDE-2].op.second && slot_q[STAGE_DECIDE-2].suspect);
+    end
+  end
+
   // throttle trigger of every slot, from the mask stage
   vq_alert_trigger u_trigger (
       .clk_i               (clk_i),
@@ -257,7 +271,7 @@ module vq_alert
       .decide_participant_i(slot_q[STAGE_DECIDE].msg.participant[PARTICIPANT_W-1:0]),
       .decide_time_i       (slot_q[STAGE_DECIDE].stream_time),
       .decide_cmd_i        (slot_q[STAGE_DECIDE].cmd),
-      .blocked_i           (slot_q[STAGE_DECIDE].suspect || slot_q[STAGE_DECIDE].quarantined),
+      .blocked_i           (blocked_q),
       .on_i                (on),
       .raised_i            (raised_q[STAGE_DECIDE]),
       .req_o               (thr_req_o)
@@ -287,7 +301,7 @@ module vq_alert
       .on_i          (on),
       .off_i         (off),
       .raised_i      (raised_q[STAGE_DECIDE]),
-      .blocked_i     (slot_q[STAGE_DECIDE].suspect || slot_q[STAGE_DECIDE].quarantined),
+      .blocked_i     (blocked_q),
       .full_i        (full),
       .decision_o    (decision),
       .pair_bit_o    (pair_bit_out),
@@ -504,6 +518,9 @@ module vq_alert
   `VQ_ASSERT_NEVER(
       a_alert_pattern_one_kind, clk_i, rst_ni,
       pattern_i.raised[PATTERN_CLASSES-1] && pattern_i.raised[PATTERN_CLASSES-2:0] != '0)
+  `VQ_ASSERT(
+      a_alert_blocked_aligned, clk_i, rst_ni,
+      blocked_q == (slot_q[STAGE_DECIDE].suspect || slot_q[STAGE_DECIDE].quarantined || (slot_q[STAGE_DECIDE-1].op.second && slot_q[STAGE_DECIDE-1].suspect)))
   `VQ_ASSERT_KNOWN(a_alert_slot_kind_known, clk_i, rst_ni, slot_i.kind)
   `VQ_ASSERT_KNOWN(a_alert_raised_known, clk_i, rst_ni, pattern_i.raised)
   `VQ_ASSERT_KNOWN(a_alert_load_known, clk_i, rst_ni, load)

@@ -489,8 +489,12 @@ module tb_alert #(
 
   bit              throttle = 1'b1;
 
-  // the tracker's result names its slot in every cycle
-  task automatic apply(input vq_slot_t s, input bit load, input vq_pat_result_t p = '0);
+  // The tracker's result names its slot in every cycle. The model judges an
+  // event with the symbol's flags after all its own book operations, so a
+  // replace whose second operation makes the symbol suspect is judged suspect.
+  task automatic apply(input vq_slot_t s, input bit load, input vq_pat_result_t p = '0,
+                       input bit suspect_after = 1'b0);
+    vq_slot_t judged;
     if (load || (s.kind != SLOT_EMPTY && s.epoch)) begin
       model_cfg = pending;
     end
@@ -501,12 +505,15 @@ module tb_alert #(
     slot_i = s;
     pattern_drive = p;
     history[cycle] = s;
-    model_slot(s, p, cycle);
+    judged = s;
+    judged.suspect = s.suspect || suspect_after;
+    model_slot(judged, p, cycle);
   endtask
 
-  task automatic drive(input vq_slot_t s, input bit load = 1'b0, input vq_pat_result_t p = '0);
+  task automatic drive(input vq_slot_t s, input bit load = 1'b0, input vq_pat_result_t p = '0,
+                       input bit suspect_after = 1'b0);
     @(negedge clk_i);
-    apply(s, load, p);
+    apply(s, load, p, suspect_after);
   endtask
 
   task automatic idle(input int cycles);
@@ -666,6 +673,29 @@ module tb_alert #(
       drive(s);
     end
     drive(event_slot(e), 1'b0, pattern_of(e));
+  endtask
+
+  // a replace and the empty slot behind it with its second book operation,
+  // which leaves the symbol suspect when asked
+  task automatic send_replace(input event_t e, input bit second_suspect);
+    vq_slot_t s;
+    vq_slot_t second;
+    while (throttle && alert_occupancy >= 4) begin
+      s = '0;
+      drive(s);
+    end
+    s = event_slot(e);
+    s.msg.msg_type = MSG_REPLACE;
+    s.op.kind = BOOK_SUB;
+    s.op.symbol = s.msg.symbol[SYMBOL_W-1:0];
+    s.op.side = s.msg.side;
+    second = '0;
+    second.op = s.op;
+    second.op.kind = BOOK_ADD;
+    second.op.second = 1'b1;
+    second.suspect = s.suspect || second_suspect;
+    drive(s, 1'b0, pattern_of(e), second_suspect);
+    drive(second);
   endtask
 
   // heartbeat or rejected message, optionally advancing the pane
@@ -1610,6 +1640,26 @@ module tb_alert #(
   endtask
 
   // back-to-back events of one participant through the decision loop
+  // a replace is judged with the flags after its second book operation, for
+  // the alert and for the trigger alike
+  task automatic test_replace_second();
+    vq_cfg_t cfg;
+    event_t  e;
+    drain();
+    mark_trigger_count = exp_triggers;
+    cfg = test_cfg();
+    cfg.thr_class = 8'b0000_0001;
+    load_now(cfg);
+    mark();
+    e = ev(170);
+    e.messages = 101;
+    send_replace(e, 1'b1);
+    send_replace(e, 1'b1);
+    send_replace(e, 1'b0);
+    expect_outcome("replace made suspect by its second operation", 1, 2, 0, 0);
+    expect_triggers("replace made suspect by its second operation", 1);
+  endtask
+
   task automatic test_back_to_back();
     vq_cfg_t cfg;
     event_t  e;
@@ -1992,6 +2042,7 @@ module tb_alert #(
     test_suppression();
     test_pair_keys();
     test_trigger();
+    test_replace_second();
     test_back_to_back();
     test_pane_records();
     test_latency();
