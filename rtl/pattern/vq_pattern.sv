@@ -330,6 +330,11 @@ module vq_pattern
   logic      [ PRICE_W:0] ticks;
   logic      [ PRICE_W:0] ignition_ticks;
   logic                   improves;
+  logic                   suspect_behind;
+
+  // A replace is judged with the suspect flag after its second book
+  // operation, which rides the empty slot behind it, now on slot_i.
+  assign suspect_behind = slot_i.op.second && slot_i.suspect;
 
   assign ticks = (PRICE_W + 1)'(cfg1.layer_ticks);
   assign ignition_ticks = (PRICE_W + 1)'(cfg1.momentum.ticks);
@@ -338,8 +343,9 @@ module vq_pattern
 
   always_comb begin
     stage2.trade = arrived_q[1] && stage1_q.trade;
-    stage2.pull = arrived_q[1] && stage1_q.pull;
-    stage2.drive = arrived_q[1] && stage1_q.drive_candidate && stage1_q.best_valid && improves;
+    stage2.pull = arrived_q[1] && stage1_q.pull && !suspect_behind;
+    stage2.drive = arrived_q[1] && stage1_q.drive_candidate && stage1_q.best_valid && improves &&
+                   !suspect_behind;
     stage2.read = arrived_q[1] && stage1_q.read;
     stage2.momentum_read = arrived_q[1] && stage1_q.momentum_read;
     stage2.scrub = arrived_q[1] && stage1_q.scrub;
