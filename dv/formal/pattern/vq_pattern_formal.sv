@@ -79,6 +79,11 @@ module vq_pattern_formal
   vq_slot_t        slot_in;
   vq_slot_t        replace_slot_q;
   logic            message;
+  logic            suspect_after;
+
+  // the slot behind a replace repeats its flags, so its second book
+  // operation leaves the symbol as the first did
+  assign suspect_after = 1'b0;
 
   `include "vq_pattern_harness.svh"
 

@@ -1,4 +1,5 @@
-  // the includer declares clk, rst_n, cfg_pending, cfg_load, slot_in and ALIGN
+  // the includer declares clk, rst_n, cfg_pending, cfg_load, slot_in, ALIGN and
+  // suspect_after, the symbol's suspect flag after the slot's last book operation
   vq_pat_result_t result;
   vq_tbl_resp_t   tbl_resp;
   logic           init_done;
@@ -45,6 +46,7 @@
       .cfg_pending_i           (cfg_pending),
       .cfg_load_i              (cfg_load),
       .slot_i                  (slot_in),
+      .suspect_after_i         (suspect_after),
       .result_i                (result),
       .tbl_resp_i              (tbl_resp),
       .eviction_i              (eviction),

@@ -6,6 +6,8 @@ module vq_pattern_ref
     input  vq_cfg_t        cfg_pending_i,
     input  logic           cfg_load_i,
     input  vq_slot_t       slot_i,
+    // the symbol is suspect after the event's last book operation
+    input  logic           suspect_after_i,
     output vq_pat_result_t result_o,
     output vq_tbl_resp_t   tbl_resp_o,
     output logic           eviction_o,
@@ -118,7 +120,7 @@ module vq_pattern_ref
   assign tracked = (slot_i.kind == SLOT_EVENT) && (slot_i.cause == CAUSE_NONE) &&
                    (slot_i.msg.msg_type inside {MSG_ADD, MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE,
                                                 MSG_EXECUTE}) &&
-                   !slot_i.suspect && !slot_i.quarantined;
+                   !slot_i.suspect && !suspect_after_i && !slot_i.quarantined;
   assign trade = tracked && (slot_i.msg.msg_type == MSG_EXECUTE);
   assign pull = tracked && (slot_i.msg.msg_type inside {MSG_CANCEL, MSG_PARTIAL, MSG_REPLACE});
   assign table_read = (slot_i.kind == SLOT_COMMAND) && (slot_i.cmd.op == CMD_TABLE_READ) &&

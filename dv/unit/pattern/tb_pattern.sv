@@ -93,6 +93,8 @@ module tb_pattern;
   logic            [31:0] next_index;
   logic                   epoch_next;
   logic                   suspect_next;
+  logic                   second_suspect_next;
+  logic                   suspect_after;
   logic                   quarantined_next;
   logic                   bid_valid         [SYMBOLS];
   logic                   ask_valid         [SYMBOLS];
@@ -312,10 +314,14 @@ module tb_pattern;
     s.ot.qty_before = old_qty;
     s.ot.qty_after = new_qty;
     s.op.kind = BOOK_SUB;
+    suspect_after = second_suspect_next;
     send(s);
+    suspect_after = 1'b0;
     s.kind = SLOT_EMPTY;
     s.op.kind = BOOK_ADD;
     s.op.second = 1'b1;
+    s.suspect = s.suspect || second_suspect_next;
+    second_suspect_next = 1'b0;
     send(s);
   endtask
 
@@ -509,6 +515,8 @@ module tb_pattern;
     advance_ns = 0;
     epoch_next = 1'b0;
     suspect_next = 1'b0;
+    second_suspect_next = 1'b0;
+    suspect_after = 1'b0;
     quarantined_next = 1'b0;
     resync_waiting = 1'b0;
     cfg_pending = '0;
@@ -1149,6 +1157,28 @@ module tb_pattern;
   endtask
 
   // every symbol's generation as the sweep left it
+  // a replace whose second book operation leaves the symbol suspect changes
+  // no episode, as a pull or as a drive
+  task automatic case_second_suspect();
+    pair_t a;
+    close_all();
+    mark();
+    pairs_in_set(57, 1, 0, pairs);
+    a = pairs[0];
+    set_best(a.symbol, 1000, 1010);
+    trade(a, SIDE_ASK, 50);
+    second_suspect_next = 1'b1;
+    replace(a, SIDE_BID, 1000, 500, 900, 500);
+    read_set(57);
+    second_suspect_next = 1'b1;
+    replace(a, SIDE_BID, 1000, 300, 1001, 300);
+    read_momentum(57);
+    replace(a, SIDE_BID, 1000, 500, 900, 500);
+    read_set(57);
+    drain("second operation suspect");
+    expect_case("second operation suspect", 1, 0, 0, 1);
+  endtask
+
   task automatic case_generations();
     pair_t a;
     close_all();
@@ -1256,6 +1286,7 @@ module tb_pattern;
       rest = ($urandom_range(199) == 0) ? 32'hFFFF_FF00 + $urandom_range(255) :
           $urandom_range(1000, 1);
       suspect_next = ($urandom_range(39) == 0);
+      second_suspect_next = ($urandom_range(39) == 0);
       quarantined_next = ($urandom_range(39) == 0);
 
       roll = $urandom_range(99);
@@ -1330,6 +1361,7 @@ module tb_pattern;
       case_ramp();
       case_momentum_set();
       case_held_open();
+      case_second_suspect();
     end else if (test == "random") begin
       random_traffic(slots, RANDOM_SETS);
       random_traffic(slots / 4, 2);
