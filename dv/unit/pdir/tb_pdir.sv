@@ -176,6 +176,11 @@ module tb_pdir;
       end else if (e.read && (tbl_resp.data !== e.read_data)) begin
         $error("tb_pdir: table response %h, expected %h", tbl_resp.data[191:0], e.read_data[191:0]);
       end
+    end else if ((rst_n === 1'b1) && (slot_out !== '0)) begin
+      // from the release of reset until the first slot driven after it,
+      // whatever the start state
+      $error("tb_pdir: slot out not empty before the first slot after reset: kind %0d cause %0d",
+             slot_out.kind, slot_out.cause);
     end
   end
 
