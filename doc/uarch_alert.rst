@@ -207,6 +207,12 @@ rate-class alert that was suppressed or dropped leaves the participant's state
 as an event without an alert would, and the next qualifying event raises it.
 A ``TOKEN_DEPTH`` of zero allows no alert.
 
+The suspect and quarantine flags are those after the event's own book
+operations. A replace's second operation rides the empty slot behind it, so
+the flag register that the decision and the trigger read is formed in stage 6
+from the slot's own flags and from the suspect flag of the slot behind it
+when that slot carries ``op.second``.
+
 The pattern classes have no state bits. The tracker applies their enables and
 their fired bits itself, for momentum as for spoof and layer, so the engine takes the raised bits as they come and
 gates them with nothing. A pattern alert that is suppressed or dropped is
@@ -427,6 +433,8 @@ Test                                                   Result
 =====================================================  ==================================================
 each class raised, held, cleared and raised again      12 alerts, as counted by hand and by the model
 suppression by suspect or quarantine, then raised      1 alert, 2 suppressed
+replaces made suspect by their second book operation,  1 alert, 2 suppressed, 1 trigger
+then a replace that leaves the symbol sound
 spoof, layer and both, a pattern and a rate class in   6 alerts, evidence beats as driven, zero in the
 one record, a rate-only record with stray evidence     rate-only record
 pattern classes under the rate limit, bucket of one    2 alerts, 2 suppressed, state bits unchanged

@@ -133,6 +133,13 @@ Stage  Work
 15     ``result_o`` and ``tbl_resp_o`` registers
 =====  ======================================================================
 
+Events of a symbol that is suspect or quarantined change no episode, with the
+flags after the event's own book operations. Stage 0 drops an event whose own
+slot carries either flag. The second book operation of a replace rides the
+empty slot behind it, which is on ``slot_i`` while the replace is in stage 1,
+so stage 1 also drops the replace's pull and drive when that slot carries
+``op.second`` with ``suspect`` set.
+
 Every stage is kept to about one 32-bit carry chain or a compare. The set hash
 is a product by a constant, so it is split into the symbol's product with
 each half of the constant and the participant's product with the lower half
@@ -599,7 +606,9 @@ directed, seed 1                   trade and pull in both orders, two to four pa
                                    spoofing episode beside four drives and back-to-back
                                    drives, replaces and exits, and a way held open over
                                    many scrubber passes with a closed episode beside it,
-                                   each also against hand-worked counts
+                                   and a replace pull and drive whose second book operation
+                                   leaves the symbol suspect, each also against hand-worked
+                                   counts
 random, seeds 2 and 3              60,000 slots over three sets, then 15,000 over two
 random, seed 4                     the same with two sets throughout
 reset, seed 5                      a core reset in mid-traffic and an event in the first

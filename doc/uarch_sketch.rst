@@ -128,6 +128,12 @@ own logic needs the same value it reads a copy of its own. The registers of
 else in the unit. ``init_done_o`` is registered a cycle after the last of the
 four banks finishes its sweep.
 
+The slot travels to ``slot_o`` through a delay line without a reset, as in the
+participant directory. A valid bit with a reset runs beside each stage, and
+the reset ``slot_o`` register loads an empty slot (all fields zero) from a
+stage that no slot has reached since reset, so a short core reset or one held
+with the clock stopped passes no stale slot on.
+
 Requests that meet
 ------------------
 
@@ -157,7 +163,9 @@ Test                                   Content                                  
 reduced build, 120,000 slots           one key back to back across a pane advance, two keys sharing      pass
                                        one row word, a seed whose low bit changes a column, seed and
                                        key-mode switches in mid-stream, window restarts, table reads,
-                                       empty slots with a wrong pane, reset in mid-traffic
+                                       empty slots with a wrong pane, reset in mid-traffic, only
+                                       empty slots out between the release of reset and the first
+                                       slot after it
 full build                             the same at 4,096 columns                                         pass
 reduced build, random start state      the first run, registers starting random                          pass
 =====================================  ================================================================  ======

@@ -206,6 +206,12 @@ over two cycles and compared in halves in the third, which keeps every carry
 chain to 16 bits. The bank's results arrive in cycle 6, and every output is
 a register.
 
+The slot itself travels through a delay line without a reset. A valid bit
+with a reset runs beside each stage, and the ``slot_o`` register, which is
+reset, loads an empty slot (all fields zero) from a stage that no slot has
+reached since reset. A core reset shorter than the line, or one held while the
+clock is stopped, therefore passes no stale slot to the units behind.
+
 A slot is counted when it is of kind event, has cause none, is not a
 heartbeat and does not carry the second book operation of a replace
 (``op.second``). Its key is the message's participant. The lanes are those of
@@ -307,7 +313,9 @@ longest pane                               12,207,032 events into one counter in
 window bank from a random start state      the first run, registers starting random           pass
 participant directory, both builds         lanes, fleeting and away limits, epochs, sketch    pass
                                            restarts, table reads, empty slots with a wrong
-                                           pane, reset in mid-traffic, against a reference
+                                           pane, reset in mid-traffic, against a reference,
+                                           and only empty slots out between the release of
+                                           reset and the first slot after it
 participant directory, random start state  the reduced run, registers starting random         pass
 formal, 4 keys                             bounded, 16 steps                                  pass
 formal, 2 keys                             bounded, 15 steps                                  pass
