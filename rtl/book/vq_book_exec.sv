@@ -53,7 +53,8 @@ module vq_book_exec
   assign level_sum = level_sum_i;
   assign level_diff = level_diff_i;
   assign level_drains = level_drains_i;
-  assign window_overflow = occupied && level_sum[AGG_W];
+  // the sum is formed for a subtract too, where its carry means no overflow
+  assign window_overflow = (op_i.kind == SOP_ADD) && occupied && level_sum[AGG_W];
 
   always_comb begin
     if (op_i.kind == SOP_ADD) begin

@@ -577,6 +577,54 @@ task automatic test_reset();
   read_level(touched[0], BID, 777);
 endtask
 
+// Subtracts whose level plus quantity would carry past 32 bits: a cancel, an execute, the
+// first half of a replace and a partial cancel, each after its add and back to back, in
+// the window and in the overflow. None of them is an aggregate overflow.
+task automatic subtract_carry(input int unsigned symbol, input bit side);
+  int unsigned near;
+  int unsigned other;
+  int unsigned far;
+  int unsigned id;
+  int unsigned first;
+  use_symbol(symbol);
+  near  = side ? 5010 : 4990;
+  other = side ? 5020 : 4980;
+  far   = side ? 9000 : 1000;
+  add_order(symbol, side, 5000, 1, id);
+  settle();
+
+  // level from the ram, then back to back
+  add_order(symbol, side, near, 64'h8000_0000, id);
+  idle(8);
+  reduce_order(id, 0);
+  add_order(symbol, side, near, 64'h8000_0000, id);
+  reduce_order(id, 64'h8000_0000, MSG_EXECUTE);
+  add_order(symbol, side, near, 64'h8000_0000, id);
+  replace_order(id, other, 5);
+  read_level(symbol, side, near);
+  read_level(symbol, side, other);
+  reduce_order(id, 0);
+
+  add_order(symbol, side, near, 64'hFFFF_FFF0, id);
+  reduce_order(id, 64'h10, MSG_PARTIAL);
+  read_level(symbol, side, near);
+  reduce_order(id, 0);
+
+  add_order(symbol, side, near, 64'h7FFF_FFFF, first);
+  add_order(symbol, side, near, 64'h4000_0001, id);
+  reduce_order(id, 0);
+  read_level(symbol, side, near);
+  reduce_order(first, 0);
+
+  // a far level
+  add_order(symbol, side, far, 64'h8000_0000, id);
+  reduce_order(id, 0);
+  add_order(symbol, side, far, 64'hFFFF_FFF0, id);
+  reduce_order(id, 64'h10, MSG_PARTIAL);
+  read_level(symbol, side, far);
+  read_symbol(symbol);
+endtask
+
 task automatic run_directed();
   test_replace_beyond();
   test_recenter_edge();
@@ -588,6 +636,8 @@ task automatic run_directed();
   test_resync();
   test_stop_short();
   test_suspect_causes();
+  subtract_carry(27, BID);
+  subtract_carry(28, ASK);
   settle();
   recenter_bound(18, BID);
   recenter_bound(19, ASK);
