@@ -364,9 +364,10 @@ the top-level bound monitor in ``make test-top-stash``.
 
 The table instantiates both checkers, so they run in every unit and top-level
 simulation. There ``vq_order_check`` takes the key of the next accepted add
-whenever its key is not live, and it drops the key while a symbol resync is in
-flight. The unit testbench adds a second key checker on a key it chooses. The
-formal proof uses both checkers with immediate assertions.
+whenever its key is not live. The key stays live across symbol resyncs and
+becomes stale when a resync of its own symbol leaves the table. The unit
+testbench adds a second key checker on a key it chooses, which stops at the
+first resync. The formal proof uses both checkers with immediate assertions.
 
 ``test-order`` runs the unit testbench against a reference table of its own.
 Tables of 4 or 16 buckets a way make keys collide. The testbench counts the
@@ -399,6 +400,10 @@ drain             4          a stash entry cancelled 0 to 10 slots ahead of the
 starve            4          an order in the last stash entry while 200 adds
                              into the stash are each cancelled just before
                              their turn
+resync            256        the first order after reset held across resyncs of
+                             other symbols, of a symbol without orders and out
+                             of range, with every event kind just behind or
+                             ahead of a resync, then a resync of its own symbol
 ================  =========  ======================================================
 
 A monitor checks every relocation step against the stash registers of its

@@ -32,7 +32,6 @@ module vq_order_check
   vq_ot_key_t                           key_q;
   logic                                 enabled_q;
   logic       [ LATENCY-1:0]            op_line_q;
-  logic       [ LATENCY-1:0]            resync_line_q;
   logic                                 live_q;
   logic       [   QTY_W-1:0]            qty_q;
   logic       [        15:0]            participant_q;
@@ -48,6 +47,7 @@ module vq_order_check
   logic                                 resync_in;
   logic                                 active;
   logic                                 out_resync;
+  logic                                 own_resync;
   vq_msg_t                              msg;
   logic                                 result;
   logic                                 watched;
@@ -93,9 +93,10 @@ module vq_order_check
   assign resync_in = slot_in_i.kind == SLOT_COMMAND && slot_in_i.cmd.op == CMD_SYMBOL_RESYNC;
 
   // A fixed key is followed until the first resync, because the reference
-  // keeps no generations for it. An adopted key is dropped while a resync
-  // is in flight and the next accepted add is adopted after it.
-  assign active = ADOPT_KEY ? resync_line_q == '0 && !resync_in : enabled_q;
+  // keeps no generations for it. An adopted key is followed across resyncs,
+  // and one of its own symbol leaves it stale.
+  assign active = ADOPT_KEY || enabled_q;
+  assign own_resync = out_resync && slot_out_i.cmd.index == 32'(symbol_q);
 
   assign msg = slot_out_i.msg;
   assign result = op_line_q[LATENCY-1];
@@ -190,7 +191,6 @@ module vq_order_check
       key_q <= '0;
       enabled_q <= 1'b1;
       op_line_q <= '0;
-      resync_line_q <= '0;
       live_q <= 1'b0;
       qty_q <= '0;
       participant_q <= '0;
@@ -201,11 +201,10 @@ module vq_order_check
       stale_symbol_q <= '0;
     end else begin
       op_line_q <= {op_line_q[LATENCY-2:0], in_op};
-      resync_line_q <= {resync_line_q[LATENCY-2:0], resync_in};
       if (resync_in) begin
         enabled_q <= 1'b0;
       end
-      live_q <= active && live_d;
+      live_q <= active && live_d && !own_resync;
       qty_q  <= qty_d;
       if (adopt) begin
         key_q <= {msg.session[SESSION_W-1:0], msg.order_id};

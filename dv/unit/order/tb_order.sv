@@ -935,6 +935,68 @@ module tb_order
     settle();
   endtask
 
+  // An order stays live across resyncs of other symbols, of a symbol without orders
+  // and of one out of range, with each kind of event just behind a resync or just
+  // ahead of it. A resync of its own symbol leaves it stale.
+  task automatic test_resync_live();
+    key_t   key;
+    key_t   other;
+    order_t order;
+    order_t sent;
+    order = random_order();
+    order.symbol = SYMBOL_W'(3);
+    order.qty = 100;
+    key = fresh_key();
+    add_order(key, order);
+    sent = random_order();
+    sent.symbol = SYMBOL_W'(5);
+    other = fresh_key();
+    add_order(other, sent);
+    settle();
+
+    resync_symbol(5);
+    sent = order;
+    sent.qty = 10;
+    send_event(MSG_PARTIAL, key, sent);
+    order.qty   = 90;
+    shadow[key] = order;
+    resync_symbol(7);
+    sent.qty = 20;
+    send_event(MSG_EXECUTE, key, sent);
+    order.qty   = 70;
+    shadow[key] = order;
+    resync_symbol(SYMBOLS + 1);
+    order.price = order.price ^ 32'h1;
+    order.qty   = 50;
+    send_event(MSG_REPLACE, key, order);
+    shadow[key] = order;
+    resync_symbol(5);
+    send_event(MSG_ADD, key, order);
+    wait_resync_ready();
+    sent = order;
+    sent.qty = 5;
+    send_event(MSG_PARTIAL, key, sent);
+    order.qty   = 45;
+    shadow[key] = order;
+    send_command(CMD_SYMBOL_RESYNC, TBL_SYMBOL, 7);
+    send_read(key);
+    resync_symbol(SYMBOLS);
+    cancel_order(key);
+    send_event(MSG_CANCEL, key, order);
+    settle();
+
+    // the order of the resynchronized symbol is stale, and an add of its key takes it back
+    key = fresh_key();
+    add_order(key, order);
+    resync_symbol(3);
+    send_event(MSG_CANCEL, key, order);
+    wait_scrub_pass();
+    send_event(MSG_EXECUTE, key, order);
+    add_order(key, order);
+    cancel_order(key);
+    settle();
+  endtask
+
   // the table at 90% load, events in one slot of three
   task automatic test_load(input int unsigned churn, input bit check_rate);
     int unsigned target;
@@ -1260,6 +1322,7 @@ module tb_order
       "drain":  test_drain(events);
       "starve": test_starve(events);
       "reset":  test_reset();
+      "resync": test_resync_live();
       "traces": begin
         test_traces(events);
         show_cover();

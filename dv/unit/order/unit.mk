@@ -23,3 +23,4 @@ test-order:
 	$(call sim_run,$(ORDER_FULL_F),tb_order,13,+test=mixed +events=20000)
 	$(call sim_run,$(ORDER_F),tb_order,14,-GBUCKETS=4 +test=drain +events=40)
 	$(call sim_run,$(ORDER_F),tb_order,15,-GBUCKETS=4 +test=starve +events=200)
+	$(call sim_run,$(ORDER_F),tb_order,16,+test=resync)
