@@ -29,14 +29,14 @@ test-model:
 -include $(sort $(wildcard dv/formal/*/formal.mk))
 -include $(sort $(wildcard dv/protocol/*.mk dv/protocol/*/model.mk))
 
-.PHONY: all lint lint-verilator lint-slang $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) test elab model formal mutants $(UNIT_TESTS) $(TOP_TESTS)
+.PHONY: all lint lint-verilator lint-slang lint-reset-check $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) test elab model formal mutants $(UNIT_TESTS) $(TOP_TESTS)
 .PHONY: test-start test-summary ci ci-start ci-jobs ci-report
 
 all: lint test elab
 
 # lint of each shipped build, the builds side by side
 lint:
-	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint-verilator lint-slang
+	@$(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint-verilator lint-slang lint-reset-check
 
 # each build also as synthesis sees it, with the arrays on register-file macros
 MACRO_LINT := -DVQ_RAM_MACROS -f rtl/lib/macros/macros.f
@@ -49,6 +49,13 @@ $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%:
 	@verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) -f rtl/vq_$*.f
 	@echo "verilator lint: $* with macros"
 	@verilator --lint-only -Wall --top-module vq_top $(LINT_WAIVERS) $(MACRO_LINT) -f rtl/vq_$*.f
+
+# the netlist reset bench over the reduced RTL, so that a port of vq_top that
+# it leaves open fails here and not only in the netlist run
+lint-reset-check:
+	@echo "verilator lint: netlist reset bench"
+	@verilator --lint-only -Wall --timing --timescale 1ps/1ps --top-module vq_reset_check \
+	  $(LINT_WAIVERS) syn/vq_reset_check.vlt -f $(REDUCED_F) syn/vq_reset_check.sv
 
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%:
 	@echo "slang: $*"
@@ -112,7 +119,7 @@ mutants:
 # then prints their results in that order. The longest jobs start first. The
 # planted faults start last, once the pool has nothing else to start, and then
 # run as many at a time as make mutants runs them.
-LINT_JOBS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+LINT_JOBS := $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-reset-check
 
 # a proof with a task list runs task by task
 formal_tasks = $(or $(addprefix $(1)-,$($(shell echo $(1:formal-%=%) | tr a-z A-Z)_SBY_TASKS)),$(1))

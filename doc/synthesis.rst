@@ -366,7 +366,12 @@ target:
   the cell models of the platform and the macro models;
 - for ``vq_top``, the synthesized netlist, started with every register
   unknown, leaves reset with every control output known on each of the
-  40,000 core cycles after the release (``syn/vq_reset_check.sv``).
+  40,000 core cycles after the release (``syn/vq_reset_check.sv``). The
+  bench connects every port, holds the ready of the DMA and throttle streams
+  high, and checks the valid and last of both streams, the DMA's ``tkeep``,
+  ``pready``, ``pslverr``, the MAC ports' ready and the interrupt. ``make lint``
+  elaborates it over the reduced RTL, so a port that it leaves open fails
+  lint.
 
 ``make pnr`` synthesizes afresh and runs every check even when one fails.
 ``make pnr-check`` and ``make pnr-equiv`` reuse the netlist and the finished

@@ -7,12 +7,18 @@ module vq_reset_check;
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned CHECK_CYCLES = 40000;
 
-  logic clk = 1'b0;
-  logic mac0_clk = 1'b0;
-  logic mac1_clk = 1'b0;
+  logic clk;
+  logic mac0_clk;
+  logic mac1_clk;
   logic rst_n = 1'b0;
   logic mac0_rst_n = 1'b0;
   logic mac1_rst_n = 1'b0;
+
+  initial begin
+    clk = 1'b0;
+    mac0_clk = 1'b0;
+    mac1_clk = 1'b0;
+  end
 
   always #CORE_HALF clk = ~clk;
   always #MAC0_HALF mac0_clk = ~mac0_clk;
@@ -25,6 +31,9 @@ module vq_reset_check;
   logic [ 7:0] dma_tkeep;
   logic        dma_tlast;
   logic        dma_tvalid;
+  logic [63:0] thr_tdata;
+  logic        thr_tlast;
+  logic        thr_tvalid;
   logic        mac0_tready;
   logic        mac1_tready;
   logic        irq;
@@ -65,13 +74,30 @@ module vq_reset_check;
       .dma_tlast_o  (dma_tlast),
       .dma_tvalid_o (dma_tvalid),
       .dma_tready_i (1'b1),
+      .thr_tdata_o  (thr_tdata),
+      .thr_tvalid_o (thr_tvalid),
+      .thr_tlast_o  (thr_tlast),
+      .thr_tready_i (1'b1),
       .irq_o        (irq)
   );
 
-  logic [14:0] control;
+  logic [16:0] control;
   assign control = {
-    mac0_tready, mac1_tready, pready, pslverr, dma_tvalid, dma_tlast, dma_tkeep, irq
+    mac0_tready,
+    mac1_tready,
+    pready,
+    pslverr,
+    dma_tvalid,
+    dma_tlast,
+    dma_tkeep,
+    thr_tvalid,
+    thr_tlast,
+    irq
   };
+
+  // data outputs are not checked
+  logic unused_data;
+  assign unused_data = ^{prdata, dma_tdata, thr_tdata};
 
   int unsigned unknown_cycles = 0;
 

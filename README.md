@@ -99,7 +99,8 @@ jobs (the number of cores by default), the longest first, and then the
 results of each target in that order. Each target also runs alone, and `make
 lint test elab formal mutants coverage` runs them one after another.
 
-`make lint` runs Verilator and slang on both builds, `make test` runs every
+`make lint` runs Verilator and slang on both builds and Verilator on the
+netlist reset bench over the reduced build, `make test` runs every
 unit and top-level test in the simulator, `make elab` checks the whole
 design for latches, loops and undriven or multiply driven nets, `make formal`
 runs the SymbiYosys proofs, and `make mutants` runs the planted faults of
