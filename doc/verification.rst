@@ -268,6 +268,9 @@ Tests
    * - ``suspect``
      - one symbol made suspect by each cause of the specification (duplicate order ID, field mismatch, execution above the resting quantity, table full, overflow full, aggregate overflow, crossed beyond the grace), its alerts suppressed while the same participant alerts on clean symbols, then alerts again after its resynchronization
      - suspect and resynchronization
+   * - ``level_subtract``
+     - a cancel, an execution, a partial cancel and a replace that lower a level in the window by a quantity whose sum with the level passes 2^32 - 1, on each side, which make no symbol suspect, then a real aggregate overflow
+     - aggregate overflow
    * - ``resync_replay``
      - a session in sequence is resynchronized and a retransmitted old add arrives before any live message, then live messages follow
      - session rules

@@ -1622,6 +1622,55 @@ def test_suspect(g):
 
 
 @test
+def test_level_subtract(g):
+    g.setup(PANE_NS=1_000_000, SKEW_NS=50_000_000)
+    feed = g.feed
+    script = g.script
+    trader = 9
+    session = feed.session(1, range(40, 51), (trader,))
+    half = 1 << 31
+
+    def case(symbol, side, price, msgs):
+        g.ports[0].frame(msgs)
+        g.drain()
+        script.counters()
+        script.table_read(TABLE_SYMBOL, symbol)
+        script.table_read(TABLE_LEVEL, symbol, (side, price))
+        script.write(IRQ_STATUS, 1)
+
+    def add(symbol, side, price, qty):
+        return feed.add(session, trader, symbol, side, price, qty)
+
+    # each operation lowers a level by a quantity whose sum with the level
+    # carries out of 32 bits, at prices inside the window
+    symbol = 40
+    for side, price, moved in ((BID, 150, 140), (ASK, 90, 95)):
+        order = add(symbol, side, price, half)
+        case(symbol, side, price, [order, feed.cancel(session, order.order_id)])
+        symbol += 1
+        order = add(symbol, side, price, half)
+        case(symbol, side, price, [order, feed.execute(session, order.order_id, half)])
+        symbol += 1
+        order = add(symbol, side, price, half)
+        case(symbol, side, price, [order, feed.replace(session, order.order_id, moved, half)])
+        script.table_read(TABLE_LEVEL, symbol, (side, moved))
+        symbol += 1
+        order = add(symbol, side, price, 0xFFFFFFF0)
+        case(symbol, side, price, [order, feed.partial(session, order.order_id, 0x10)])
+        symbol += 1
+        first = add(symbol, side, price, 0x7FFFFFFF)
+        second = add(symbol, side, price, 0x40000001)
+        case(symbol, side, price, [first, second, feed.cancel(session, second.order_id)])
+        symbol += 1
+
+    # a real overflow on the last symbol
+    case(symbol, BID, 150, [add(symbol, BID, 150, qty) for qty in (MASK32, 1)])
+    g.read_state(symbols=range(40, 51), orders=0, levels=False)
+    g.notes.append("target counter_AGG_OVERFLOW 1")
+    g.notes.append("target counter_SUSPECT_SYMBOLS 1")
+
+
+@test
 def test_resync_replay(g):
     pair_alert_setup(g)
     feed = g.feed
