@@ -367,6 +367,9 @@ Tests
    * - ``throttle_suspect``
      - a participant triggering on a symbol made suspect by a duplicate order ID and then on a clean symbol, one triggering on symbols quarantined by a gap, and both raised after the session and symbol resynchronizations
      - suspect and quarantined symbols
+   * - ``replace_suspect``
+     - replaces whose second book operation makes the symbol suspect, by a crossing beyond the grace and by an aggregate overflow, which raise no alert and no throttle, and two such replaces that pull an open spoofing episode, which stays unchanged
+     - suspect flags after the event's own updates
    * - ``throttle_seed_switch``
      - eight busy participants over 16 symbols with the pair class in ``THR_CLASS``, hash seeds changed at an epoch, a pair abuser inside the padded window that raises pair alerts and no throttle, and the same abuser raised after the window while the busy participants stay at level 0, with targets of exactly one raise and of no raise and no command above level 0 for any busy participant
      - review T1

@@ -4409,6 +4409,65 @@ def test_throttle_line_rate(g, frames=60):
     g.notes.append(f"target counter_ALERTS {participants + 40}")
 
 
+@test
+def test_replace_suspect(g):
+    throttle_setup(g, CLASS_ENABLE=CLASS_RATE | CLASS_SPOOF, RATE_ON=1, RATE_OFF=0, TOKEN_DEPTH=255,
+                   CROSS_GRACE_NS=1000, SPOOF_MIN=1, SPOOF_NUM=1, SPOOF_DEN=1,
+                   THR_CLASS=CLASS_RATE | CLASS_SPOOF)
+    feed = g.feed
+    script = g.script
+    clock = Clock()
+    participants = []
+
+    def send(msgs):
+        packed(g.ports[0], stamped(msgs, clock, 400))
+        settle(g)
+
+    def read(symbol, trader, other):
+        script.table_read(TABLE_SYMBOL, symbol)
+        read_throttle(g, (trader, other))
+        script.counters()
+        participants.extend((trader, other))
+
+    # crossed beyond the grace at the replace's second operation
+    trader, other, symbol = 40, 41, 20
+    session = feed.session(20, (symbol,), (trader, other))
+    bid = feed.add(session, trader, symbol, BID, 100, 10)
+    msgs = [bid, feed.add(session, other, symbol, ASK, 109, 10), feed.add(session, other, symbol, BID, 112, 10)]
+    msgs += [feed.heartbeat(session) for _ in range(4)]
+    send(msgs + [feed.replace(session, bid.order_id, 111, 6)])
+    read(symbol, trader, other)
+
+    # the level overflows at the replace's second operation
+    trader, other, symbol = 42, 43, 21
+    session = feed.session(21, (symbol,), (trader, other))
+    bid = feed.add(session, trader, symbol, BID, 290, 1)
+    msgs = [bid, feed.add(session, other, symbol, BID, 400, MASK32)]
+    send(msgs + [feed.replace(session, bid.order_id, 400, 5)])
+    read(symbol, trader, other)
+
+    # spoofing pulls by such replaces, an overflow and a crossing, placed after
+    # the trader's hold-off so that a trigger would raise it again
+    for trader, other, symbol, crossed in ((44, 45, 22, False), (46, 47, 23, True)):
+        session = feed.session(symbol, (symbol,), (trader, other))
+        ask = feed.add(session, trader, symbol, ASK, 110, 6)
+        msgs = [ask, feed.add(session, other, symbol, ASK, 112 if crossed else 120, 10 if crossed else MASK32)]
+        bid = feed.add(session, trader, symbol, BID, 100, 5)
+        msgs += [bid, feed.execute(session, bid.order_id, 2)]
+        if crossed:
+            msgs.append(feed.add(session, other, symbol, BID, 115, 10))
+        send(msgs)
+        read_pattern_sets(g, [(trader, symbol)])
+        clock.tick(200 * US)
+        send([feed.replace(session, ask.order_id, 130 if crossed else 120, 5)])
+        read_pattern_sets(g, [(trader, symbol)])
+        read(symbol, trader, other)
+
+    throttle_finish(g, participants, CROSSED=2, AGG_OVERFLOW=2, SUSPECT_SYMBOLS=4, SUPPRESSED_SYMBOL=2,
+                    throttle_unraised="40,42")
+    g.notes.append("target pattern_alerts 0")
+
+
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 
 

@@ -92,4 +92,5 @@ $(eval $(call top_test,throttle_settings,throttle_settings,reduced,85,+gateway=r
 $(eval $(call top_test,throttle_core_reset,throttle_core_reset,reduced,86,+gateway=long +gateway_burst=2 +gateway_stall=30000 +gateway_stalls=1))
 $(eval $(call top_test,throttle_table,throttle_table,reduced,87,+gateway=random +gateway_stall=50))
 $(eval $(call top_test,throttle_line_rate,throttle_line_rate,reduced,88,+lossless +gateway=steady))
+$(eval $(call top_test,replace_suspect,replace_suspect,reduced,89,+gateway=steady))
 $(eval $(call top_test,core_reset_slow_sink,core_reset_slow_sink,reduced,1017,))
