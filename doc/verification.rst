@@ -268,6 +268,9 @@ Tests
    * - ``suspect``
      - one symbol made suspect by each cause of the specification (duplicate order ID, field mismatch, execution above the resting quantity, table full, overflow full, aggregate overflow, crossed beyond the grace), its alerts suppressed while the same participant alerts on clean symbols, then alerts again after its resynchronization
      - suspect and resynchronization
+   * - ``level_subtract``
+     - a cancel, an execution, a partial cancel and a replace that lower a level in the window by a quantity whose sum with the level passes 2^32 - 1, on each side, which make no symbol suspect, then a real aggregate overflow
+     - aggregate overflow
    * - ``resync_replay``
      - a session in sequence is resynchronized and a retransmitted old add arrives before any live message, then live messages follow
      - session rules
@@ -364,6 +367,9 @@ Tests
    * - ``throttle_suspect``
      - a participant triggering on a symbol made suspect by a duplicate order ID and then on a clean symbol, one triggering on symbols quarantined by a gap, and both raised after the session and symbol resynchronizations
      - suspect and quarantined symbols
+   * - ``replace_suspect``
+     - replaces whose second book operation makes the symbol suspect, by a crossing beyond the grace and by an aggregate overflow, which raise no alert and no throttle, and two such replaces that pull an open spoofing episode, which stays unchanged
+     - suspect flags after the event's own updates
    * - ``throttle_seed_switch``
      - eight busy participants over 16 symbols with the pair class in ``THR_CLASS``, hash seeds changed at an epoch, a pair abuser inside the padded window that raises pair alerts and no throttle, and the same abuser raised after the window while the busy participants stay at level 0, with targets of exactly one raise and of no raise and no command above level 0 for any busy participant
      - review T1
