@@ -1076,7 +1076,8 @@ Software commands
 
 Software reaches the controller through table commands, so its commands are
 ordered with events. ``TBL_STATUS`` bit 0 stays set until the command has
-passed the controller.
+passed the controller's table update. A release-all or caps command that then
+waits at the head of the line does not keep bit 0 set.
 
 =========  =====================  ==============================================================
 Operation  Name                   Index and data

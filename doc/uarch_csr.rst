@@ -196,10 +196,13 @@ tracker beside the pipeline, and the throttle controller has pulsed
 ``thr_cmd_done_i``. The controller takes its slots from the alert engine one
 cycle ahead of ``end_slot_i`` and passes a command some cycles later, after
 its own response, so ``TBL_STATUS`` bit 0 stays set until the command has
-passed every unit, including a release-all or refresh that the controller
-holds at the head of its queue. Only one command is in flight at a time, so
-any done pulse while a command is busy is that command's, and an assertion
-checks that none comes while the engine is idle. Every valid ``tbl_resp_i``
+passed every unit. The controller pulses its done when the command's slot has
+passed its table. A release-all or caps command that then waits at the head
+of the line for room in the FIFO does not keep bit 0 set, so a stalled
+gateway holds up no later table read, resynchronization or limits write, and
+the waiting command is still never overtaken. Only one command is in flight
+at a time, so any done pulse while a command is busy is that command's, and
+an assertion checks that none comes while the engine is idle. Every valid ``tbl_resp_i``
 from the start to the completion is ORed into ``TBL_RDATA``, the
 controller's read of table 12 among them. The table field of
 ``TBL_CTRL`` is four bits and is carried to ``cmd_o`` as written, so a read of
