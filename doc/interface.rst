@@ -1174,17 +1174,23 @@ Registers
 Registers are 32 bits wide at word-aligned byte addresses. An access to an
 unmapped address, a write to a read-only register, and a write with a strobe
 low complete with ``pslverr`` set and change nothing. Reads have no side
-effect. ``pready`` is low while the core is in reset.
+effect.
 
-Outside reset every transfer completes without wait states. The block takes
-``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase.
+Apart from a core reset, every transfer completes without wait states. The
+block takes ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase.
 ``pslverr`` is high in the access phase of a failing transfer and low at every
 other time. A write takes effect at the end of its access phase, so the next
 transfer sees it even when its setup phase follows at once. That holds for the
 written value, for the busy bits of a commit or table command that the write
-started, for cleared interrupt status bits and for cleared counters. A
-transfer whose access phase is held across a core reset completes in the
-second cycle after the reset.
+started, for cleared interrupt status bits and for cleared counters.
+
+``pready`` is low while ``rst_ni`` is low and for three cycles after it rises,
+because the core leaves reset through a synchronizer. Cycle 1 after the rise
+ends at the first rising edge of ``clk_i`` that samples ``rst_ni`` high. A
+transfer whose access phase is held across a core reset completes in cycle 4.
+A transfer whose setup phase is cycle 1 has two wait states and also
+completes in cycle 4, one set up in cycle 2 has one wait state, and one set
+up later has none.
 
 ==========  ===================  ====  ==========================================================
 Address     Name                 Type  Description
@@ -1447,10 +1453,11 @@ records, and so is every record that the DMA stream has not sent whole. A
 record that the reset meets part-sent ends after the beats already taken,
 without ``tlast``, and after the sweep the stream starts with beat 0 of a new
 record.
-APB holds ``pready`` low during the reset. During the sweep, registers can be
-accessed and ``STATUS`` bit 0 reads zero. Port counters kept in the core are
-cleared, and the ports keep their message index. A frame in progress when the
-core reset is asserted is counted once under ``NOT_READY``. Its messages not
+APB holds ``pready`` low during the reset and shortly after it, as Registers
+gives. During the sweep, registers can be accessed and ``STATUS`` bit 0 reads
+zero. Port counters kept in the core are cleared, and the ports keep their
+message index. A frame in progress when the core reset is asserted is counted
+once under ``NOT_READY``. Its messages not
 yet cut are dropped and take no message index, while those already cut keep
 theirs.
 
