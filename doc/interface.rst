@@ -184,7 +184,12 @@ cycle. A slot is empty, carries one message, or carries one command. The
 merge takes messages from the two ports round-robin when both have one, and
 leaves an empty slot after every message decoded as a replace, even one that
 is rejected later. The merge pause bit stops messages only, so table commands
-still enter the pipeline. Commands (resynchronization and
+still enter the pipeline. While the merge is paused, the decoder of each port
+goes on reading until it holds 4 messages of that port, and these are counted
+under ``MESSAGES``. Behind them the port keeps up to 34 messages, 32 in its
+message FIFO and one in each of the two registers after it, before further
+messages are dropped under ``FIFO_FULL``. Frame counts that wait in the FIFO
+take some of its 32 entries. Commands (resynchronization and
 table access) are put into empty slots, so they are ordered with messages.
 
 The interleaving of the two ports depends on the relation of the three
@@ -1443,6 +1448,9 @@ restarts at zero. The port raises ``tready`` again once the core has
 acknowledged the flush, and a frame that starts in the first cycle after that
 is received whole. Sessions on the port see a gap later. No other state
 changes.
+
+A port that is not used may have its clock stopped while its reset is held
+low. It keeps ``tready`` low and the rest of the block is unaffected.
 
 A core reset clears every core state. After it the core sweeps its RAMs,
 which takes at most 40,000 core cycles at full size. During the reset and the
