@@ -814,9 +814,9 @@ for the away lane and for alert suppression alike. Each participant has a
 state bit per class (the pair class keeps its bit per sketch key, as the
 alert chapter of the microarchitecture describes). For each enabled class whose bit
 is set, a passing off test clears the bit. The classes that are enabled, whose
-bit was clear and whose on test passes, and the pattern classes that the
-tracker raised at the event, form the event's mask. When the mask
-is not zero:
+bit was clear before the event and whose on test passes, and the pattern
+classes that the tracker raised at the event, form the event's mask. When the
+mask is not zero:
 
 #. If the symbol is suspect or quarantined, the alert is counted under
    ``SUPPRESSED_SYMBOL``.
@@ -838,8 +838,9 @@ allows no alert.
 
 The alert is measured from the last byte of the message at the MAC port to
 the first beat of its record on the DMA stream, and is at most 120 core
-cycles while the alert FIFO holds no more than 3 records ahead of it. An
-alert record is 12 beats long, and the stream sends one beat a cycle.
+cycles while the alert FIFO holds no more than 3 records ahead of it and the
+DMA stream takes every beat. An alert record is 12 beats long, and the stream
+sends one beat a cycle.
 
 Records
 -------
@@ -913,8 +914,9 @@ Beat  Contents
 4     zero
 ====  =================================================================================
 
-Heavy-hitter record, type 0x03, 4 beats, one per occupied slot after each
-pane record when heavy-hitter statistics are enabled:
+Heavy-hitter record, type 0x03, 4 beats, sent while heavy-hitter statistics
+are enabled, one per occupied slot at each pane advance, behind that advance's
+pane record when one is queued:
 
 ====  =================================================================================
 Beat  Contents

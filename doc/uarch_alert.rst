@@ -197,9 +197,9 @@ Decision
 
 The steps of the specification are applied in stage 7. For each enabled rate
 class whose bit is set, a passing off test clears the bit. The enabled rate
-classes whose bit was clear and whose on test passes, and the pattern classes
-that the tracker raised (mask bits 5 to 7, spoof, layer and momentum), form
-the mask. A non-zero mask is
+classes whose bit was clear before the event and whose on test passes, and
+the pattern classes that the tracker raised (mask bits 5 to 7, spoof, layer
+and momentum), form the mask. A non-zero mask is
 then counted under the first of these that applies: suspect or quarantined
 symbol, rate limit, full alert FIFO, or queued. The bits of the mask's rate
 classes are set, and ``T`` is advanced, only when the record is queued, so a

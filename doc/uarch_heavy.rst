@@ -124,8 +124,8 @@ advance is on ``slot_i``, so pulses can trail the drop.
 The alert engine writes a pane record for the same advance, which can come
 after the tracker offers its first record. To keep the heavy-hitter records behind the
 pane record on the stream, the consumer holds ``hh_ready_i`` low until its
-pane record is queued. Records wait on the port without loss until the next
-advance.
+pane record is queued, or at once when it is dropped or pane statistics are
+disabled. Records wait on the port without loss until the next advance.
 
 Table read
 ----------
