@@ -447,6 +447,12 @@ A symbol becomes suspect when any of these happens on it:
   stream time more than the configured cross grace before the event's stream
   time (every such event is counted under ``CROSSED``)
 
+An add whose level cannot be placed is accepted and its order stored, like an
+add that would overflow its aggregate. A later removal of such an order
+subtracts its quantity from the level where the level exists, removing the
+level when it drains, and changes nothing where its level was never placed.
+The symbol stays suspect.
+
 The crossing time is recorded by the first operation that crosses the symbol
 and cleared by any operation that leaves it uncrossed. The crossing state is
 updated after every book operation except the first half of a replace, whose
@@ -944,8 +950,8 @@ Stream
 The throttle stream is a 64-bit AXI4-Stream master in the core clock domain.
 Every command is one beat with ``thr_tlast_o`` set. Once ``thr_tvalid_o`` is
 high, it stays high and ``thr_tdata_o`` stays unchanged until the beat is
-taken with ``thr_tready_i``. Commands wait in a FIFO of 16 entries, and the
-block never waits for the gateway.
+taken with ``thr_tready_i``. Commands wait in a FIFO of 16 entries, counting
+the one on the stream, and the block never waits for the gateway.
 
 =====  ================  ===========================================================
 Code   Kind              Sent
@@ -1402,7 +1408,8 @@ Table  Name             Index, data                      Response
 4      level            symbol; data 0 side, 63:32       31:0 aggregate quantity
                         price
 5      participant      participant                      six lanes, 32 bits each, lane 0 in 31:0
-6      sketch           data 1:0 row, 31:16 column       31:0 running total, 63:32 pane tag
+6      sketch           data 1:0 row, 31:16 column       31:0 running total, 63:32 the low 20
+                                                         bits of the command slot's pane number
 7      heavy hitter     slot                             0 occupied, 63:32 key, 95:64 exact count,
                                                          127:96 rank
 8      alert state      participant; data 15:0 symbol    3:0 state bits of rate, cancel, order and
