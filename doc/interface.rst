@@ -184,7 +184,12 @@ cycle. A slot is empty, carries one message, or carries one command. The
 merge takes messages from the two ports round-robin when both have one, and
 leaves an empty slot after every message decoded as a replace, even one that
 is rejected later. The merge pause bit stops messages only, so table commands
-still enter the pipeline. Commands (resynchronization and
+still enter the pipeline. While the merge is paused, the decoder of each port
+goes on reading until it holds 4 messages of that port, and these are counted
+under ``MESSAGES``. Behind them the port keeps up to 34 messages, 32 in its
+message FIFO and one in each of the two registers after it, before further
+messages are dropped under ``FIFO_FULL``. Frame counts that wait in the FIFO
+take some of its 32 entries. Commands (resynchronization and
 table access) are put into empty slots, so they are ordered with messages.
 
 The interleaving of the two ports depends on the relation of the three
@@ -441,6 +446,12 @@ A symbol becomes suspect when any of these happens on it:
   ask, after the event's own operation) when it has been crossed since a
   stream time more than the configured cross grace before the event's stream
   time (every such event is counted under ``CROSSED``)
+
+An add whose level cannot be placed is accepted and its order stored, like an
+add that would overflow its aggregate. A later removal of such an order
+subtracts its quantity from the level where the level exists, removing the
+level when it drains, and changes nothing where its level was never placed.
+The symbol stays suspect.
 
 The crossing time is recorded by the first operation that crosses the symbol
 and cleared by any operation that leaves it uncrossed. The crossing state is
@@ -809,9 +820,9 @@ for the away lane and for alert suppression alike. Each participant has a
 state bit per class (the pair class keeps its bit per sketch key, as the
 alert chapter of the microarchitecture describes). For each enabled class whose bit
 is set, a passing off test clears the bit. The classes that are enabled, whose
-bit was clear and whose on test passes, and the pattern classes that the
-tracker raised at the event, form the event's mask. When the mask
-is not zero:
+bit was clear before the event and whose on test passes, and the pattern
+classes that the tracker raised at the event, form the event's mask. When the
+mask is not zero:
 
 #. If the symbol is suspect or quarantined, the alert is counted under
    ``SUPPRESSED_SYMBOL``.
@@ -833,8 +844,9 @@ allows no alert.
 
 The alert is measured from the last byte of the message at the MAC port to
 the first beat of its record on the DMA stream, and is at most 120 core
-cycles while the alert FIFO holds no more than 3 records ahead of it. An
-alert record is 12 beats long, and the stream sends one beat a cycle.
+cycles while the alert FIFO holds no more than 3 records ahead of it and the
+DMA stream takes every beat. An alert record is 12 beats long, and the stream
+sends one beat a cycle.
 
 Records
 -------
@@ -908,8 +920,9 @@ Beat  Contents
 4     zero
 ====  =================================================================================
 
-Heavy-hitter record, type 0x03, 4 beats, one per occupied slot after each
-pane record when heavy-hitter statistics are enabled:
+Heavy-hitter record, type 0x03, 4 beats, sent while heavy-hitter statistics
+are enabled, one per occupied slot at each pane advance, behind that advance's
+pane record when one is queued:
 
 ====  =================================================================================
 Beat  Contents
@@ -937,8 +950,8 @@ Stream
 The throttle stream is a 64-bit AXI4-Stream master in the core clock domain.
 Every command is one beat with ``thr_tlast_o`` set. Once ``thr_tvalid_o`` is
 high, it stays high and ``thr_tdata_o`` stays unchanged until the beat is
-taken with ``thr_tready_i``. Commands wait in a FIFO of 16 entries, and the
-block never waits for the gateway.
+taken with ``thr_tready_i``. Commands wait in a FIFO of 16 entries, counting
+the one on the stream, and the block never waits for the gateway.
 
 =====  ================  ===========================================================
 Code   Kind              Sent
@@ -1076,7 +1089,8 @@ Software commands
 
 Software reaches the controller through table commands, so its commands are
 ordered with events. ``TBL_STATUS`` bit 0 stays set until the command has
-passed the controller.
+passed the controller's table update. A release-all or caps command that then
+waits at the head of the line does not keep bit 0 set.
 
 =========  =====================  ==============================================================
 Operation  Name                   Index and data
@@ -1173,17 +1187,23 @@ Registers
 Registers are 32 bits wide at word-aligned byte addresses. An access to an
 unmapped address, a write to a read-only register, and a write with a strobe
 low complete with ``pslverr`` set and change nothing. Reads have no side
-effect. ``pready`` is low while the core is in reset.
+effect.
 
-Outside reset every transfer completes without wait states. The block takes
-``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase.
+Apart from a core reset, every transfer completes without wait states. The
+block takes ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` in the setup phase.
 ``pslverr`` is high in the access phase of a failing transfer and low at every
 other time. A write takes effect at the end of its access phase, so the next
 transfer sees it even when its setup phase follows at once. That holds for the
 written value, for the busy bits of a commit or table command that the write
-started, for cleared interrupt status bits and for cleared counters. A
-transfer whose access phase is held across a core reset completes in the
-second cycle after the reset.
+started, for cleared interrupt status bits and for cleared counters.
+
+``pready`` is low while ``rst_ni`` is low and for three cycles after it rises,
+because the core leaves reset through a synchronizer. Cycle 1 after the rise
+ends at the first rising edge of ``clk_i`` that samples ``rst_ni`` high. A
+transfer whose access phase is held across a core reset completes in cycle 4.
+A transfer whose setup phase is cycle 1 has two wait states and also
+completes in cycle 4, one set up in cycle 2 has one wait state, and one set
+up later has none.
 
 ==========  ===================  ====  ==========================================================
 Address     Name                 Type  Description
@@ -1388,7 +1408,8 @@ Table  Name             Index, data                      Response
 4      level            symbol; data 0 side, 63:32       31:0 aggregate quantity
                         price
 5      participant      participant                      six lanes, 32 bits each, lane 0 in 31:0
-6      sketch           data 1:0 row, 31:16 column       31:0 running total, 63:32 pane tag
+6      sketch           data 1:0 row, 31:16 column       31:0 running total, 63:32 the low 20
+                                                         bits of the command slot's pane number
 7      heavy hitter     slot                             0 occupied, 63:32 key, 95:64 exact count,
                                                          127:96 rank
 8      alert state      participant; data 15:0 symbol    3:0 state bits of rate, cancel, order and
@@ -1437,6 +1458,9 @@ acknowledged the flush, and a frame that starts in the first cycle after that
 is received whole. Sessions on the port see a gap later. No other state
 changes.
 
+A port that is not used may have its clock stopped while its reset is held
+low. It keeps ``tready`` low and the rest of the block is unaffected.
+
 A core reset clears every core state. After it the core sweeps its RAMs,
 which takes at most 40,000 core cycles at full size. During the reset and the
 sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` and
@@ -1446,10 +1470,11 @@ records, and so is every record that the DMA stream has not sent whole. A
 record that the reset meets part-sent ends after the beats already taken,
 without ``tlast``, and after the sweep the stream starts with beat 0 of a new
 record.
-APB holds ``pready`` low during the reset. During the sweep, registers can be
-accessed and ``STATUS`` bit 0 reads zero. Port counters kept in the core are
-cleared, and the ports keep their message index. A frame in progress when the
-core reset is asserted is counted once under ``NOT_READY``. Its messages not
+APB holds ``pready`` low during the reset and shortly after it, as Registers
+gives. During the sweep, registers can be accessed and ``STATUS`` bit 0 reads
+zero. Port counters kept in the core are cleared, and the ports keep their
+message index. A frame in progress when the core reset is asserted is counted
+once under ``NOT_READY``. Its messages not
 yet cut are dropped and take no message index, while those already cut keep
 theirs.
 
