@@ -11,6 +11,7 @@ module vq_ingest
     input  logic                   tuser_i,
     input  logic                   tvalid_i,
     input  logic                   tready_i,
+    input  logic                   abort_i,
     input  logic                   enable_i,
     input  logic                   core_ready_i,
     input  logic [           47:0] mac_addr_i,
@@ -19,7 +20,8 @@ module vq_ingest
     input  logic [           15:0] udp_port_i,
     output logic                   msg_valid_o,
     output logic [   MSG_BITS-1:0] msg_data_o,
-    output logic [PORT_COUNTS-1:0] frame_count_o
+    output logic [PORT_COUNTS-1:0] frame_count_o,
+    output logic                   busy_o
 );
 
   localparam int unsigned ETH_LEN = 14;
@@ -125,6 +127,9 @@ module vq_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      beat_q  <= '0;
+      bytes_q <= '0;
+    end else if (abort_i) begin
       beat_q  <= '0;
       bytes_q <= '0;
     end else if (in_valid_q) begin
@@ -352,7 +357,7 @@ module vq_ingest
     end else begin
       msg_limit_q <= (udp_len_q < 16'(UDP_HDR_LEN)) ? '0 : payload_len[15:5];
       msg_valid_q <= msg_done;
-      if (eof) begin
+      if (eof || abort_i) begin
         word_index_q <= '0;
       end else if (emit && word_index_q != '1) begin
         word_index_q <= word_index_q + 1'b1;
@@ -435,6 +440,7 @@ module vq_ingest
 
   assign msg_valid_o = msg_valid_q && pass_q && !not_ready_q;
   assign msg_data_o  = msg_data_q;
+  assign busy_o      = in_valid_q || msg_valid_q;
 
   // end of frame: a token follows the last beat down the checksum pipeline,
   // collecting each result in the cycle it is final for this frame
@@ -707,6 +713,7 @@ module vq_ingest
   `VQ_ASSERT(a_keep_full, clk_i, rst_ni, tvalid_i && tready_i && !tlast_i |-> tkeep_i == 8'hFF)
   `VQ_ASSERT(a_keep_contiguous, clk_i, rst_ni,
              tvalid_i && tready_i |-> tkeep_i[0] && ((tkeep_i & (tkeep_i + 8'd1)) == 8'd0))
+  `VQ_ASSERT(a_abort_idle, clk_i, rst_ni, abort_i |-> !in_valid_q)
   `VQ_ASSERT(a_msg_spacing, clk_i, rst_ni, msg_valid_q |=> !msg_valid_q [* 3])
   `VQ_ASSERT(a_msg_after_header, clk_i, rst_ni, msg_done |-> beat_q >= BEAT_W'(9))
   `VQ_ASSERT(

@@ -6,13 +6,16 @@ module vq_ingest_write
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             wr_rst_ni,
+    input  logic                             abort_i,
+    input  logic                             core_run_i,
     input  logic                             msg_valid_i,
     input  logic           [   MSG_BITS-1:0] msg_data_i,
     input  logic           [PORT_COUNTS-1:0] frame_count_i,
     input  logic                             fifo_full_i,
     output logic                             fifo_valid_o,
     output vq_fifo_entry_t                   fifo_entry_o,
-    output logic                             fifo_drop_o
+    output logic                             fifo_drop_o,
+    output logic                             busy_o
 );
 
   localparam int unsigned ACC_W = 32;
@@ -24,22 +27,26 @@ module vq_ingest_write
                                                    (PORT_COUNTS'(1) << PORT_FIFO_FULL) |
                                                    (PORT_COUNTS'(1) << PORT_RESET);
 
-  // message index, restarted by the port reset
+  // message index. The abort comes after the last message of the port
+  // reset's drain has taken its index, so the index restarts only for frames
+  // taken after the reset.
 
   logic [31:0] index_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       index_q <= '0;
+    end else if (abort_i) begin
+      index_q <= '0;
     end else if (msg_valid_i) begin
       index_q <= index_q + 32'd1;
     end
   end
 
-  // landing registers. The parser is reset by the port reset and the rest of
-  // this module is not, so every bit from the parser passes one register
-  // before it is used. A port reset near a clock edge can then make a bit
-  // late or lost, but never feed a changing value into the arbitration.
+  // landing registers. The write stage is reset by the core reset and the
+  // parser is not, so every bit from the parser passes one register before
+  // it is used. A core reset near a clock edge can then make a message late
+  // or lost, but never feed a changing value into the arbitration.
 
   logic                   land_valid_q;
   logic [   MSG_BITS-1:0] land_data_q;
@@ -49,9 +56,15 @@ module vq_ingest_write
   always_ff @(posedge clk_i or negedge wr_rst_ni) begin
     if (!wr_rst_ni) begin
       land_valid_q <= 1'b0;
-      land_count_q <= '0;
     end else begin
       land_valid_q <= msg_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_count_q <= '0;
+    end else begin
       land_count_q <= frame_count_i;
     end
   end
@@ -90,9 +103,26 @@ module vq_ingest_write
   assign drop         = land_valid_q && fifo_full_i;
   assign write_status = !land_valid_q && pending && !status_out && !fifo_full_i;
 
-  // a whole count leaves only what arrived since the decision
-  always_ff @(posedge clk_i or negedge wr_rst_ni) begin
-    if (!wr_rst_ni) begin
+  // start of a core reset, seen through a synchronizer
+  logic core_run_q;
+  logic core_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_run_q <= 1'b0;
+    end else begin
+      core_run_q <= core_run_i;
+    end
+  end
+
+  assign core_start = core_run_q && !core_run_i;
+
+  // The counts stay out of the core reset, so a count made while the core is
+  // in reset waits here until the write stage runs again. The counts gathered
+  // before the reset are cleared as it is seen, like the core's counters.
+  // A whole count leaves only what arrived since the decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       acc_q        <= '0;
       count_prev_q <= '0;
     end else begin
@@ -107,7 +137,11 @@ module vq_ingest_write
           end else begin
             taken = ACC_W'(land_count_q[i]) + ACC_W'(count_prev_q[i]);
           end
-          acc_q[i] <= status_out ? taken : kept;
+          if (core_start) begin
+            acc_q[i] <= ACC_W'(land_count_q[i]);
+          end else begin
+            acc_q[i] <= status_out ? taken : kept;
+          end
         end
       end
     end
@@ -139,9 +173,13 @@ module vq_ingest_write
     end
   end
 
+  assign busy_o = land_valid_q || fifo_valid_o;
+
   `VQ_ASSERT(a_no_core_counts, clk_i, rst_ni, (frame_count_i & CORE_COUNTS) == '0)
+  `VQ_ASSERT(a_count_kept_in_reset, clk_i, rst_ni,
+             !wr_rst_ni && !core_start && (pending || land_count_q != '0) |=> pending)
   `VQ_ASSERT(
-      a_core_fields_zero, clk_i, wr_rst_ni,
+      a_core_fields_zero, clk_i, rst_ni,
       (acc_q[PORT_MESSAGES] == '0) && (acc_q[PORT_FIFO_FULL] == '0) && (acc_q[PORT_RESET] == '0))
   `VQ_ASSERT(a_status_nonzero, clk_i, wr_rst_ni, write_status |-> field != '0)
   `VQ_ASSERT_KNOWN(a_fifo_valid_known, clk_i, wr_rst_ni, fifo_valid_o)

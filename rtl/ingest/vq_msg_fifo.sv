@@ -11,10 +11,12 @@ module vq_msg_fifo
     output logic                            wr_full_o,
     input  logic                            wr_drop_i,
     output logic                            wr_run_o,
+    input  logic                            wr_idle_i,
     input  logic                            rclk_i,
     input  logic                            rrst_ni,
     output logic                            rd_valid_o,
     output logic                            rd_flush_o,
+    output logic                            rd_flushing_o,
     output vq_fifo_entry_t                  rd_entry_o,
     input  logic                            rd_ready_i,
     output logic           [FIFO_PTR_W-1:0] rd_drops_o
@@ -106,14 +108,16 @@ module vq_msg_fifo
   );
 
   // flush handshake, write side: request, wait for the acknowledge, drop the
-  // request, wait for the acknowledge to drop, then run
+  // request, wait for the acknowledge to drop, then run. The request is held
+  // until the messages that the parser drains after the reset are written
+  // and every written entry has been read, so none is read after it falls.
 
   always_ff @(posedge wclk_i or negedge wrst_ni) begin
     if (!wrst_ni) begin
       wr_state_q <= WR_REQUEST;
     end else begin
       case (wr_state_q)
-        WR_REQUEST: if (ack_w) wr_state_q <= WR_RELEASE;
+        WR_REQUEST: if (ack_w && wr_idle_i && (wptr == rptr_w_q)) wr_state_q <= WR_RELEASE;
         WR_RELEASE: if (!ack_w) wr_state_q <= WR_RUN;
         WR_RUN:     wr_state_q <= WR_RUN;
         default:    wr_state_q <= WR_REQUEST;
@@ -151,8 +155,8 @@ module vq_msg_fifo
   assign empty = rptr_gray_q == wptr_gray_r;
   assign rd_re = !empty && (!out_valid_q || rd_ready_i);
 
-  // entries read while the request stands are tagged for discard; an entry
-  // already presented keeps its tag and is not withdrawn
+  // entries read while the request stands are tagged for discard, and the
+  // request also tags the entry already presented
   always_ff @(posedge rclk_i or negedge rrst_ni) begin
     if (!rrst_ni) begin
       rptr_q      <= '0;
@@ -173,8 +177,9 @@ module vq_msg_fifo
     end
   end
 
-  assign rd_valid_o = out_valid_q;
-  assign rd_flush_o = out_flush_q;
+  assign rd_valid_o    = out_valid_q;
+  assign rd_flush_o    = out_flush_q || req_r;
+  assign rd_flushing_o = req_r;
 
   // fifo-full drops, counted on the write side in gray code
 
@@ -205,8 +210,11 @@ module vq_msg_fifo
   // assertions
 
   `VQ_ASSERT(a_no_overflow, wclk_i, wptr_rst_ni, wr_valid_i |-> (wptr - rptr_w_q) < DEPTH)
-  `VQ_ASSERT(a_message_in_run, wclk_i, wrst_ni, wr_valid_i && !wr_entry_i.is_status |-> $past
-                                                (wr_run_o, 2))
+  `VQ_ASSERT(a_message_in_run, wclk_i, wrst_ni,
+             wr_valid_i && !wr_entry_i.is_status |-> (wr_state_q == WR_REQUEST) || $past
+             (wr_run_o, 2))
+  `VQ_ASSERT(a_release_drained, wclk_i, wrst_ni, wr_state_q == WR_RELEASE |-> $past
+                                                 (wr_state_q == WR_RELEASE || wr_idle_i))
   `VQ_ASSERT(a_wptr_gray_step, wclk_i, wptr_rst_ni, $countones(wptr_gray_q ^ $past(wptr_gray_q))
              <= 1)
   `VQ_ASSERT(a_drop_gray_step, wclk_i, wptr_rst_ni, $countones(drop_gray_q ^ $past(drop_gray_q))
@@ -215,7 +223,8 @@ module vq_msg_fifo
   `VQ_ASSERT(a_no_underflow, rclk_i, rrst_ni, rd_re |-> wptr_gray_r != rptr_gray_q)
   `VQ_ASSERT(a_ack_needs_req, rclk_i, rrst_ni, ack_q |-> $past(req_r))
   `VQ_ASSERT(a_out_stable, rclk_i, rrst_ni, rd_valid_o && !rd_ready_i |=> rd_valid_o && $stable
-                                            (rd_entry_o) && $stable(rd_flush_o))
+                                            (rd_entry_o) && ($past(rd_flush_o) -> rd_flush_o))
+  `VQ_ASSERT(a_flush_tags, rclk_i, rrst_ni, req_r && rd_valid_o |-> rd_flush_o)
   `VQ_ASSERT_KNOWN(a_full_known, wclk_i, wptr_rst_ni, wr_full_o)
   `VQ_ASSERT_KNOWN(a_rd_valid_known, rclk_i, rrst_ni, rd_valid_o)
 

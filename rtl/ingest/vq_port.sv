@@ -33,22 +33,47 @@ module vq_port
       .rst_no(mac_ptr_rst_n)
   );
 
-  // core-domain levels seen on the mac side
+  // The parser, the frame counts and the message index are reset only when
+  // both resets are asserted. A port reset alone stops the input and lets the
+  // beats already taken drain, and a core reset alone leaves the parser
+  // running, so neither loses work that the port has finished. Both resets
+  // are released on the mac clock, so the combined release is synchronous.
+  logic hold_rst_n;
+
+  assign hold_rst_n = mac_rst_ni || mac_ptr_rst_n;
+
+  // levels seen on the mac side
   logic enable_m;
   logic core_ready_m;
+  logic port_run_m;
+  logic core_run_m;
 
   vq_sync u_enable_sync (
       .clk_i (mac_clk_i),
-      .rst_ni(mac_rst_ni),
+      .rst_ni(hold_rst_n),
       .d_i   (cfg_i.enable),
       .q_o   (enable_m)
   );
 
   vq_sync u_ready_sync (
       .clk_i (mac_clk_i),
-      .rst_ni(mac_rst_ni),
+      .rst_ni(hold_rst_n),
       .d_i   (core_ready_i),
       .q_o   (core_ready_m)
+  );
+
+  vq_sync u_port_run_sync (
+      .clk_i (mac_clk_i),
+      .rst_ni(hold_rst_n),
+      .d_i   (mac_rst_ni),
+      .q_o   (port_run_m)
+  );
+
+  vq_sync u_core_run_sync (
+      .clk_i (mac_clk_i),
+      .rst_ni(hold_rst_n),
+      .d_i   (mac_ptr_rst_n),
+      .q_o   (core_run_m)
   );
 
   // mac side
@@ -61,16 +86,19 @@ module vq_port
   logic                             wr_full;
   logic                             wr_drop;
   logic                             wr_run;
+  logic                             parse_busy;
+  logic                             write_busy;
 
   vq_ingest u_ingest (
       .clk_i        (mac_clk_i),
-      .rst_ni       (mac_rst_ni),
+      .rst_ni       (hold_rst_n),
       .tdata_i      (mac_tdata_i),
       .tkeep_i      (mac_tkeep_i),
       .tlast_i      (mac_tlast_i),
       .tuser_i      (mac_tuser_i),
       .tvalid_i     (mac_tvalid_i),
       .tready_i     (wr_run),
+      .abort_i      (!port_run_m),
       .enable_i     (enable_m),
       .core_ready_i (core_ready_m),
       .mac_addr_i   (cfg_i.mac_addr),
@@ -79,20 +107,24 @@ module vq_port
       .udp_port_i   (cfg_i.udp_port),
       .msg_valid_o  (parse_valid),
       .msg_data_o   (parse_data),
-      .frame_count_o(frame_count)
+      .frame_count_o(frame_count),
+      .busy_o       (parse_busy)
   );
 
   vq_ingest_write u_write (
       .clk_i        (mac_clk_i),
-      .rst_ni       (mac_rst_ni),
+      .rst_ni       (hold_rst_n),
       .wr_rst_ni    (mac_ptr_rst_n),
+      .abort_i      (!port_run_m),
+      .core_run_i   (core_run_m),
       .msg_valid_i  (parse_valid),
       .msg_data_i   (parse_data),
       .frame_count_i(frame_count),
       .fifo_full_i  (wr_full),
       .fifo_valid_o (wr_valid),
       .fifo_entry_o (wr_entry),
-      .fifo_drop_o  (wr_drop)
+      .fifo_drop_o  (wr_drop),
+      .busy_o       (write_busy)
   );
 
   assign mac_tready_o = wr_run;
@@ -101,26 +133,29 @@ module vq_port
 
   logic                            rd_valid;
   logic                            rd_flush;
+  logic                            rd_flushing;
   vq_fifo_entry_t                  rd_entry;
   logic                            rd_ready;
   logic           [FIFO_PTR_W-1:0] rd_drops;
 
   vq_msg_fifo u_fifo (
-      .wclk_i     (mac_clk_i),
-      .wrst_ni    (mac_rst_ni),
-      .wptr_rst_ni(mac_ptr_rst_n),
-      .wr_valid_i (wr_valid),
-      .wr_entry_i (wr_entry),
-      .wr_full_o  (wr_full),
-      .wr_drop_i  (wr_drop),
-      .wr_run_o   (wr_run),
-      .rclk_i     (clk_i),
-      .rrst_ni    (rst_ni),
-      .rd_valid_o (rd_valid),
-      .rd_flush_o (rd_flush),
-      .rd_entry_o (rd_entry),
-      .rd_ready_i (rd_ready),
-      .rd_drops_o (rd_drops)
+      .wclk_i       (mac_clk_i),
+      .wrst_ni      (mac_rst_ni),
+      .wptr_rst_ni  (mac_ptr_rst_n),
+      .wr_valid_i   (wr_valid),
+      .wr_entry_i   (wr_entry),
+      .wr_full_o    (wr_full),
+      .wr_drop_i    (wr_drop),
+      .wr_run_o     (wr_run),
+      .wr_idle_i    (!parse_busy && !write_busy),
+      .rclk_i       (clk_i),
+      .rrst_ni      (rst_ni),
+      .rd_valid_o   (rd_valid),
+      .rd_flush_o   (rd_flush),
+      .rd_flushing_o(rd_flushing),
+      .rd_entry_o   (rd_entry),
+      .rd_ready_i   (rd_ready),
+      .rd_drops_o   (rd_drops)
   );
 
   // core side: status entries and flushed entries are consumed here
@@ -129,6 +164,7 @@ module vq_port
   logic flushed_msg;
   logic rd_message;
   logic out_load;
+  logic out_discard;
 
   assign status_head = rd_valid && rd_entry.is_status;
   assign flushed_msg = rd_valid && rd_flush && !rd_entry.is_status;
@@ -144,7 +180,10 @@ module vq_port
   (* keep *)
   logic                port_valid_q;
 
-  assign out_load = !out_valid_q || msg_ready_i;
+  // a flush discards the presented message unless the core takes it in
+  // the same cycle
+  assign out_discard = out_valid_q && !msg_ready_i && rd_flushing;
+  assign out_load    = !out_valid_q || msg_ready_i || rd_flushing;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,7 +212,7 @@ module vq_port
     count_d = status_head ? rd_entry.data : '0;
     count_d[PORT_MESSAGES] = 16'(out_valid_q && msg_ready_i);
     count_d[PORT_FIFO_FULL] = 16'(rd_drops);
-    count_d[PORT_RESET] = 16'(flushed_msg);
+    count_d[PORT_RESET] = 16'(flushed_msg) + 16'(out_discard);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -185,8 +224,12 @@ module vq_port
   end
 
   `VQ_ASSERT(a_valid_copy, clk_i, rst_ni, port_valid_q == out_valid_q)
-  `VQ_ASSERT(a_msg_stable, clk_i, rst_ni, msg_valid_o && !msg_ready_i |=> msg_valid_o && $stable
-                                          (msg_index_o) && $stable(msg_data_o))
+  `VQ_ASSERT(a_msg_stable, clk_i, rst_ni,
+             msg_valid_o && !msg_ready_i && !rd_flushing |=> msg_valid_o && $stable(msg_index_o)
+             && $stable(msg_data_o))
+  `VQ_ASSERT(a_flush_discards, clk_i, rst_ni,
+             msg_valid_o && !msg_ready_i && rd_flushing |=> !msg_valid_o)
+  `VQ_ASSERT(a_flush_no_wait, clk_i, rst_ni, rd_flushing && rd_valid |-> rd_ready)
   `VQ_ASSERT(
       a_status_core_fields, clk_i, rst_ni,
       status_head |-> (rd_entry.data[16*PORT_MESSAGES+:16] == '0) && (rd_entry.data[16*PORT_FIFO_FULL+:16] == '0) && (rd_entry.data[16*PORT_RESET+:16] == '0))
