@@ -12,6 +12,7 @@ module vq_ingest
     input  logic                   tvalid_i,
     input  logic                   tready_i,
     input  logic                   abort_i,
+    input  logic                   drop_counts_i,
     input  logic                   enable_i,
     input  logic                   core_ready_i,
     input  logic [           47:0] mac_addr_i,
@@ -443,7 +444,9 @@ module vq_ingest
   assign busy_o      = in_valid_q || msg_valid_q;
 
   // end of frame: a token follows the last beat down the checksum pipeline,
-  // collecting each result in the cycle it is final for this frame
+  // collecting each result in the cycle it is final for this frame. When a
+  // core reset is seen, the tokens of frames that ended before it are
+  // dropped, and only the frame in progress keeps its NOT_READY count.
 
   logic               eof1_valid_q;
   logic [BYTES_W-1:0] eof1_bytes_q;
@@ -464,7 +467,7 @@ module vq_ingest
       eof1_not_ready_q <= 1'b0;
       eof1_runt_q      <= 1'b0;
     end else begin
-      eof1_valid_q <= eof;
+      eof1_valid_q <= eof && (!drop_counts_i || not_ready_now);
       if (eof) begin
         eof1_bytes_q     <= frame_bytes;
         eof1_user_q      <= in_user_q;
@@ -523,7 +526,7 @@ module vq_ingest
       eof2_payload_len_q <= '0;
       eof2_pseudo_q      <= '0;
     end else begin
-      eof2_valid_q <= eof1_valid_q;
+      eof2_valid_q <= eof1_valid_q && (!drop_counts_i || eof1_not_ready_q);
       if (eof1_valid_q) begin
         eof2_user_q        <= eof1_user_q;
         eof2_disabled_q    <= eof1_disabled_q;
@@ -593,7 +596,7 @@ module vq_ingest
       eof4_partial_q <= 1'b0;
       eof4_pseudo_q <= '0;
     end else begin
-      eof3_valid_q <= eof2_valid_q;
+      eof3_valid_q <= eof2_valid_q && (!drop_counts_i || eof2_not_ready_q);
       if (eof2_valid_q) begin
         eof3_flags_q <= '{
             user: eof2_user_q,
@@ -611,7 +614,7 @@ module vq_ingest
         eof3_partial_q <= partial_bytes != '0;
         eof3_pseudo_q <= eof2_pseudo_q;
       end
-      eof4_valid_q <= eof3_valid_q;
+      eof4_valid_q <= eof3_valid_q && (!drop_counts_i || eof3_flags_q.not_ready);
       if (eof3_valid_q) begin
         eof4_flags_q <= eof3_flags_q;
         eof4_csum_on_q <= eof3_csum_on_q;
@@ -649,7 +652,7 @@ module vq_ingest
       eof5_ip_acc_q <= '0;
       eof5_udp_acc_q <= '0;
     end else begin
-      eof5_valid_q <= eof4_valid_q;
+      eof5_valid_q <= eof4_valid_q && (!drop_counts_i || eof4_flags_q.not_ready);
       if (eof4_valid_q) begin
         eof5_flags_q <= eof4_flags_q;
         eof5_csum_on_q <= eof4_csum_on_q;
@@ -704,7 +707,7 @@ module vq_ingest
     if (!rst_ni) begin
       frame_count_o <= '0;
     end else begin
-      frame_count_o <= count_d;
+      frame_count_o <= (drop_counts_i && !eof5_flags_q.not_ready) ? '0 : count_d;
     end
   end
 

@@ -7,7 +7,7 @@ module vq_ingest_write
     input  logic                             rst_ni,
     input  logic                             wr_rst_ni,
     input  logic                             abort_i,
-    input  logic                             core_run_i,
+    input  logic                             core_start_i,
     input  logic                             msg_valid_i,
     input  logic           [   MSG_BITS-1:0] msg_data_i,
     input  logic           [PORT_COUNTS-1:0] frame_count_i,
@@ -64,6 +64,8 @@ module vq_ingest_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_count_q <= '0;
+    end else if (core_start_i && !frame_count_i[PORT_NOT_READY]) begin
+      land_count_q <= '0;
     end else begin
       land_count_q <= frame_count_i;
     end
@@ -103,24 +105,11 @@ module vq_ingest_write
   assign drop         = land_valid_q && fifo_full_i;
   assign write_status = !land_valid_q && pending && !status_out && !fifo_full_i;
 
-  // start of a core reset, seen through a synchronizer
-  logic core_run_q;
-  logic core_start;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      core_run_q <= 1'b0;
-    end else begin
-      core_run_q <= core_run_i;
-    end
-  end
-
-  assign core_start = core_run_q && !core_run_i;
-
   // The counts stay out of the core reset, so a count made while the core is
   // in reset waits here until the write stage runs again. The counts gathered
-  // before the reset are cleared as it is seen, like the core's counters.
-  // A whole count leaves only what arrived since the decision.
+  // before the reset are cleared as it is seen, like the core's counters,
+  // and only a NOT_READY count that lands then is kept. A whole count leaves
+  // only what arrived since the decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_q        <= '0;
@@ -137,8 +126,8 @@ module vq_ingest_write
           end else begin
             taken = ACC_W'(land_count_q[i]) + ACC_W'(count_prev_q[i]);
           end
-          if (core_start) begin
-            acc_q[i] <= ACC_W'(land_count_q[i]);
+          if (core_start_i) begin
+            acc_q[i] <= land_count_q[PORT_NOT_READY] ? ACC_W'(land_count_q[i]) : '0;
           end else begin
             acc_q[i] <= status_out ? taken : kept;
           end
@@ -177,7 +166,7 @@ module vq_ingest_write
 
   `VQ_ASSERT(a_no_core_counts, clk_i, rst_ni, (frame_count_i & CORE_COUNTS) == '0)
   `VQ_ASSERT(a_count_kept_in_reset, clk_i, rst_ni,
-             !wr_rst_ni && !core_start && (pending || land_count_q != '0) |=> pending)
+             !wr_rst_ni && !core_start_i && (pending || land_count_q != '0) |=> pending)
   `VQ_ASSERT(
       a_core_fields_zero, clk_i, rst_ni,
       (acc_q[PORT_MESSAGES] == '0) && (acc_q[PORT_FIFO_FULL] == '0) && (acc_q[PORT_RESET] == '0))

@@ -76,6 +76,22 @@ module vq_port
       .q_o   (core_run_m)
   );
 
+  // start of a core reset on the mac side. The parser sees the core not
+  // ready from the same edge, so the counts dropped here are exactly those
+  // of frames that ended before it.
+  logic core_run_q;
+  logic core_start;
+
+  always_ff @(posedge mac_clk_i or negedge hold_rst_n) begin
+    if (!hold_rst_n) begin
+      core_run_q <= 1'b0;
+    end else begin
+      core_run_q <= core_run_m;
+    end
+  end
+
+  assign core_start = core_run_q && !core_run_m;
+
   // mac side
 
   logic                             parse_valid;
@@ -99,8 +115,9 @@ module vq_port
       .tvalid_i     (mac_tvalid_i),
       .tready_i     (wr_run),
       .abort_i      (!port_run_m),
+      .drop_counts_i(core_start),
       .enable_i     (enable_m),
-      .core_ready_i (core_ready_m),
+      .core_ready_i (core_ready_m && core_run_m),
       .mac_addr_i   (cfg_i.mac_addr),
       .mac_filter_i (cfg_i.mac_filter),
       .ip_addr_i    (cfg_i.ip_addr),
@@ -116,7 +133,7 @@ module vq_port
       .rst_ni       (hold_rst_n),
       .wr_rst_ni    (mac_ptr_rst_n),
       .abort_i      (!port_run_m),
-      .core_run_i   (core_run_m),
+      .core_start_i (core_start),
       .msg_valid_i  (parse_valid),
       .msg_data_i   (parse_data),
       .frame_count_i(frame_count),
