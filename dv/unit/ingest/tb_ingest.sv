@@ -14,6 +14,7 @@ module tb_ingest;
   localparam int WATCHDOG_MAC_CYCLES = 3_000_000;
   localparam longint RESET_WINDOW = 25 * MAC_PERIOD;
   localparam int DRAIN_MAC_CYCLES = 400;
+  localparam int FLUSH_MAC_CYCLES = 100;
   localparam longint INDEX_SLACK = 128;
   localparam int BACKLOG_FRAMES = 33_000;
   localparam int FIFO_DEPTH = vq_cfg_pkg::MSG_FIFO_DEPTH;
@@ -353,8 +354,12 @@ module tb_ingest;
   // resets
 
   task automatic port_reset(input int hold);
-    reset_ev_t ev;
     @(negedge mac_clk);
+    port_reset_now(hold);
+  endtask
+
+  task automatic port_reset_now(input int hold);
+    reset_ev_t ev;
     mac_rst_n   = 1'b0;
     ev.core     = 1'b0;
     ev.t_assert = $time;
@@ -904,6 +909,82 @@ module tb_ingest;
     drain();
     check_phase("port flush", 1'b0);
     if (sums[PORT_RESET] == 0) fail("port flush: nothing was flushed");
+
+    // port reset while the core reads nothing: the flush must end and
+    // discard every message, the two already read from the fifo included
+    phase_begin(1'b0);
+    ready_mode = 1;
+    for (int i = 0; i < 6; i++) begin
+      s = good_spec(cfg);
+      s.n_msgs = 1;
+      send_spec(s, 4);
+    end
+    repeat (40) @(negedge mac_clk);
+    port_reset(6);
+    repeat (FLUSH_MAC_CYCLES) @(negedge mac_clk);
+    if (!tready) fail("flush paused: tready still low while the core reads nothing");
+    ready_mode = 0;
+    drain();
+    check_phase("flush paused", 1'b0);
+    if (sums[PORT_MESSAGES] != 0 || sums[PORT_RESET] != longint'(n_cut)) begin
+      fail($sformatf(
+           "flush paused: MESSAGES %0d and PORT_RESET %0d, expected 0 and %0d",
+           sums[PORT_MESSAGES],
+           sums[PORT_RESET],
+           n_cut
+           ));
+    end
+
+    // port reset 0 to 6 cycles after the last beat of four frames: every
+    // frame is counted, and every message is delivered or flushed
+    phase_begin(1'b0);
+    for (int delay = 0; delay <= 6; delay++) begin
+      for (int i = 0; i < 4; i++) begin
+        s = good_spec(cfg);
+        s.n_msgs = 2;
+        send_spec(s);
+      end
+      repeat (delay) @(negedge mac_clk);
+      port_reset_now(4);
+      drain();
+    end
+    check_phase("reset at eof", 1'b0);
+    if (sums[PORT_FRAMES] != 28) begin
+      fail($sformatf("reset at eof: FRAMES %0d, expected 28", sums[PORT_FRAMES]));
+    end
+    if (sums[PORT_RESET] + longint'(n_delivered) != longint'(n_cut)) begin
+      fail($sformatf(
+           "reset at eof: %0d delivered and %0d flushed of %0d",
+           n_delivered,
+           sums[PORT_RESET],
+           n_cut
+           ));
+    end
+
+    // core reset three beats before the end of a frame, so that the frame
+    // ends while the reset is held and counts once under NOT_READY
+    phase_begin(1'b0);
+    fork
+      for (int i = 0; i < 2; i++) begin
+        s = good_spec(cfg);
+        s.n_msgs = 4;
+        send_spec(s);
+      end
+      begin
+        while (frames.size() < phase_fid + 2 || frame_base[phase_fid+1] < 0 ||
+               accept_time.size() - frame_base[phase_fid+1] < 19) begin
+          @(negedge mac_clk);
+        end
+        core_reset(16);
+      end
+    join
+    drain();
+    set_core_ready(1'b1);
+    drain();
+    check_phase("reset in frame", 1'b0);
+    if (sums[PORT_NOT_READY] != 1) begin
+      fail($sformatf("reset in frame: NOT_READY %0d, expected 1", sums[PORT_NOT_READY]));
+    end
 
     // core reset under traffic, then a sweep with traffic, then ready
     phase_begin(1'b0);
