@@ -168,48 +168,60 @@ register. The unit test measured at most 10.9 core cycles.
 Resets
 ------
 
-The port has two resets and keeps its logic in two reset domains on the MAC
-clock.
+The port has two resets. On the MAC clock its logic falls into three reset
+domains.
 
 ==================================  ======================  ==================================
 Logic                               Reset                   Notes
 ==================================  ======================  ==================================
-parser, message index, flush        port reset              ``mac_rst_ni``
-request, ``tready``
-write stage, frame counts, write    core reset              ``rst_ni`` through ``vq_reset_sync``
-pointer, drop count                                         on the MAC clock
+parser, message index, frame        both resets at once     ``mac_rst_ni`` or'ed with the core
+counts, MAC-side synchronizers                              reset on the MAC clock
+flush request, ``tready``           port reset              ``mac_rst_ni``
+write stage, write pointer, drop    core reset              ``rst_ni`` through ``vq_reset_sync``
+count                                                       on the MAC clock
 read side, core-side counters       core reset              ``rst_ni``
 ==================================  ======================  ==================================
 
-Every bit that passes from the parser to the write stage lands in a register
-of the write stage before it is used. A port reset that falls close to a MAC
-clock edge can then lose or keep the message or count that was landing, but
+Both resets are released on the MAC clock, so the combined reset of the
+first domain is released synchronously. Neither reset alone clears the
+parser or the frame counts, so work that the port has finished is not lost
+with it. Every bit that passes from the parser to the write stage lands in a
+register of the write stage before it is used. A core reset that falls close
+to a MAC clock edge can then lose or keep the message that was landing, but
 the write pointer still moves by at most one Gray step.
 
 Port reset
 ~~~~~~~~~~
 
-The port reset clears the parser and holds ``tready`` low. The frame in
-progress is lost, with the counts of any frame whose last beat came within
-seven cycles before the reset. The write pointer and the frame counts already
-gathered are kept. A four-phase handshake then flushes the FIFO.
+The port reset lowers ``tready`` at once. The beats already taken drain
+through the parser, so every message whose last byte has arrived is written
+to the FIFO and every frame whose last beat has been taken is counted with
+its end-of-frame causes. Two MAC cycles after the reset is asserted, a
+synchronized abort returns the beat position and the message index to the
+start of a frame. Only the frame in progress is lost. A four-phase handshake
+flushes the FIFO.
 
 #. The write side raises the flush request, a register bit that the reset
    sets.
 #. The read side sees the synchronized request. Every entry that it reads
-   while the request stands is tagged for discard. A tagged message is
-   counted under ``PORT_RESET``, and a tagged status entry is still counted.
-   When the FIFO is empty it raises the acknowledge.
-#. The write side, out of reset, sees the acknowledge and drops the request.
+   while the request stands is tagged for discard, and so is the entry
+   already in its read register. Tagged entries are consumed at once, so
+   the flush never waits for the core. A tagged message is counted under
+   ``PORT_RESET``, and a tagged status entry is still counted. The message
+   in the port's output register is discarded and counted under
+   ``PORT_RESET`` as well, unless the core takes it in that cycle. When the
+   FIFO is empty the read side raises the acknowledge.
+#. The write side, out of reset, drops the request once it sees the
+   acknowledge, nothing is left in the parser or the write stage, and its
+   synchronized read pointer has reached the write pointer.
 #. The read side drops the acknowledge once it sees the request fall, and the
    write side raises ``tready`` once it sees the acknowledge fall.
 
-The write side writes no message between the reset and the end of the
-handshake, although status entries may still go out and count either way. So
-every message that the core discards was written before the reset, and a
-frame that starts in the first cycle that ``tready`` is high is received
-whole. A message that was already read from the FIFO when the request
-arrived is not withdrawn, and the flush continues as the core takes it.
+Every message written before the request falls has therefore been read while
+the request stood. So a message that the core has not read at the reset is
+discarded and counted, whatever the merge does, and a frame that starts in
+the first cycle that ``tready`` is high is received whole. Status entries may
+still go out during the handshake and count either way.
 
 Core reset
 ~~~~~~~~~~
@@ -217,15 +229,22 @@ Core reset
 The core reset reaches the MAC side through an asynchronous-assert,
 synchronous-release synchronizer and clears, at the same moment as the read
 side, everything that holds or samples a FIFO pointer: the write pointer, the
-synchronized read pointer, the write stage, the drop count and the frame
-counts. No register therefore samples a pointer while it changes, and both
-pointers start from zero, so no entry written before the reset is ever read.
-The entries in the FIFO are discarded without a count, like every core
-counter. The parser keeps running with ``tready`` high. A frame that starts
-while the synchronized ``core_ready_i`` is low is dropped and counted under
-``NOT_READY``, and so is a frame in progress when the core reset begins. Such a
-frame delivers no message after the core is seen not ready, and its message
-indices may skip.
+synchronized read pointer, the write stage and the drop count. No register
+therefore samples a pointer while it changes, and both pointers start from
+zero, so no entry written before the reset is ever read. The entries in the
+FIFO are discarded without a count, like every core counter. The parser keeps
+running with ``tready`` high.
+
+The frame counts are not reset with the write stage. A second synchronizer
+tells the parser and the frame counts that the core reset has begun, and
+from that MAC cycle the parser sees the core as not ready. In the same cycle
+the counts of every frame that ended earlier are dropped, wherever they are
+between the last beat and the accumulators. A frame that starts while the
+core is not ready is dropped and counted under ``NOT_READY``, and so is the
+frame in progress when the reset is seen, whether it ends during the reset
+or after it. These counts wait in the accumulators until the write stage
+runs again. Such a frame delivers no message after the core is seen not
+ready, and its message indices may skip.
 
 Rules at the ports
 ------------------
@@ -278,6 +297,10 @@ enable          frames while disabled, configuration changes, MAC filter off
 core ready      frames while the core is not ready
 port reset      port reset in line-rate traffic, next frame taken as ``tready`` rises
 port flush      port reset with a full FIFO
+flush paused    port reset while the core takes nothing, every message flushed
+reset at eof    port reset 0 to 6 cycles after the last beat of four frames, every
+                frame counted and every message delivered or flushed
+reset in frame  core reset three beats before the end of a frame, one ``NOT_READY``
 core reset      core reset in traffic, then frames while not ready
 core flush      core reset with a full FIFO
 both resets     both resets at once, then line rate
