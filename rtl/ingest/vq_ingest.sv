@@ -11,6 +11,8 @@ module vq_ingest
     input  logic                   tuser_i,
     input  logic                   tvalid_i,
     input  logic                   tready_i,
+    input  logic                   abort_i,
+    input  logic                   drop_counts_i,
     input  logic                   enable_i,
     input  logic                   core_ready_i,
     input  logic [           47:0] mac_addr_i,
@@ -19,7 +21,8 @@ module vq_ingest
     input  logic [           15:0] udp_port_i,
     output logic                   msg_valid_o,
     output logic [   MSG_BITS-1:0] msg_data_o,
-    output logic [PORT_COUNTS-1:0] frame_count_o
+    output logic [PORT_COUNTS-1:0] frame_count_o,
+    output logic                   busy_o
 );
 
   localparam int unsigned ETH_LEN = 14;
@@ -125,6 +128,9 @@ module vq_ingest
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      beat_q  <= '0;
+      bytes_q <= '0;
+    end else if (abort_i) begin
       beat_q  <= '0;
       bytes_q <= '0;
     end else if (in_valid_q) begin
@@ -352,7 +358,7 @@ module vq_ingest
     end else begin
       msg_limit_q <= (udp_len_q < 16'(UDP_HDR_LEN)) ? '0 : payload_len[15:5];
       msg_valid_q <= msg_done;
-      if (eof) begin
+      if (eof || abort_i) begin
         word_index_q <= '0;
       end else if (emit && word_index_q != '1) begin
         word_index_q <= word_index_q + 1'b1;
@@ -435,9 +441,12 @@ module vq_ingest
 
   assign msg_valid_o = msg_valid_q && pass_q && !not_ready_q;
   assign msg_data_o  = msg_data_q;
+  assign busy_o      = in_valid_q || msg_valid_q;
 
   // end of frame: a token follows the last beat down the checksum pipeline,
-  // collecting each result in the cycle it is final for this frame
+  // collecting each result in the cycle it is final for this frame. When a
+  // core reset is seen, the tokens of frames that ended before it are
+  // dropped, and only the frame in progress keeps its NOT_READY count.
 
   logic               eof1_valid_q;
   logic [BYTES_W-1:0] eof1_bytes_q;
@@ -458,7 +467,7 @@ module vq_ingest
       eof1_not_ready_q <= 1'b0;
       eof1_runt_q      <= 1'b0;
     end else begin
-      eof1_valid_q <= eof;
+      eof1_valid_q <= eof && (!drop_counts_i || not_ready_now);
       if (eof) begin
         eof1_bytes_q     <= frame_bytes;
         eof1_user_q      <= in_user_q;
@@ -517,7 +526,7 @@ module vq_ingest
       eof2_payload_len_q <= '0;
       eof2_pseudo_q      <= '0;
     end else begin
-      eof2_valid_q <= eof1_valid_q;
+      eof2_valid_q <= eof1_valid_q && (!drop_counts_i || eof1_not_ready_q);
       if (eof1_valid_q) begin
         eof2_user_q        <= eof1_user_q;
         eof2_disabled_q    <= eof1_disabled_q;
@@ -587,7 +596,7 @@ module vq_ingest
       eof4_partial_q <= 1'b0;
       eof4_pseudo_q <= '0;
     end else begin
-      eof3_valid_q <= eof2_valid_q;
+      eof3_valid_q <= eof2_valid_q && (!drop_counts_i || eof2_not_ready_q);
       if (eof2_valid_q) begin
         eof3_flags_q <= '{
             user: eof2_user_q,
@@ -605,7 +614,7 @@ module vq_ingest
         eof3_partial_q <= partial_bytes != '0;
         eof3_pseudo_q <= eof2_pseudo_q;
       end
-      eof4_valid_q <= eof3_valid_q;
+      eof4_valid_q <= eof3_valid_q && (!drop_counts_i || eof3_flags_q.not_ready);
       if (eof3_valid_q) begin
         eof4_flags_q <= eof3_flags_q;
         eof4_csum_on_q <= eof3_csum_on_q;
@@ -643,7 +652,7 @@ module vq_ingest
       eof5_ip_acc_q <= '0;
       eof5_udp_acc_q <= '0;
     end else begin
-      eof5_valid_q <= eof4_valid_q;
+      eof5_valid_q <= eof4_valid_q && (!drop_counts_i || eof4_flags_q.not_ready);
       if (eof4_valid_q) begin
         eof5_flags_q <= eof4_flags_q;
         eof5_csum_on_q <= eof4_csum_on_q;
@@ -698,7 +707,7 @@ module vq_ingest
     if (!rst_ni) begin
       frame_count_o <= '0;
     end else begin
-      frame_count_o <= count_d;
+      frame_count_o <= (drop_counts_i && !eof5_flags_q.not_ready) ? '0 : count_d;
     end
   end
 
@@ -707,6 +716,7 @@ module vq_ingest
   `VQ_ASSERT(a_keep_full, clk_i, rst_ni, tvalid_i && tready_i && !tlast_i |-> tkeep_i == 8'hFF)
   `VQ_ASSERT(a_keep_contiguous, clk_i, rst_ni,
              tvalid_i && tready_i |-> tkeep_i[0] && ((tkeep_i & (tkeep_i + 8'd1)) == 8'd0))
+  `VQ_ASSERT(a_abort_idle, clk_i, rst_ni, abort_i |-> !in_valid_q)
   `VQ_ASSERT(a_msg_spacing, clk_i, rst_ni, msg_valid_q |=> !msg_valid_q [* 3])
   `VQ_ASSERT(a_msg_after_header, clk_i, rst_ni, msg_done |-> beat_q >= BEAT_W'(9))
   `VQ_ASSERT(
