@@ -65,9 +65,14 @@ A port sends its queued frame files in order, one ``B`` line a MAC cycle and
 port's reset is asserted the frame in progress is abandoned, the rest of its
 lines are skipped, and the next frame is offered as soon as the reset is
 released, so that it starts in the first cycle in which ``tready`` is high.
-A frame that had not started is offered again. Each port writes
-``macN.log`` with the start of every frame (``S cycle file line``) and every
-frame cut by a reset (``X cycle file line beats``).
+A frame that had not started is offered again. A port reset is made by the
+script or by an ``R`` line of a frame file, which places it a given number of
+MAC cycles after the edge that took the last beat of the frame before it.
+Each port writes ``macN.log`` with the start of every frame (``S cycle file
+line``), every frame cut by a reset (``X cycle file line beats``), every port
+reset with the last frame taken whole before it (``P cycle file line``), and
+the release of each reset with the first edge after it at which ``tready`` is
+high (``U release cycle``).
 
 Every ``M`` line that follows a transferred beat records the message's session,
 sequence number and the first core edge at or after the MAC edge that

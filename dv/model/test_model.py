@@ -1159,6 +1159,30 @@ def test_core_reset_after_a_frame_ends():
     assert send.verdict.drop == "NOT_READY" and send.uncertain
 
 
+def test_frame_file_port_reset(tmp_path):
+    lines = frame_lines(udp_frame(encode_message(ADD, seq=1, qty=1)))
+    path = tmp_path / "f.txt"
+    path.write_text("\n".join(lines + ["R 2 4"] + lines) + "\n")
+    frames = ingest.read_frame_file(str(path))
+    assert [frame.resets_after for frame in frames] == [1, 0]
+    path.write_text("\n".join(["R 0 4"] + lines) + "\n")
+    with pytest.raises(ingest.FrameFileError):
+        ingest.read_frame_file(str(path))
+    path.write_text("\n".join(lines[:2] + ["R 0 4"] + lines[2:]) + "\n")
+    with pytest.raises(ingest.FrameFileError):
+        ingest.read_frame_file(str(path))
+
+
+def test_mac_log_port_resets(tmp_path):
+    path = tmp_path / "mac0.log"
+    path.write_text("S 10 f.txt 1\nP 40 f.txt 1\nX 41 f.txt 30 5\nU 48 56\nS 60 f.txt 40\nP 90 - 0\n")
+    starts, resets = ingest.read_mac_log(str(path))
+    assert starts == [(0x10, "f.txt", 1), (0x60, "f.txt", 40)]
+    assert (resets[0].cycle, resets[0].whole, resets[0].cut) == (0x40, ("f.txt", 1), ("f.txt", 30))
+    assert (resets[0].release, resets[0].rise) == (0x48, 0x56)
+    assert resets[1].whole is None and resets[1].rise is None
+
+
 # order-table bounds, reduced build: keys 5 and 0x6424664A share all four buckets
 TWIN_KEYS = (0x5, 0x6424664A)
 

@@ -16,6 +16,7 @@ class Frame:
     source: str
     first_line: int = 0
     mac_cycles: int = 0
+    resets_after: int = 0
 
 
 @dataclass
@@ -57,6 +58,17 @@ def read_frame_file(path):
                     mac_cycles += idle
                 continue
             if parts[0] == "M" and len(parts) == 3:
+                continue
+            if parts[0] == "R" and len(parts) == 3:
+                # a port reset after the frame before it
+                try:
+                    int(parts[1], 16)
+                    int(parts[2], 16)
+                except ValueError:
+                    raise FrameFileError(f"{where}: cannot parse '{line.strip()}'") from None
+                if in_frame or not frames:
+                    raise FrameFileError(f"{where}: a port reset must follow a whole frame")
+                frames[-1].resets_after += 1
                 continue
             if parts[0] != "B" or len(parts) != 5:
                 raise FrameFileError(f"{where}: cannot parse '{line.strip()}'")
@@ -266,6 +278,8 @@ def read_stimulus(directory):
                 for frame in read_frame_file(os.path.join(directory, parts[2])):
                     sends.append(Send(port, frame, port_config_from_registers(registers, port),
                                       ready, len(writes), uncertain=not ready, file=parts[2]))
+                    for _ in range(frame.resets_after):
+                        events.append((f"p{port}", len(writes), len(sends), reads, 0))
             elif word == "DRAIN":
                 drained = len(sends)
             elif word == "RESET":
@@ -302,11 +316,27 @@ CORE_PS = 1739
 RESET_MARGIN = 3
 
 
-def read_frame_log(path):
-    """Frame starts of one port's log, as (cycle, file, first line) in order."""
+@dataclass
+class PortReset:
+    """One port reset of a frame log: the core cycle of its assertion, the
+    last frame taken whole before it and the frame it cut, each as (file, first
+    line), and the core cycles of its release and of the first edge after it
+    with tready high."""
+    cycle: int
+    whole: tuple = None
+    cut: tuple = None
+    release: int = None
+    rise: int = None
+
+
+def read_mac_log(path):
+    """Frame starts of one port's log, as (cycle, file, first line) in order,
+    and its port resets."""
     starts = []
+    resets = []
+    name = os.path.basename(path)
     if not os.path.exists(path):
-        raise FrameFileError(f"missing {os.path.basename(path)}")
+        raise FrameFileError(f"missing {name}")
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             parts = line.split()
@@ -318,12 +348,24 @@ def read_frame_log(path):
                 elif parts[0] == "X" and len(parts) == 5:
                     int(parts[1], 16)
                     int(parts[4], 16)
+                    if resets and resets[-1].cut is None:
+                        resets[-1].cut = (parts[2], int(parts[3]))
+                elif parts[0] == "P" and len(parts) == 4:
+                    whole = None if parts[2] == "-" else (parts[2], int(parts[3]))
+                    resets.append(PortReset(int(parts[1], 16), whole))
+                elif parts[0] == "U" and len(parts) == 3 and resets and resets[-1].rise is None:
+                    resets[-1].release = int(parts[1], 16)
+                    resets[-1].rise = int(parts[2], 16)
                 else:
                     raise ValueError
             except ValueError:
-                raise FrameFileError(f"{os.path.basename(path)}:{number}: cannot parse "
-                                     f"'{line.strip()}'") from None
-    return starts
+                raise FrameFileError(f"{name}:{number}: cannot parse '{line.strip()}'") from None
+    return starts, resets
+
+
+def read_frame_log(path):
+    """Frame starts of one port's log, as (cycle, file, first line) in order."""
+    return read_mac_log(path)[0]
 
 
 def time_frames(sends, port, starts):

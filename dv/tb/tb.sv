@@ -496,8 +496,8 @@ module tb;
     // power-on reset of all three domains
     rst_n = 1'b0;
     fork
-      u_mac0.reset(POWER_ON_CYCLES);
-      u_mac1.reset(POWER_ON_CYCLES);
+      u_mac0.power_on(POWER_ON_CYCLES);
+      u_mac1.power_on(POWER_ON_CYCLES);
       begin
         repeat (POWER_ON_CYCLES) begin
           @(posedge clk);

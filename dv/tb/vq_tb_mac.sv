@@ -49,6 +49,12 @@ module vq_tb_mac #(
   int unsigned messages_sent;
   int          log_fd;
 
+  // the last frame taken whole, and tready after a reset
+  string       whole_file;
+  int          whole_line;
+  bit          ready_due;
+  longint      release_cycle;
+
   // frame shapes for the cover points below
   logic [BYTE_W-1:0] frame_bytes[$];
   int unsigned       padded_frames;
@@ -180,7 +186,7 @@ module vq_tb_mac #(
 
   // assert between mac edges, so that no flop sees the reset and an edge at
   // the same time, and release on an edge
-  task automatic reset(input int unsigned cycles);
+  task automatic power_on(input int unsigned cycles);
     @(posedge clk_o);
     #(HALF_PERIOD_PS / 2);
     rst_no = 1'b0;
@@ -189,6 +195,33 @@ module vq_tb_mac #(
     end
     rst_no <= 1'b1;
   endtask
+
+  task automatic reset(input int unsigned cycles);
+    @(posedge clk_o);
+    #(HALF_PERIOD_PS / 2);
+    hold_reset(cycles);
+  endtask
+
+  // called half a mac cycle after an edge
+  task automatic hold_reset(input int unsigned cycles);
+    rst_no = 1'b0;
+    ready_due = 1'b0;
+    $fdisplay(log_fd, "P %h %0s %0d", core_cycle_at($time), whole_file, whole_line);
+    repeat (cycles) begin
+      @(posedge clk_o);
+    end
+    rst_no <= 1'b1;
+    release_cycle = core_cycle_at($time);
+    ready_due = 1'b1;
+  endtask
+
+  // the first edge after a release at which tready is high
+  always @(posedge clk_o) begin
+    if (ready_due && rst_no && tready_i) begin
+      $fdisplay(log_fd, "U %h %h", release_cycle, core_cycle_at($time));
+      ready_due = 1'b0;
+    end
+  end
 
   // inputs are sampled at the edge and outputs change a fixed delay after it
   task automatic next_edge();
@@ -204,6 +237,10 @@ module vq_tb_mac #(
     rst_no = 1'b0;
     busy = 1'b0;
     messages_sent = 0;
+    whole_file = "-";
+    whole_line = 0;
+    ready_due = 1'b0;
+    release_cycle = 0;
     padded_frames = 0;
     empty_frames = 0;
     tvalid_o = 1'b0;
@@ -243,6 +280,8 @@ module vq_tb_mac #(
     logic        last;
     logic        user;
     int unsigned gap;
+    int unsigned delay;
+    int unsigned hold;
     logic [SESSION_W-1:0] session;
     logic [SEQ_W-1:0] seq;
     vq_msg_end_t msg_end;
@@ -347,6 +386,8 @@ module vq_tb_mac #(
           last_edge_ps = edge_ps;
           if (last) begin
             in_frame = 1'b0;
+            whole_file = name;
+            whole_line = frame_start + 1;
             note_frame_shape(user);
           end
         end
@@ -384,6 +425,21 @@ module vq_tb_mac #(
               end
             end
           end
+        end
+
+        "R": begin
+          fields = $sscanf(line, "R %h %h", delay, hold);
+          if (fields != 2 || in_frame || skipping) begin
+            $fatal(1, "mac%0d: %s line %0d not parsed: %s", PORT, name, index + 1, line);
+          end
+          // the reset falls delay mac cycles after the edge of the beat before
+          last_sent = 1'b0;
+          tvalid_o = 1'b0;
+          repeat (delay) begin
+            next_edge();
+          end
+          #(HALF_PERIOD_PS / 2 - DRIVE_PS);
+          hold_reset(hold);
         end
 
         default: begin
