@@ -688,7 +688,11 @@ alone. ``RELOCATIONS`` is reported and not compared. The throughput tests
 fail when an add is refused or when fewer than 10% of the adds after the
 preload relocate. Heavy-hitter records and reads are compared bit-exact with
 the stored ranks and the re-rank sweep of the tracker chapter. Port counters of a frame cut by a port reset
-are accepted within the range that the specification allows.
+are accepted within the range that the specification allows, and so is the
+split between ``FIFO_FULL`` and ``PORT_RESET`` of the messages missing from a
+run longer than the message FIFO. *Top-level test harness* gives the cases in
+which the counts around a port reset are exact, and the bound on ``tready``
+after it, which the specification leaves open.
 
 Results
 -------

@@ -22,6 +22,9 @@ from vq_throttle_check import (  # noqa: E402
 
 READ_LAG = 400
 PORT_COUNT_LEAD = 40
+FIFO_ENTRIES = 32
+PAUSED_READS = 4
+MERGE_PAUSE = 0x10
 STEP_CYCLES = 8
 LATENCY_LIMIT = 120
 LATENCY_QUEUE = 3
@@ -199,6 +202,7 @@ class Checker:
         self.dma, self.dma_ends, self.dma_cut = parse_dma(self.path("dma.log"))
         self.latency = parse_latency(self.path("lat.log"))
 
+        self.entry_cycles = [entry[1] for entry in self.entries]
         a_entries = [i for i, entry in enumerate(self.entries) if entry[0] == "A"]
         self.a_positions = a_entries
         logged = [(self.entries[i][2], self.entries[i][3]) for i in a_entries]
@@ -258,18 +262,26 @@ class Checker:
         for port, alignment in enumerate(self.ports):
             delivered = self.delivered[port]
             runs = alignment.runs + [len(alignment.cuts)]
+            ending = self.run_resets(port, alignment)
             for run in range(len(runs) - 1):
                 start, end = runs[run], runs[run + 1]
                 seen = sorted(cut for cut in delivered if start <= cut < end)
                 last = seen[-1] if seen else None
                 final = run == len(runs) - 2
+                reset = None if final else ending[run]
+                exact = set()
                 if not final:
                     lost_from = alignment.cuts[last].send if last is not None else (
                         alignment.cuts[start].send if start < len(alignment.cuts) else len(sends))
                     lost_to = alignment.cuts[end].send if end < len(alignment.cuts) else len(sends)
+                    # frames taken whole before the port reset keep their counts
+                    if reset is not None:
+                        lost_from = max(lost_from, reset.whole + 1)
                     for number in range(lost_from, lost_to):
                         if sends[number].port == port:
                             uncertain[number] = True
+                if reset is not None:
+                    exact = self.plan_port_reset(port, alignment, start, end, reset)
                 next_seen = iter(seen)
                 following = next(next_seen, None)
                 for cut in range(start, end):
@@ -278,7 +290,7 @@ class Checker:
                             following = next(next_seen, None)
                         continue
                     send = alignment.cuts[cut].send
-                    if self.lost_at_reset(send, following):
+                    if self.lost_at_reset(send, following) or cut in exact:
                         continue
                     if last is not None and cut < last:
                         anchor = delivered[following] if following is not None else len(self.entries)
@@ -319,6 +331,151 @@ class Checker:
                 continue
             return following is None or self.delivered[frame.port][following] > position
         return False
+
+    def read_port_resets(self):
+        """Reads each port reset from the frame logs and gives it the sends of
+        the last frame taken whole before it and of the frame it cut."""
+        self.port_resets = [[], []]
+        counts = [sum(1 for event in self.stimulus.events if event[0] == f"p{port}") for port in (0, 1)]
+        for port in (0, 1):
+            if not counts[port]:
+                continue
+            starts, resets = ingest.read_mac_log(self.path(f"mac{port}.log"))
+            if len(resets) != counts[port]:
+                raise LogError(f"mac{port}.log has {len(resets)} port resets, the stimulus {counts[port]}")
+            ingest.time_frames(self.stimulus.sends, port, starts)
+            number = {(send.file, send.frame.first_line): index
+                      for index, send in enumerate(self.stimulus.sends) if send.port == port}
+            for reset in resets:
+                for named in (reset.whole, reset.cut):
+                    if named is not None and named not in number:
+                        raise LogError(f"mac{port}.log: frame {named[0]} line {named[1]} is not queued "
+                                       f"on port {port}")
+                reset.whole = -1 if reset.whole is None else number[reset.whole]
+                reset.cut = None if reset.cut is None else number[reset.cut]
+            self.port_resets[port] = resets
+
+    def run_resets(self, port, alignment):
+        """The port reset that ends each run of the port but the last. A run is
+        matched to its reset only where every reset of the port is followed by
+        a run of its own and no core reset is made, else every run has None."""
+        resets = self.port_resets[port]
+        runs = alignment.runs
+        unmatched = [None] * (len(runs) - 1)
+        if len(runs) - 1 != len(resets) or any(event[0] == "core" for event in self.stimulus.events):
+            return unmatched
+        for reset, start in zip(resets, runs[1:]):
+            if max(reset.whole, reset.cut if reset.cut is not None else -1) >= alignment.cuts[start].send:
+                return unmatched
+        return resets
+
+    def plan_port_reset(self, port, alignment, start, end, reset):
+        """Counts the messages of a run that its port reset discards.
+
+        Messages of frames taken whole before the reset either left the merge
+        or are counted under PORT_RESET at the reset. That is exact where the run
+        holds no more of them than the message FIFO, which then cannot have
+        dropped one. Of the messages that reached the port while the merge was
+        paused, the core has read exactly the first 4, and only those may leave
+        the merge. Returns the cuts whose outcome is decided here."""
+        delivered = self.delivered[port]
+        complete = [cut for cut in range(start, end) if alignment.cuts[cut].send <= reset.whole]
+        anchor = bisect.bisect_right(self.entry_cycles, reset.cycle)
+        paused = self.paused_cuts(port, alignment, start, end, reset)
+        if paused is not None:
+            for number, cut in enumerate(paused):
+                index = cut - start
+                if number < PAUSED_READS:
+                    if cut not in delivered:
+                        self.fail(f"port {port} message index {index:08x}: read by the core while the merge "
+                                  f"was paused, it never left the merge", "paused")
+                    continue
+                if cut in delivered:
+                    self.fail(f"merge.log cycle {self.entries[delivered[cut]][1]}: port {port} index "
+                              f"{index:08x} left the merge after the port reset at cycle {reset.cycle}, "
+                              f"which discards it, because the core reads only {PAUSED_READS} messages of "
+                              f"a port while the merge is paused", "paused")
+                self.port_event(anchor, port, "PORT_RESET", False)
+            return set(paused)
+        if len(complete) > FIFO_ENTRIES:
+            return set()
+        seen = [cut for cut in complete if cut in delivered]
+        last = max(seen) if seen else None
+        for cut in complete:
+            if cut in delivered:
+                continue
+            if last is not None and cut < last:
+                self.fail(f"port {port} message {cut - start} of its run is missing ahead of later messages, "
+                          f"where the run is too short to fill the message FIFO", "unmatched")
+                continue
+            self.port_event(anchor, port, "PORT_RESET", False)
+        return set(complete)
+
+    def paused_cuts(self, port, alignment, start, end, reset):
+        """The messages of a run that reached the port while the merge was
+        paused, when the rule of the paused merge fixes their outcome: the pause
+        was set before they arrived and held until well after the reset
+        released the port, every earlier message of the run had left the merge
+        before it, the reset cut no frame and came well after the last of them,
+        and they fit the decoder and the FIFO. Otherwise None."""
+        if reset.cut is not None or reset.release is None:
+            return None
+        paused_from = self.pause_span(reset.cycle, reset.release + READ_LAG)
+        if paused_from is None:
+            return None
+        sends = self.stimulus.sends
+        ratio = ingest.MAC_PS / ingest.CORE_PS
+        paused = []
+        arrived = None
+        for cut in range(start, end):
+            number = alignment.cuts[cut].send
+            send = sends[number]
+            if send.start is None or number > reset.whole:
+                return None
+            if send.start < paused_from:
+                position = self.delivered[port].get(cut)
+                if position is None or self.entries[position][1] >= paused_from:
+                    return None
+                continue
+            paused.append(cut)
+            frame_end = send.start + (send.frame.mac_cycles - 1) * ratio
+            arrived = frame_end if arrived is None else max(arrived, frame_end)
+        if not paused or len(paused) > FIFO_ENTRIES + PAUSED_READS or reset.cycle - arrived < READ_LAG:
+            return None
+        return paused
+
+    def pause_span(self, first, last):
+        """The cycle of the CTRL write that paused the merge, when it stayed
+        paused from before cycle first to cycle last, else None."""
+        paused_from = None
+        for entry in self.entries:
+            if entry[0] != "A" or entry[2] != 0x008:
+                continue
+            if entry[1] >= last:
+                break
+            if entry[3] & MERGE_PAUSE:
+                if paused_from is None:
+                    paused_from = entry[1]
+            elif entry[1] < first:
+                paused_from = None
+            else:
+                return None
+        return paused_from if paused_from is not None and paused_from < first else None
+
+    def check_ready(self):
+        """tready rises within READ_LAG cycles of every port reset's release."""
+        for port in (0, 1):
+            for reset in self.port_resets[port]:
+                if reset.rise is None:
+                    self.fail(f"mac{port}_tready_o did not rise after the port reset asserted at cycle "
+                              f"{reset.cycle}")
+                elif reset.rise - reset.release > READ_LAG:
+                    self.fail(f"mac{port}_tready_o rose {reset.rise - reset.release} cycles after the port "
+                              f"reset released at cycle {reset.release}, more than {READ_LAG}")
+            rises = [reset.rise - reset.release for reset in self.port_resets[port] if reset.rise is not None]
+            if rises:
+                self.note(f"port {port}: tready high at most {max(rises)} cycles after each of "
+                          f"{len(rises)} port resets")
 
     def port_event(self, position, port, name, uncertain):
         self.port_events.setdefault(position, []).append((port, PORT_COUNTERS.index(name), uncertain))
@@ -1381,6 +1538,7 @@ class Checker:
             self.load()
             self.place_resets()
             self.time_frames()
+            self.read_port_resets()
             self.align()
             self.watch_live()
             self.run()
@@ -1390,6 +1548,7 @@ class Checker:
         self.model_alerts = self.model.alerts
         self.model_stats = self.model.stats
         self.check_identity()
+        self.check_ready()
         self.check_records()
         self.check_queues()
         self.check_latency()

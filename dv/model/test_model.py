@@ -1183,6 +1183,147 @@ def test_mac_log_port_resets(tmp_path):
     assert resets[1].whole is None and resets[1].rise is None
 
 
+PORT_WRITES = [(0x04C, 5000), (0x048, 0x0A000001)]
+
+
+def port_reset_case(directory, frames, delivered, port_counts, paused=False, rise=15, risen=True):
+    """The logs of one run on port 0 ended by a port reset, and one frame of one
+    message after it. frames gives the messages of each frame of the run, all
+    taken whole before the reset, and delivered the indices of the run's
+    messages that leave the merge. With paused the merge is paused before the
+    run and until 1,000 cycles after the reset, which comes 1,000 cycles after
+    the last frame, and the messages leave the merge after the pause. Without
+    it the reset comes 2 cycles after the last frame. port_counts gives port 0
+    counters as the design shows them at the end, by index, over the ones a
+    design equal to the model gives: MESSAGES, FRAMES and no drops."""
+    model = Model("full")
+    merge, apb, stim, mac = [], [], [], []
+    cycle = 10
+
+    def write(addr, data):
+        nonlocal cycle
+        model.slot_cycle = cycle
+        model.slot_position = len(merge)
+        model.apb_write(addr, data)
+        merge.append(f"A {cycle:x} {addr:x} {data:x}")
+        apb.append(f"W {cycle:x} {addr:03x} {data:08x} 0")
+        stim.append(f"APBW {addr:x} {data:x}")
+        cycle += 10
+
+    def deliver(index, data):
+        nonlocal cycle
+        wire = bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+        model.slot_cycle = cycle
+        model.slot_position = len(merge)
+        model.message(0, index, data, 10 ** 12)
+        merge.append(f"E {cycle:x} 0 {index:08x} {10 ** 12:016x} {wire.hex()} 1")
+        cycle += 3
+
+    for addr, data in PORT_WRITES + [(0x008, 0x11 if paused else 0x1)]:
+        write(addr, data)
+    messages = [encode_message(ADD, seq=i + 1, order_id=i + 1, qty=1, price=10)
+                for i in range(sum(frames) + 1)]
+    lines = []
+    cycle += 20
+    first = 0
+    for count in frames:
+        beats = frame_lines(udp_frame(b"".join(messages[first:first + count])))
+        mac.append(f"S {cycle:x} run.txt {len(lines) + 1}")
+        whole = len(lines) + 1
+        lines += beats
+        cycle += (len(beats) - 1) * 2560 // 1739 + 1
+        if not paused:
+            for index in range(first, first + count):
+                if index in delivered:
+                    deliver(index, messages[index])
+        first += count
+    (directory / "run.txt").write_text("\n".join(lines + ["R 0 4"]) + "\n")
+    (directory / "next.txt").write_text("\n".join(frame_lines(udp_frame(messages[-1]))) + "\n")
+    stim.append("SEND 0 run.txt")
+    cycle += 1000 if paused else 2
+    reset = cycle
+    mac.append(f"P {reset:x} run.txt {whole}")
+    if risen:
+        mac.append(f"U {reset + 6:x} {reset + 6 + rise:x}")
+    cycle += 1000
+    if paused:
+        stim.append("WAIT 7d0")
+        write(0x008, 0x1)
+        for index in delivered:
+            deliver(index, messages[index])
+    cycle += 100
+    mac.append(f"S {cycle:x} next.txt 1")
+    stim.append("SEND 0 next.txt")
+    cycle += 40
+    deliver(0, messages[-1])
+
+    counts = {0: model.port_counts[0][0], 1: len(frames) + 1}
+    counts.update(port_counts)
+    reads = list(range(0x400, 0x444, 4)) + [0x500 + 4 * index for index in range(16)] + [0x540]
+    cycle += 2000
+    stim += ["DRAIN"] + [f"APBR {addr:x}" for addr in reads] + ["END"]
+    for addr in reads:
+        data = counts.get((addr - 0x500) // 4, 0) if 0x500 <= addr < 0x540 else model.apb_read(addr)[0]
+        apb.append(f"R {cycle:x} {addr:03x} {data:08x} 0")
+        cycle += 3
+    (directory / "stim.txt").write_text("\n".join(stim) + "\n")
+    (directory / "mac0.log").write_text("\n".join(mac) + "\n")
+    (directory / "mac1.log").write_text("")
+    (directory / "merge.log").write_text("\n".join(merge) + "\n")
+    (directory / "apb.log").write_text("\n".join(apb) + "\n")
+    for name in ("dma.log", "lat.log", "arrival.log"):
+        (directory / name).write_text("")
+    beats = [f"{beat_cycle:x} {beat:016x}" for beat_cycle, beat in throttle_beats(model)]
+    (directory / "throttle.log").write_text("\n".join(["# gateway steady"] + beats) + "\n")
+
+
+def test_port_reset_discards_what_the_core_has_not_read(tmp_path):
+    # the fourth message of two whole frames is discarded by the reset
+    port_reset_case(tmp_path, [2, 2], [0, 1, 2], {15: 1})
+    assert run_checker(tmp_path).problems == []
+
+
+def test_port_reset_loses_no_message_and_no_frame_taken_before_it(tmp_path):
+    port_reset_case(tmp_path, [2, 2], [0, 1, 2], {})
+    assert any("P0_PORT_RESET: 0, model 1" in p for p in run_checker(tmp_path).problems)
+    port_reset_case(tmp_path, [2, 2], [0, 1, 2, 3], {1: 2})
+    assert any("P0_FRAMES: 2, model 3" in p for p in run_checker(tmp_path).problems)
+
+
+def test_port_reset_after_a_run_longer_than_the_fifo(tmp_path):
+    # the missing messages may have met a full FIFO, so either count is taken
+    port_reset_case(tmp_path, [20, 20], list(range(35)), {15: 5})
+    assert run_checker(tmp_path).problems == []
+    port_reset_case(tmp_path, [20, 20], list(range(35)), {14: 5})
+    assert run_checker(tmp_path).problems == []
+
+
+def test_port_reset_while_paused_keeps_the_four_messages_read(tmp_path):
+    # 4 of 6 messages are in the decoder at the reset and leave after the pause
+    port_reset_case(tmp_path, [6], [0, 1, 2, 3], {15: 2}, paused=True)
+    assert run_checker(tmp_path).problems == []
+    port_reset_case(tmp_path, [3], [0, 1, 2], {}, paused=True)
+    assert run_checker(tmp_path).problems == []
+
+
+def test_port_reset_while_paused_discards_the_rest(tmp_path):
+    port_reset_case(tmp_path, [6], [0, 1, 2, 3, 4, 5], {}, paused=True)
+    problems = run_checker(tmp_path).problems
+    assert sum("left the merge after the port reset" in p for p in problems) == 2
+    assert any("P0_PORT_RESET: 0, model 2" in p for p in problems)
+    port_reset_case(tmp_path, [6], [0, 1, 2], {15: 3}, paused=True)
+    assert any("read by the core while the merge was paused" in p for p in run_checker(tmp_path).problems)
+
+
+def test_tready_rises_soon_after_a_port_reset(tmp_path):
+    port_reset_case(tmp_path, [2], [0, 1], {}, rise=400)
+    assert run_checker(tmp_path).problems == []
+    port_reset_case(tmp_path, [2], [0, 1], {}, rise=5000)
+    assert any("rose 5000 cycles after the port reset" in p for p in run_checker(tmp_path).problems)
+    port_reset_case(tmp_path, [2], [0, 1], {}, risen=False)
+    assert any("did not rise" in p for p in run_checker(tmp_path).problems)
+
+
 # order-table bounds, reduced build: keys 5 and 0x6424664A share all four buckets
 TWIN_KEYS = (0x5, 0x6424664A)
 
