@@ -228,6 +228,9 @@ Tests
    * - ``port_reset``
      - each port reset alone in mid-frame while the other port runs, a frame offered in the first cycle after ``tready`` rises, counters cleared and traffic again
      - review 6, reset rule of the requirements
+   * - ``port_reset_paused``
+     - port 0 reset while the merge is paused and holds 3 to 11 of its messages, the pause kept for 5,000 cycles after it: ``tready`` high soon after the release, the 4 messages that the core read leave the merge after the pause, and the rest are counted under ``PORT_RESET``
+     - port reset and merge pause of the specification
    * - ``core_reset``
      - a core reset just after packed frames on both ports, while their messages are still in the core, an APB read in the first cycle after it and a write during the sweep, frames that meet the cleared port enable, the block set up again
      - reset rule of the requirements

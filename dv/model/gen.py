@@ -1072,6 +1072,32 @@ def test_port_reset(g):
     g.read_state(sessions=range(8), symbols=range(16), participants=range(24), orders=8)
 
 
+@test
+def test_port_reset_paused(g):
+    clean_setup(g)
+    session = g.feed.session(0, range(16), range(24))
+    other = g.feed.session(1, range(16), range(24))
+
+    # the merge paused while port 0 holds 4 messages in its decoder and the
+    # rest in its FIFO, then a port reset and a long pause after it
+    for count in (10, 8, 9, 11, 5, 3):
+        g.set_ctrl(g.ctrl | CTRL_MERGE_PAUSE)
+        g.ports[0].frame([g.feed.add(session) for _ in range(count)])
+        if count in (9, 5):
+            g.ports[1].frame([g.feed.add(other) for _ in range(6)])
+        g.send()
+        g.wait(1000)
+        g.script.reset("p0", 6)
+        g.wait(5000)
+        g.set_ctrl(g.ctrl & ~CTRL_MERGE_PAUSE)
+        g.drain()
+        g.script.counters()
+
+    g.ports[0].frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0, 1), symbols=range(16), participants=range(24))
+
+
 def core_reset(g, in_frame):
     clean_setup(g)
     for number in range(8):
