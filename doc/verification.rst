@@ -231,6 +231,9 @@ Tests
    * - ``port_reset_paused``
      - port 0 reset while the merge is paused and holds 3 to 11 of its messages, the pause kept for 5,000 cycles after it: ``tready`` high soon after the release, the 4 messages that the core read leave the merge after the pause, and the rest are counted under ``PORT_RESET``
      - port reset and merge pause of the specification
+   * - ``port_reset_frame_end``
+     - port 0 reset 0 to 6 MAC cycles after the last beat of four frames of two messages at full rate, some frames ending with an end-of-frame cause: every message ends under ``MESSAGES`` or ``PORT_RESET``, and every frame under ``FRAMES`` and its causes
+     - port reset of the specification
    * - ``core_reset``
      - a core reset just after packed frames on both ports, while their messages are still in the core, an APB read in the first cycle after it and a write during the sweep, frames that meet the cleared port enable, the block set up again
      - reset rule of the requirements

@@ -329,6 +329,13 @@ class Port:
         self.idle(wire.minimum_gap(len(data)) if gap is None else gap)
         return frame
 
+    def reset_after(self, delay, cycles):
+        """The port's reset, asserted half a MAC cycle after the delay-th edge
+        behind the one that takes the last beat queued so far, and held for
+        cycles."""
+        self.lines.append(f"R {delay:x} {cycles:x}")
+        self.position += delay + cycles
+
     def send(self):
         """Writes the queued frames as one file and queues it on the port."""
         if not self.lines:
@@ -1096,6 +1103,32 @@ def test_port_reset_paused(g):
     g.ports[0].frame([g.feed.add(session) for _ in range(4)])
     g.drain()
     g.read_state(sessions=(0, 1), symbols=range(16), participants=range(24))
+
+
+@test
+def test_port_reset_frame_end(g):
+    clean_setup(g)
+    session = g.feed.session(0, range(16), range(24))
+
+    # four frames of two messages at full rate, and the port reset 0 to 6 MAC
+    # cycles after the edge that takes the last beat of the fourth
+    rounds = [(delay, None) for delay in range(7)]
+    rounds += [(0, "udp_checksum"), (5, "frame_error"), (2, "partial"), (4, "udp_length_long")]
+    port = g.ports[0]
+    for delay, fault in rounds:
+        for number in range(4):
+            msgs = [g.feed.add(session) for _ in range(2)]
+            if number < 3:
+                port.frame(msgs)
+            else:
+                port.frame(msgs, fault=fault, gap=0)
+        port.reset_after(delay, 4)
+        g.drain()
+        g.script.counters()
+
+    port.frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
 
 
 def core_reset(g, in_frame):
