@@ -240,6 +240,9 @@ Tests
    * - ``core_reset_frame``
      - the same with the reset inside the last frame of each port
      - reset rule of the requirements
+   * - ``core_reset_frame_end``
+     - a core reset of 16 cycles asserted 3 to 10 MAC cycles before the last beat of a frame of four messages at full rate, so that the frame ends during the reset: it is counted once under ``NOT_READY``
+     - core reset of the specification
    * - ``core_reset_slow_sink``
      - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
      - reset rule of the requirements, review 9

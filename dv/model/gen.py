@@ -1220,6 +1220,31 @@ def test_core_reset_slow_sink(g):
                  levels=False, heavy=True)
 
 
+@test
+def test_core_reset_frame_end(g):
+    clean_setup(g)
+    session = g.feed.session(0, range(16), range(24))
+    port = g.ports[0]
+
+    # frames of four messages at full rate, and a core reset of 16 cycles
+    # asserted 3 to 10 MAC cycles before the last beat of the last one
+    for lead in range(3, 11):
+        start = port.position
+        for _ in range(5):
+            port.frame([g.feed.add(session) for _ in range(4)])
+        end = port.position - start - wire.minimum_gap(len(port.frames[-1].data))
+        g.send()
+        g.wait((end - lead) * MAC_PS // CORE_PS)
+        g.script.reset("core", 16)
+        g.script.read(ID)
+        clean_setup_again(g)
+        session.orders.clear()
+        port.frame([g.feed.add(session) for _ in range(4)])
+        g.drain()
+        g.script.counters()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+
+
 def hot_lanes(g, burst):
     """Both ports with statistics on, six background sessions each and two
     sessions of a hot half of the last quarter of the participants, whose
