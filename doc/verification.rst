@@ -65,9 +65,14 @@ A port sends its queued frame files in order, one ``B`` line a MAC cycle and
 port's reset is asserted the frame in progress is abandoned, the rest of its
 lines are skipped, and the next frame is offered as soon as the reset is
 released, so that it starts in the first cycle in which ``tready`` is high.
-A frame that had not started is offered again. Each port writes
-``macN.log`` with the start of every frame (``S cycle file line``) and every
-frame cut by a reset (``X cycle file line beats``).
+A frame that had not started is offered again. A port reset is made by the
+script or by an ``R`` line of a frame file, which places it a given number of
+MAC cycles after the edge that took the last beat of the frame before it.
+Each port writes ``macN.log`` with the start of every frame (``S cycle file
+line``), every frame cut by a reset (``X cycle file line beats``), every port
+reset with the last frame taken whole before it (``P cycle file line``), and
+the release of each reset with the first edge after it at which ``tready`` is
+high (``U release cycle``).
 
 Every ``M`` line that follows a transferred beat records the message's session,
 sequence number and the first core edge at or after the MAC edge that
@@ -223,12 +228,21 @@ Tests
    * - ``port_reset``
      - each port reset alone in mid-frame while the other port runs, a frame offered in the first cycle after ``tready`` rises, counters cleared and traffic again
      - review 6, reset rule of the requirements
+   * - ``port_reset_paused``
+     - port 0 reset while the merge is paused and holds 3 to 11 of its messages, the pause kept for 5,000 cycles after it: ``tready`` high soon after the release, the 4 messages that the core read leave the merge after the pause, and the rest are counted under ``PORT_RESET``
+     - port reset and merge pause of the specification
+   * - ``port_reset_frame_end``
+     - port 0 reset 0 to 6 MAC cycles after the last beat of four frames of two messages at full rate, some frames ending with an end-of-frame cause: every message ends under ``MESSAGES`` or ``PORT_RESET``, and every frame under ``FRAMES`` and its causes
+     - port reset of the specification
    * - ``core_reset``
      - a core reset just after packed frames on both ports, while their messages are still in the core, an APB read in the first cycle after it and a write during the sweep, frames that meet the cleared port enable, the block set up again
      - reset rule of the requirements
    * - ``core_reset_frame``
      - the same with the reset inside the last frame of each port
      - reset rule of the requirements
+   * - ``core_reset_frame_end``
+     - a core reset of 16 cycles asserted 3 to 10 MAC cycles before the last beat of a frame of four messages at full rate, so that the frame ends during the reset: it is counted once under ``NOT_READY``
+     - core reset of the specification
    * - ``core_reset_slow_sink``
      - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
      - reset rule of the requirements, review 9
@@ -689,7 +703,11 @@ alone. ``RELOCATIONS`` is reported and not compared. The throughput tests
 fail when an add is refused or when fewer than 10% of the adds after the
 preload relocate. Heavy-hitter records and reads are compared bit-exact with
 the stored ranks and the re-rank sweep of the tracker chapter. Port counters of a frame cut by a port reset
-are accepted within the range that the specification allows.
+are accepted within the range that the specification allows, and so is the
+split between ``FIFO_FULL`` and ``PORT_RESET`` of the messages missing from a
+run longer than the message FIFO. *Top-level test harness* gives the cases in
+which the counts around a port reset are exact, and the bound on ``tready``
+after it, which the specification leaves open.
 
 Results
 -------

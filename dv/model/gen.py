@@ -329,6 +329,13 @@ class Port:
         self.idle(wire.minimum_gap(len(data)) if gap is None else gap)
         return frame
 
+    def reset_after(self, delay, cycles):
+        """The port's reset, asserted half a MAC cycle after the delay-th edge
+        behind the one that takes the last beat queued so far, and held for
+        cycles."""
+        self.lines.append(f"R {delay:x} {cycles:x}")
+        self.position += delay + cycles
+
     def send(self):
         """Writes the queued frames as one file and queues it on the port."""
         if not self.lines:
@@ -1072,6 +1079,58 @@ def test_port_reset(g):
     g.read_state(sessions=range(8), symbols=range(16), participants=range(24), orders=8)
 
 
+@test
+def test_port_reset_paused(g):
+    clean_setup(g)
+    session = g.feed.session(0, range(16), range(24))
+    other = g.feed.session(1, range(16), range(24))
+
+    # the merge paused while port 0 holds 4 messages in its decoder and the
+    # rest in its FIFO, then a port reset and a long pause after it
+    for count in (10, 8, 9, 11, 5, 3):
+        g.set_ctrl(g.ctrl | CTRL_MERGE_PAUSE)
+        g.ports[0].frame([g.feed.add(session) for _ in range(count)])
+        if count in (9, 5):
+            g.ports[1].frame([g.feed.add(other) for _ in range(6)])
+        g.send()
+        g.wait(1000)
+        g.script.reset("p0", 6)
+        g.wait(5000)
+        g.set_ctrl(g.ctrl & ~CTRL_MERGE_PAUSE)
+        g.drain()
+        g.script.counters()
+
+    g.ports[0].frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0, 1), symbols=range(16), participants=range(24))
+
+
+@test
+def test_port_reset_frame_end(g):
+    clean_setup(g)
+    session = g.feed.session(0, range(16), range(24))
+
+    # four frames of two messages at full rate, and the port reset 0 to 6 MAC
+    # cycles after the edge that takes the last beat of the fourth
+    rounds = [(delay, None) for delay in range(7)]
+    rounds += [(0, "udp_checksum"), (5, "frame_error"), (2, "partial"), (4, "udp_length_long")]
+    port = g.ports[0]
+    for delay, fault in rounds:
+        for number in range(4):
+            msgs = [g.feed.add(session) for _ in range(2)]
+            if number < 3:
+                port.frame(msgs)
+            else:
+                port.frame(msgs, fault=fault, gap=0)
+        port.reset_after(delay, 4)
+        g.drain()
+        g.script.counters()
+
+    port.frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+
+
 def core_reset(g, in_frame):
     clean_setup(g)
     for number in range(8):
@@ -1159,6 +1218,31 @@ def test_core_reset_slow_sink(g):
     g.drain()
     g.read_state(sessions=range(16), participants=hot[::4], alerts=hot[::4], orders=0,
                  levels=False, heavy=True)
+
+
+@test
+def test_core_reset_frame_end(g):
+    clean_setup(g)
+    session = g.feed.session(0, range(16), range(24))
+    port = g.ports[0]
+
+    # frames of four messages at full rate, and a core reset of 16 cycles
+    # asserted 3 to 10 MAC cycles before the last beat of the last one
+    for lead in range(3, 11):
+        start = port.position
+        for _ in range(5):
+            port.frame([g.feed.add(session) for _ in range(4)])
+        end = port.position - start - wire.minimum_gap(len(port.frames[-1].data))
+        g.send()
+        g.wait((end - lead) * MAC_PS // CORE_PS)
+        g.script.reset("core", 16)
+        g.script.read(ID)
+        clean_setup_again(g)
+        session.orders.clear()
+        port.frame([g.feed.add(session) for _ in range(4)])
+        g.drain()
+        g.script.counters()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
 
 
 def hot_lanes(g, burst):
