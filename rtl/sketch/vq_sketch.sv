@@ -353,16 +353,18 @@ module vq_sketch
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q       <= '0;
       read_valid_q <= 1'b0;
     end else begin
-      slot_q               <= live_line_q[LINE-1] ? slot_line_q[LINE-1] : '0;
-      slot_q.pair_estimate <= counted_line_q[RESULT_AT-1] ? estimate : '0;
-      read_valid_q         <= read_line_q[RESULT_AT-1];
+      read_valid_q <= read_line_q[RESULT_AT-1];
     end
   end
 
+  // The output slot is loaded empty on the two edges that the reset
+  // synchronizer gives before it releases the core. It has no reset of its
+  // own, because the library's only flop with one cannot drive the slot's load.
   always_ff @(posedge clk_i) begin
+    slot_q               <= live_line_q[LINE-1] ? slot_line_q[LINE-1] : '0;
+    slot_q.pair_estimate <= counted_line_q[RESULT_AT-1] ? estimate : '0;
     read_data_q <= '0;
     if (range_line_q[RESULT_AT-1]) begin
       read_data_q[31:0]  <= res_total[row_line_q[RESULT_AT-1]];

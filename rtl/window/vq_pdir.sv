@@ -387,16 +387,18 @@ module vq_pdir
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_q       <= '0;
       read_valid_q <= 1'b0;
     end else begin
-      slot_q        <= live_line_q[RESULT_AT-1] ? slot_line_q[RESULT_AT-1] : '0;
-      slot_q.counts <= counted_line_q[RESULT_AT-1] ? bank_res_total : '0;
-      read_valid_q  <= read_line_q[RESULT_AT-1];
+      read_valid_q <= read_line_q[RESULT_AT-1];
     end
   end
 
+  // The output slot is loaded empty on the two edges that the reset
+  // synchronizer gives before it releases the core. It has no reset of its
+  // own, because the library's only flop with one cannot drive the slot's load.
   always_ff @(posedge clk_i) begin
+    slot_q        <= live_line_q[RESULT_AT-1] ? slot_line_q[RESULT_AT-1] : '0;
+    slot_q.counts <= counted_line_q[RESULT_AT-1] ? bank_res_total : '0;
     pre_restart_q <= counted_line_q[RESULT_AT-1] ?
         TOTAL_W'(WINDOW_W'(pre_restart_sum)) : '0;
     read_data_q   <= (read_line_q[RESULT_AT-1] && range_line_q[RESULT_AT-1]) ?
