@@ -460,6 +460,13 @@ module vq_alert_state
     end
   end
 
+  // the wait is clamped on entry, so the schedule add starts from a register
+  logic [LAG_W-1:0] wait_q;
+
+  always_ff @(posedge clk_i) begin
+    wait_q <= (lag_in < 0) ? '0 : lag_in[LAG_W-1:0];
+  end
+
   always_ff @(posedge clk_i) begin
     lag_q[STAGE_QUEUE] <= lag_in;
     taken_q[STAGE_QUEUE] <= taken;
@@ -485,8 +492,7 @@ module vq_alert_state
   logic [TIME_W-1:0] time_out_q[STAGE_STATE_WRITE:STAGE_QUEUE+STATE_FWD];
 
   always_comb begin
-    time_new = due_q[STAGE_QUEUE] +
-        ((lag_q[STAGE_QUEUE] < 0) ? '0 : TIME_W'(lag_q[STAGE_QUEUE][LAG_W-1:0]));
+    time_new = due_q[STAGE_QUEUE] + TIME_W'(wait_q);
     time_in = (|source_q[STAGE_QUEUE]) ? '0 : ram_time_q[STAGE_QUEUE];
     for (int d = 1; d <= STATE_FWD; d++) begin
       if (source_q[STAGE_QUEUE][d]) begin
