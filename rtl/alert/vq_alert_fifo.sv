@@ -28,6 +28,13 @@ module vq_alert_fifo #(
   logic [  PTR_W-1:0] read_next_q;
   logic [COUNT_W-1:0] count_q;
 
+  // the stream's ready only selects between counts formed from registers
+  logic [COUNT_W-1:0] count_up;
+  logic [COUNT_W-1:0] count_down;
+
+  assign count_up   = count_q + 1'b1;
+  assign count_down = count_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_ptr_q <= '0;
@@ -44,7 +51,11 @@ module vq_alert_fifo #(
         read_next_q <= read_next_q + 1'b1;
         head_sel_q  <= !head_sel_q;
       end
-      count_q <= count_q + COUNT_W'(write_i) - COUNT_W'(pop_i);
+      case ({write_i, pop_i})
+        2'b10:   count_q <= count_up;
+        2'b01:   count_q <= count_down;
+        default: count_q <= count_q;
+      endcase
     end
   end
 
