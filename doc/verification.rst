@@ -57,6 +57,22 @@ assignments are not used for them because Verilator 5.052 keeps the first of
 two non-blocking assignments to one variable made in the same time step from
 a task, where the language keeps the last.
 
+Power-on
+~~~~~~~~
+
+All three resets are asserted at power-on, the core's for 16 core cycles
+unless ``+core_reset=N`` gives another length. A test declared with
+``top_test_random`` starts the design from random state and passes
+``+random_start``. In simulation a flop whose asynchronous reset net starts
+low takes the reset only at its first clock edge, where the hardware would
+clear it at once. Every reset therefore falls from high shortly after time
+zero, and the bus models and the merge monitor begin at the second core clock
+edge. With
+``+core_clock_late=N`` the core clock is stopped at power-on and starts ``N``
+cycle periods after the core reset is asserted, as it would before a PLL
+locks. The reset is then released after its length in periods, whether the
+clock has started or not.
+
 MAC ports
 ~~~~~~~~~
 

@@ -32,14 +32,45 @@ module tb;
   logic [TIME_W-1:0] time_base;
   logic [63:0] time_cycle;
 
+  logic monitor_clk;
+  logic monitor_on;
+
+  // With +core_clock_late=N the core clock is stopped at power-on and starts
+  // N cycles after the core reset is asserted, as before a PLL locks.
   initial begin
+    int unsigned late_cycles;
+    longint      start_ps;
     clk = 1'b0;
+    monitor_clk = 1'b0;
+    if ($value$plusargs("core_clock_late=%d", late_cycles)) begin
+      start_ps = longint'(late_cycles) * CORE_PERIOD_PS;
+      if ($test$plusargs("random_start")) begin
+        start_ps += RESET_OFFSET_PS;
+      end
+      #(start_ps);
+    end
     #(CORE_LOW_PS);
     forever begin
       clk = 1'b1;
+      monitor_clk = monitor_on;
       #(CORE_HIGH_PS);
       clk = 1'b0;
+      monitor_clk = 1'b0;
       #(CORE_LOW_PS);
+    end
+  end
+
+  // A design started from random state (+random_start) applies an
+  // asynchronous reset whose net starts low only at the first clock edge,
+  // where the hardware clears its flops at once. Each reset then falls from
+  // high at power-on, and the bus models and the merge monitor start at the
+  // second core clock edge.
+  initial begin
+    monitor_on = !$test$plusargs("random_start");
+    if (!monitor_on) begin
+      @(posedge clk);
+      @(negedge clk);
+      monitor_on = 1'b1;
     end
   end
 
@@ -175,7 +206,7 @@ module tb;
   );
 
   vq_tb_apb u_apb (
-    .clk_i    (clk),
+    .clk_i    (monitor_clk),
     .rst_ni   (rst_n),
     .cycle_i  (cycle),
     .irq_i    (irq),
@@ -192,7 +223,7 @@ module tb;
   );
 
   vq_tb_dma u_dma (
-    .clk_i   (clk),
+    .clk_i   (monitor_clk),
     .rst_ni  (rst_n),
     .cycle_i (cycle),
     .tdata_i (dma_tdata),
@@ -205,7 +236,7 @@ module tb;
   vq_tb_gateway #(
     .ENTRIES(vq_cfg_pkg::PARTICIPANTS)
   ) u_gateway (
-    .clk_i   (clk),
+    .clk_i   (monitor_clk),
     .rst_ni  (rst_n),
     .cycle_i (cycle),
     .tdata_i (thr_tdata),
@@ -340,7 +371,7 @@ module tb;
     next_seq[session] = msg.seq + 1;
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge monitor_clk) begin
     vq_slot_t slot;
     bit crc_ok;
 
@@ -488,18 +519,29 @@ module tb;
     int unsigned port;
     int unsigned polls;
     int unsigned count;
+    int unsigned power_on_cycles;
     logic [63:0] value;
     logic [ADDR_W-1:0] addr;
     logic [DATA_W-1:0] data;
     logic [DATA_W-1:0] mask;
 
-    // power-on reset of all three domains
+    // power-on reset of all three domains, the core's for +core_reset=N cycles
+    if (!$value$plusargs("core_reset=%d", power_on_cycles)) begin
+      power_on_cycles = POWER_ON_CYCLES;
+    end
+    if ($test$plusargs("random_start")) begin
+      rst_n = 1'b1;
+      #(RESET_OFFSET_PS);
+    end
     rst_n = 1'b0;
     fork
       u_mac0.reset(POWER_ON_CYCLES);
       u_mac1.reset(POWER_ON_CYCLES);
-      begin
-        repeat (POWER_ON_CYCLES) begin
+      if ($test$plusargs("core_clock_late")) begin
+        #(longint'(power_on_cycles) * CORE_PERIOD_PS);
+        rst_n = 1'b1;
+      end else begin
+        repeat (power_on_cycles) begin
           @(posedge clk);
         end
         rst_n <= 1'b1;

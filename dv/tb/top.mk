@@ -8,14 +8,21 @@ TOP_TESTS += test-top-$(1)
 $(call top_target,$(1),$(2),$(3),$(4),$(5))
 endef
 
-# $(call top_target,NAME,STIMULUS,SIZE,SEED,PLUSARGS) defines test-top-NAME alone
+# $(call top_test_random,NAME,STIMULUS,SIZE,SEED,PLUSARGS) is a top_test whose
+# design starts from a random state drawn from SEED
+define top_test_random
+TOP_TESTS += test-top-$(1)
+$(call top_target,$(1),$(2),$(3),$(4),$(5),random)
+endef
+
+# $(call top_target,NAME,STIMULUS,SIZE,SEED,PLUSARGS[,random]) defines test-top-NAME alone
 define top_target
 .PHONY: test-top-$(1)
 test-top-$(1):
 	rm -rf $(TOP_BUILD)/$(1)
 	mkdir -p $(TOP_BUILD)/$(1)
 	python3 dv/model/gen.py $(2) --seed $(4) --out $(TOP_BUILD)/$(1) --build $(3)
-	$$(call sim_run,$(if $(filter full,$(3)),$(TB_FULL_F),$(TB_REDUCED_F)),tb,$(4),+dir=$(TOP_BUILD)/$(1) $(5)) \
+	$$(call $(if $(6),sim_run_random,sim_run),$(if $(filter full,$(3)),$(TB_FULL_F),$(TB_REDUCED_F)),tb,$(4),$(if $(6),vq_top$(comma)+random_start )+dir=$(TOP_BUILD)/$(1) $(5)) \
 	  > $(TOP_BUILD)/$(1)/sim.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/sim.log; exit 1; }
 	python3 dv/model/check.py $(TOP_BUILD)/$(1)
 endef

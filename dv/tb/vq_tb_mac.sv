@@ -211,6 +211,14 @@ module vq_tb_mac #(
     tkeep_o = '0;
     tlast_o = 1'b0;
     tuser_o = 1'b0;
+
+    // a design that starts from random state takes the reset on its edge
+    if ($test$plusargs("random_start")) begin
+      rst_no = 1'b1;
+      #(DRIVE_PS);
+      rst_no = 1'b0;
+    end
+
     forever begin
       if (files.size() != 0) begin
         busy = 1'b1;
