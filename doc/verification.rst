@@ -248,6 +248,15 @@ Tests
    * - ``core_reset_slow_sink``
      - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
      - reset rule of the requirements, review 9
+   * - ``power_up_2`` to ``power_up_12``
+     - the design started from random state with a core reset of 2 to 12 cycles and no input at all, every counter read after 500 cycles and again after the initialization sweep
+     - control state reset, reset rule of the requirements
+   * - ``power_up_late_12``, ``power_up_late_40``
+     - the same with core resets of 12 and 40 cycles during which the core clock starts one cycle before the release
+     - reset with the core clock stopped
+   * - ``power_up_full``
+     - ``power_up_4`` at full size
+     - full-size build
    * - ``line_rate``
      - packed 46-message frames at the minimum gap on both ports, with a rate alert ending at every position of a frame
      - review 1, latency target

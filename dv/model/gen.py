@@ -1161,6 +1161,16 @@ def test_core_reset_slow_sink(g):
                  levels=False, heavy=True)
 
 
+@test
+def test_power_up(g):
+    """Run from a random start state after a short power-on reset."""
+    g.wait(500)
+    for addr in COUNTERS:
+        g.script.read(addr)
+    g.script.poll(STATUS, STATUS_INIT_DONE, STATUS_INIT_DONE)
+    g.script.counters()
+
+
 def hot_lanes(g, burst):
     """Both ports with statistics on, six background sessions each and two
     sessions of a hot half of the last quarter of the participants, whose

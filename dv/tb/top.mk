@@ -99,3 +99,20 @@ $(eval $(call top_test,throttle_core_reset,throttle_core_reset,reduced,86,+gatew
 $(eval $(call top_test,throttle_table,throttle_table,reduced,87,+gateway=random +gateway_stall=50))
 $(eval $(call top_test,throttle_line_rate,throttle_line_rate,reduced,88,+lossless +gateway=steady))
 $(eval $(call top_test,core_reset_slow_sink,core_reset_slow_sink,reduced,1017,))
+
+# power-on from a random state with a short core reset, and with a long one
+# during which the core clock starts only one cycle before the release
+$(eval $(call top_test_random,power_up_2,power_up,reduced,9302,+core_reset=2))
+$(eval $(call top_test_random,power_up_3,power_up,reduced,9303,+core_reset=3))
+$(eval $(call top_test_random,power_up_4,power_up,reduced,9404,+core_reset=4))
+$(eval $(call top_test_random,power_up_5,power_up,reduced,9305,+core_reset=5))
+$(eval $(call top_test_random,power_up_6,power_up,reduced,9506,+core_reset=6))
+$(eval $(call top_test_random,power_up_7,power_up,reduced,9307,+core_reset=7))
+$(eval $(call top_test_random,power_up_8,power_up,reduced,9308,+core_reset=8))
+$(eval $(call top_test_random,power_up_9,power_up,reduced,9309,+core_reset=9))
+$(eval $(call top_test_random,power_up_10,power_up,reduced,9410,+core_reset=10))
+$(eval $(call top_test_random,power_up_11,power_up,reduced,9311,+core_reset=11))
+$(eval $(call top_test_random,power_up_12,power_up,reduced,9412,+core_reset=12))
+$(eval $(call top_test_random,power_up_late_12,power_up,reduced,9512,+core_reset=12 +core_clock_late=11))
+$(eval $(call top_test_random,power_up_late_40,power_up,reduced,9340,+core_reset=40 +core_clock_late=39))
+$(eval $(call top_test_random,power_up_full,power_up,full,9204,+core_reset=4))
