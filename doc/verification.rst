@@ -257,6 +257,9 @@ Tests
    * - ``power_up_full``
      - ``power_up_4`` at full size
      - full-size build
+   * - ``resync_order_key``
+     - after each of 20 core resets, one add of a key as the first add, a symbol resynchronization of the key's own symbol, of another symbol with an order, of a symbol without orders or of one out of range, then a partial cancel, cancel, execute, replace or second add of the key, with the order, both symbols and the counters read
+     - order table checker across a resynchronization
    * - ``line_rate``
      - packed 46-message frames at the minimum gap on both ports, with a rate alert ending at every position of a frame
      - review 1, latency target

@@ -1171,6 +1171,59 @@ def test_power_up(g):
     g.script.counters()
 
 
+# the events of a key that can follow its add, and the symbol resynchronized
+# between them: the key's own, another with an order, one without and one out
+# of range
+KEY_FOLLOWERS = (PARTIAL, CANCEL, EXECUTE, REPLACE, ADD)
+KEY_RESYNCS = ("own", "other", "empty", "range")
+
+
+@test
+def test_resync_order_key(g):
+    g.setup()
+    feed = g.feed
+    port = g.ports[0]
+    participant, symbol, other, empty = 9, 2, 3, 40
+    session = feed.session(5, (symbol, other), (participant,))
+    mid = Feed.mid(symbol)
+    targets = {"own": symbol, "other": other, "empty": empty, "range": g.size["symbols"]}
+    first = True
+    for resync in KEY_RESYNCS:
+        for kind in KEY_FOLLOWERS:
+            # each case starts from a core reset, so that its add is the first
+            if not first:
+                g.script.reset("core", 20)
+                clean_setup_again(g)
+                session.orders.clear()
+            first = False
+
+            add = feed.add(session, participant, symbol, BID, mid - 5, 100)
+            key = add.order_id
+            msgs = [add]
+            if resync == "other":
+                msgs.append(feed.add(session, participant, other, ASK, Feed.mid(other) + 5, 60))
+            port.frame(msgs, gap=60)
+            g.drain()
+            g.script.symbol_resync(targets[resync])
+            if targets[resync] < g.size["symbols"]:
+                feed.forget_symbol(targets[resync])
+
+            # the event is made by hand, because the feed forgets a stale order
+            follower = Msg(kind, session.number, 0, participant, symbol, BID, key)
+            if kind in (PARTIAL, EXECUTE):
+                follower.qty = 30
+            elif kind == REPLACE:
+                follower.price, follower.qty = mid - 3, 80
+            elif kind == ADD:
+                follower.price, follower.qty = mid - 5, 100
+            port.frame([feed.sequence(session, follower)], gap=60)
+            g.drain()
+            g.read_orders(session, (key,))
+            for number in (symbol, other):
+                g.script.table_read(TABLE_SYMBOL, number)
+            g.script.counters()
+
+
 def hot_lanes(g, burst):
     """Both ports with statistics on, six background sessions each and two
     sessions of a hot half of the last quarter of the participants, whose

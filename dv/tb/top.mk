@@ -99,6 +99,7 @@ $(eval $(call top_test,throttle_core_reset,throttle_core_reset,reduced,86,+gatew
 $(eval $(call top_test,throttle_table,throttle_table,reduced,87,+gateway=random +gateway_stall=50))
 $(eval $(call top_test,throttle_line_rate,throttle_line_rate,reduced,88,+lossless +gateway=steady))
 $(eval $(call top_test,core_reset_slow_sink,core_reset_slow_sink,reduced,1017,))
+$(eval $(call top_test,resync_order_key,resync_order_key,reduced,1018,))
 
 # power-on from a random state with a short core reset, and with a long one
 # during which the core clock starts only one cycle before the release
