@@ -57,6 +57,22 @@ assignments are not used for them because Verilator 5.052 keeps the first of
 two non-blocking assignments to one variable made in the same time step from
 a task, where the language keeps the last.
 
+Power-on
+~~~~~~~~
+
+All three resets are asserted at power-on, the core's for 16 core cycles
+unless ``+core_reset=N`` gives another length. A test declared with
+``top_test_random`` starts the design from random state and passes
+``+random_start``. In simulation a flop whose asynchronous reset net starts
+low takes the reset only at its first clock edge, where the hardware would
+clear it at once. Every reset therefore falls from high shortly after time
+zero, and the bus models and the merge monitor begin at the second core clock
+edge. With
+``+core_clock_late=N`` the core clock is stopped at power-on and starts ``N``
+cycle periods after the core reset is asserted, as it would before a PLL
+locks. The reset is then released after its length in periods, whether the
+clock has started or not.
+
 MAC ports
 ~~~~~~~~~
 
@@ -246,6 +262,18 @@ Tests
    * - ``core_reset_slow_sink``
      - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
      - reset rule of the requirements, review 9
+   * - ``power_up_2`` to ``power_up_12``
+     - the design started from random state with a core reset of 2 to 12 cycles and no input at all, every counter read after 500 cycles and again after the initialization sweep
+     - control state reset, reset rule of the requirements
+   * - ``power_up_late_12``, ``power_up_late_40``
+     - the same with core resets of 12 and 40 cycles during which the core clock starts one cycle before the release
+     - reset with the core clock stopped
+   * - ``power_up_full``
+     - ``power_up_4`` at full size
+     - full-size build
+   * - ``resync_order_key``
+     - after each of 20 core resets, one add of a key as the first add, a symbol resynchronization of the key's own symbol, of another symbol with an order, of a symbol without orders or of one out of range, then a partial cancel, cancel, execute, replace or second add of the key, with the order, both symbols and the counters read
+     - order table checker across a resynchronization
    * - ``line_rate``
      - packed 46-message frames at the minimum gap on both ports, with a rate alert ending at every position of a frame
      - review 1, latency target

@@ -8,14 +8,21 @@ TOP_TESTS += test-top-$(1)
 $(call top_target,$(1),$(2),$(3),$(4),$(5))
 endef
 
-# $(call top_target,NAME,STIMULUS,SIZE,SEED,PLUSARGS) defines test-top-NAME alone
+# $(call top_test_random,NAME,STIMULUS,SIZE,SEED,PLUSARGS) is a top_test whose
+# design starts from a random state drawn from SEED
+define top_test_random
+TOP_TESTS += test-top-$(1)
+$(call top_target,$(1),$(2),$(3),$(4),$(5),random)
+endef
+
+# $(call top_target,NAME,STIMULUS,SIZE,SEED,PLUSARGS[,random]) defines test-top-NAME alone
 define top_target
 .PHONY: test-top-$(1)
 test-top-$(1):
 	rm -rf $(TOP_BUILD)/$(1)
 	mkdir -p $(TOP_BUILD)/$(1)
 	python3 dv/model/gen.py $(2) --seed $(4) --out $(TOP_BUILD)/$(1) --build $(3)
-	$$(call sim_run,$(if $(filter full,$(3)),$(TB_FULL_F),$(TB_REDUCED_F)),tb,$(4),+dir=$(TOP_BUILD)/$(1) $(5)) \
+	$$(call $(if $(6),sim_run_random,sim_run),$(if $(filter full,$(3)),$(TB_FULL_F),$(TB_REDUCED_F)),tb,$(4),$(if $(6),vq_top$(comma)+random_start )+dir=$(TOP_BUILD)/$(1) $(5)) \
 	  > $(TOP_BUILD)/$(1)/sim.log 2>&1 || { tail -n 40 $(TOP_BUILD)/$(1)/sim.log; exit 1; }
 	python3 dv/model/check.py $(TOP_BUILD)/$(1)
 endef
@@ -97,3 +104,21 @@ $(eval $(call top_test,throttle_table,throttle_table,reduced,87,+gateway=random 
 $(eval $(call top_test,throttle_line_rate,throttle_line_rate,reduced,88,+lossless +gateway=steady))
 $(eval $(call top_test,replace_suspect,replace_suspect,reduced,89,+gateway=steady))
 $(eval $(call top_test,core_reset_slow_sink,core_reset_slow_sink,reduced,1017,))
+$(eval $(call top_test,resync_order_key,resync_order_key,reduced,1018,))
+
+# power-on from a random state with a short core reset, and with a long one
+# during which the core clock starts only one cycle before the release
+$(eval $(call top_test_random,power_up_2,power_up,reduced,9302,+core_reset=2))
+$(eval $(call top_test_random,power_up_3,power_up,reduced,9303,+core_reset=3))
+$(eval $(call top_test_random,power_up_4,power_up,reduced,9404,+core_reset=4))
+$(eval $(call top_test_random,power_up_5,power_up,reduced,9305,+core_reset=5))
+$(eval $(call top_test_random,power_up_6,power_up,reduced,9506,+core_reset=6))
+$(eval $(call top_test_random,power_up_7,power_up,reduced,9307,+core_reset=7))
+$(eval $(call top_test_random,power_up_8,power_up,reduced,9308,+core_reset=8))
+$(eval $(call top_test_random,power_up_9,power_up,reduced,9309,+core_reset=9))
+$(eval $(call top_test_random,power_up_10,power_up,reduced,9410,+core_reset=10))
+$(eval $(call top_test_random,power_up_11,power_up,reduced,9311,+core_reset=11))
+$(eval $(call top_test_random,power_up_12,power_up,reduced,9412,+core_reset=12))
+$(eval $(call top_test_random,power_up_late_12,power_up,reduced,9512,+core_reset=12 +core_clock_late=11))
+$(eval $(call top_test_random,power_up_late_40,power_up,reduced,9340,+core_reset=40 +core_clock_late=39))
+$(eval $(call top_test_random,power_up_full,power_up,full,9204,+core_reset=4))
