@@ -219,17 +219,17 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
                                                                            registers                    layout (ps)
                                                                            (ps)
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
-``vq_port``           11,570     3,055      2,348        7       353.8     903.3       353.8    398.0   31
+``vq_port``           11,700     3,061      2,360        7       353.8     904.9       353.8    378.2   32
 ``vq_front``          20,122     5,596      10,505       32      29.2      142.9       29.2     \-      -28
 ``vq_sequencer``      44,940     12,518     11,522       16      29.1      126.4       29.1     \-      -36
 ``vq_order_table``    371,571    37,855     1,343,902    5,632   148.6     156.1       148.6    \-      -58
-``vq_book``           385,928    32,173     1,272,103    5,328   27.1      56.8        27.1     \-      -53
+``vq_book``           385,609    32,173     1,272,068    5,328   17.3      17.3        27.1     \-      -52
 ``vq_window_bank``    24,953     2,873      106,336      448     151.3     151.3       361.2    \-      29
-``vq_pdir``           187,686    22,544     568,816      2,368   41.3      209.4       41.3     \-      -68
-``vq_sketch``         123,295    20,332     429,134      1,792   -251.2    202.8       41.3     \-      -31
+``vq_pdir``           187,298    22,550     568,842      2,368   41.3      189.0       41.3     \-      -40
+``vq_sketch``         123,222    20,339     429,177      1,792   -268.2    74.9        41.3     \-      -33
 ``vq_heavy``          228,687    40,874     47,821       66      179.8     179.8       381.6    \-      -52
-``vq_pattern``        226,319    36,574     564,607      2,316   81.0      81.0        380.7    \-      -41
-``vq_alert``          141,808    33,946     404,128      1,664   27.1      57.5        27.1     \-      -35
+``vq_pattern``        225,665    36,574     564,556      2,316   55.4      55.4        379.4    \-      -38
+``vq_alert``          142,268    33,987     404,163      1,664   -30.9     -30.9       27.1     \-      -33
 ``vq_csr``            28,529     8,086      4,967        0       177.3     177.3       358.1    \-      -36
 ``vq_throttle``       20,856     4,791      47,278       192     199.8     199.8       377.4    \-      -21
 ``vq_top``            1,804,201  261,405    4,709,653    19,420  27.6      27.6        \-       221.1   \-
@@ -288,10 +288,12 @@ multiplexer and the beat multiplexer into the stream's beat register.
 Layout
 ------
 
-The reduced ``vq_top`` is 812,580 cells and 857 tiles after synthesis
-(``make pnr-synth``), far past the 40,000 cells above which a block may be
-laid out unit by unit. Its units are laid out alone, and the whole is laid
-out as well.
+The reduced ``vq_top`` is 861,845 cells and 869 tiles after synthesis
+(``make pnr-synth``). The layout of the whole reduced ``vq_top`` is the
+sign-off, because only it times the paths between the units. A unit laid out
+alone gives each of its ports the block's 30% budget, so two neighbours could
+each spend 70% of a period on one path between them and both pass. The unit
+layouts serve as a quicker check of one unit while it changes.
 ``make pnr PNR_TOP=<unit>`` synthesizes one unit top with its own file list
 and the reduced package, then runs the flow of OpenROAD-flow-scripts with
 ``syn/config.mk`` and the constraints of ``syn/vq_top.sdc`` from the netlist
@@ -387,11 +389,50 @@ from ``u_front.merge_valid_o`` and ``u_front.merge_slot_o``.
 Results
 ~~~~~~~
 
+The whole reduced ``vq_top`` is laid out by ``make pnr`` at 25% utilization
+and a placement density of 0.45, which ``syn/config.mk`` sets for ``vq_top``
+alone, on a die of about 1,161 x 1,161 um. Synthesis took 2 minutes and the
+flow 23 minutes on the 8-core machine, with a peak of 19.3 GB in global
+routing, and all of ``make pnr`` 36 minutes. Detailed routing ended with no
+design rule violation in its own report. ``make pnr-check`` passed: no
+unrouted net, no wiring fault, no design rule violation, every port with a
+minimum and a maximum delay, and these slacks with the final SDC and
+extracted parasitics:
+
+=======  ===========  ==========  ====================  ====================
+Corner   Setup (ps)   Hold (ps)   Port clock latency,   Port clock latency,
+                                  core (ps)             MAC (ps)
+=======  ===========  ==========  ====================  ====================
+WC       63.8         34.2        829 to 956            238 to 297
+BC       648.8        11.5        512 to 605            144 to 184
+=======  ===========  ==========  ====================  ====================
+
+The worst setup path at WC lies in the pattern tracker's pair tables, from a
+stage register into a deadline register. The worst hold path at BC is the
+write of a message FIFO's tile from the port's entry register. The crossings
+between the core and the MAC clocks, held to the core's period, meet with
+1,012.6 ps to spare. The routed netlist holds 8,123 hold buffers. ``make
+pnr-equiv`` proved it equal to the RTL in about 4 minutes, with the tiles
+compared at their pins.
+
+The synthesized netlist of this layout (861,845 cells, 224,856 of them
+registers, and 869 tiles) passed both netlist tests:
+
+============================================  ==========================  ==========================
+Figure                                        Value                       Measured by
+============================================  ==========================  ==========================
+top-level test ``smoke`` on the netlist       passed                      make pnr-gates
+control outputs known after reset from X      on all 40,000 cycles        make pnr-reset
+============================================  ==========================  ==========================
+
+Unit layouts
+~~~~~~~~~~~~
+
 Every unit top of the design passed ``make pnr PNR_TOP=<top>`` with a port
-clock latency for each corner. The rows of the throttle controller, the
-alert engine and the pattern tracker are of the present RTL. The other rows
-are of the RTL before the output copies and the book's execute stage, and
-those layouts have not been made again since. Slacks, unrouted
+clock latency for each corner, under the earlier limit of one period of the
+receiving clock on each crossing. Only the throttle controller's row is of
+the present RTL. The other rows are of earlier RTL, and those layouts have
+not been made again, since the whole layout above is the sign-off. Slacks, unrouted
 nets and violations are from its ``make pnr-check``, and the proof from its
 ``make pnr-equiv``. Cells and tiles are those of synthesis, before the
 buffers of layout. Every port of these units has a minimum and a maximum
@@ -450,53 +491,6 @@ Top                 Hold buffers,  Hold buffers,  Port clock latency,  Port cloc
 ``vq_csr``          9,968          3,851          186 to 209           104 to 118           4
 ``vq_throttle``     \-             1,478          157 to 184           88 to 108            \-
 ==================  =============  =============  ===================  ===================  ======
-
-The whole reduced ``vq_top``, with every unit on the same RTL, is laid
-out by ``make pnr`` at 25% utilization and a placement density of 0.45,
-which ``syn/config.mk`` sets for ``vq_top`` alone. On a die of about 1,144 x
-1,144 um, synthesis took 5 minutes and the flow 123 minutes on the shared
-8-core machine, with a peak of 18.1 GB in global routing. The clock tree
-stage took 63 minutes, most of it in timing repair. Timing on the global
-routes missed at WC, by 187.2 ps on the pattern tracker's stage 7 select
-into its access register and by about 55 ps on the APB address into the
-control unit's read data register, but every path meets on the detailed
-routes. Detailed routing ended with no design rule violation in its own
-report. ``make pnr-check`` passed: no unrouted net, no wiring fault, no
-design rule violation, every port with a minimum and a maximum delay, and
-these slacks with the final SDC and extracted parasitics:
-
-=======  ===========  ==========  ====================  ====================
-Corner   Setup (ps)   Hold (ps)   Port clock latency,   Port clock latency,
-                                  core (ps)             MAC (ps)
-=======  ===========  ==========  ====================  ====================
-WC       75.6         37.1        747 to 950            194 to 224
-BC       610.8        14.9        460 to 607            118 to 135
-=======  ===========  ==========  ====================  ====================
-
-The worst setup paths at WC lie in the pattern tracker's pair tables, from
-a stage register into a forwarding copy (75.6 ps) and from the same-set flag
-into the access register (76.7 ps). The routed netlist holds 9,803 hold
-buffers. ``make pnr-equiv`` proved the routed netlist equal to the RTL in
-about 8 minutes, with a peak of 14 GB and the 857 tiles compared at their
-pins.
-
-The previous layout of the whole reduced ``vq_top``, on the RTL before the
-pattern tracker, passed the same check with setup slacks of 92.5 and
-668.3 ps and hold slacks of 31.5 and 11.7 ps at WC and BC. With one port
-clock latency for both corners it had missed hold at BC by 99.0 ps on the
-DMA data outputs (``dma_tdata_o``) and the MAC ``tready`` outputs, and an
-attempt at 35% utilization with ports timed from the ideal edge was stopped
-in global routing with 14,509 tracks of overflow.
-
-The synthesized netlist of that layout (812,580 cells, 211,042 of them
-registers, and 857 tiles, ``make pnr-synth``) passed both netlist tests:
-
-============================================  ==========================  ==========================
-Figure                                        Value                       Measured by
-============================================  ==========================  ==========================
-top-level test ``smoke`` on the netlist       passed                      make pnr-gates
-control outputs known after reset from X      on all 40,000 cycles        make pnr-reset
-============================================  ==========================  ==========================
 
 With ``fakeregfile_128x64`` tiles, the sketch engine alone
 (``PNR_TOP=vq_sketch``, 56 tiles) left 7,964 design rule violations after
