@@ -841,6 +841,30 @@ Test                                   Result  Measured
                                                8 beats
 =====================================  ======  =========================================================
 
+The reset, book and suppression cases below run on the reduced build, and
+``power_up_full`` on the full build.
+
+=====================================  ======  =========================================================
+Test                                   Result  Measured
+=====================================  ======  =========================================================
+``power_up_2`` to ``power_up_12``      pass    every counter zero and no assertion after a core reset of
+                                               2 to 12 cycles from a random state
+``power_up_late_12``, ``_late_40``     pass    the same with the core clock started one cycle before
+                                               the release
+``power_up_full``                      pass    the same on the full build
+``resync_order_key``                   pass    20 cases, each event of the key after a resynchronization
+                                               as the model gives
+``port_reset_paused``                  pass    ``tready`` high after each flush under the pause, 4
+                                               messages read and the rest under ``PORT_RESET``
+``port_reset_frame_end``               pass    every frame taken whole before the reset counted with its
+                                               causes, every message read or counted
+``core_reset_frame_end``               pass    ``NOT_READY`` 1 for the frame ending during the reset
+``level_subtract``                     pass    no ``AGG_OVERFLOW`` for 10 lowering operations, one for
+                                               the real overflow at the end
+``replace_suspect``                    pass    4 alerts and 4 raises, none for the 4 replaces made
+                                               suspect by their second operation
+=====================================  ======  =========================================================
+
 The throttle tests, on the reduced build but for ``throttle_smoke_full``. The
 throttle latency is held to 120 cycles only while the gateway takes every beat.
 
