@@ -67,13 +67,13 @@ Main holds release 1.0 and the first three additions of the later work:
 spoofing and layering detection, momentum ignition and the throttle output
 to the order gateway (`VERSION` 0x00010300). The throttle output is complete
 in the specification, the RTL, the reference model, the unit and top-level
-tests, the cover points, the bounded proof and the planted faults. Every
-unit and the whole `vq_top` meet 575 MHz at full size between registers
-(`make synth-units`, `make synth-top`), and the throttle controller, the alert engine
-and the pattern tracker pass layout alone at reduced size at both corners
-with their routed netlists proved equal to the RTL. The whole reduced
-`vq_top` has not been laid out with the throttle controller, and the other
-unit tops' layouts were made on earlier RTL. Both are listed under the known issues, with the tracker's proof,
+tests, the cover points, the bounded proof and the planted faults. The
+whole reduced `vq_top`, the layout sign-off, passes layout at both corners
+with its routed netlist proved equal to the RTL, and its synthesized netlist
+passes the top-level test `smoke` and leaves reset with every control output
+known. At full size the alert engine misses 575 MHz alone by 30.9 ps, and
+the whole `vq_top`, timed from the unit netlists, by 66.7 ps inside the
+book. Both are listed under the known issues, with the tracker's proof,
 which reaches four slots after the sweep, not five.
 
 ## Layout
@@ -115,14 +115,14 @@ in `tools/`.
 Protocol models (`make model`, Rumur), synthesis and layout run outside
 CI. `make synth` synthesizes each unit at full size and then builds
 the whole design from the units' netlists, because a flat run needs more
-than 24 GB. The reduced build is laid out unit by unit, which is allowed
-for a block past 40,000 cells, and also whole. `make pnr
+than 24 GB. The reduced build is laid out whole, which is the sign-off,
+because only the whole layout times the paths between units. `make pnr
 PNR_TOP=<unit>` takes one unit top of `rtl/vq_reduced.f` through
 synthesis, layout at both corners and the sign-off checks with
 `syn/config.mk` and the constraints in `syn/vq_top.sdc`, for each of
 `vq_port`, `vq_front`, `vq_sequencer`, `vq_order_table`, `vq_book`,
 `vq_pdir`, `vq_sketch`, `vq_heavy`, `vq_pattern`, `vq_alert`, `vq_csr` and
-`vq_throttle`.
+`vq_throttle`, as a quicker check of one unit.
 From the clock tree on, each corner is timed in a mode of its own, in which
 the port clocks take that corner's tree latency. `make pnr` without
 `PNR_TOP` takes the whole reduced `vq_top`. `make pnr-gates` and
@@ -151,6 +151,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass, unchanged with momentum ignition | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
 | momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
+| power-up from random state after core resets of 2 to 12 cycles, port resets under a merge pause and right after a frame's last beat, a core reset across a frame's end, levels lowered past 2^32 - 1, replaces made suspect by their second operation, an order key across symbol resynchronizations | pass, every counter and read as the model gives | pass | `make test-top-power_up_2` to `_12`, `_late_12`, `_late_40`, `_full`, `make test-top-port_reset_paused`, `port_reset_frame_end`, `core_reset_frame_end`, `level_subtract`, `replace_suspect`, `resync_order_key` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 78 of 83 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, every top-level test run | `make coverage` |
@@ -159,43 +160,54 @@ The chapter Synthesis and layout of the documentation describes both.
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | throttle controller's pipelined table against one slot at a time, no level change lost | proved | bounded proofs at 4 entries: 22 cycles with a command FIFO of 4, 18 cycles with every time bit free; the scaled sums and compare trees by induction | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets between registers: +56.8 ps worst (`vq_book`), `vq_alert` +57.5 ps, `vq_pattern` +81.0 ps, `vq_throttle` +199.8 ps; outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
-| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | +27.6 ps (inside the sequencer); worst path between units +157.2 ps | `make synth-top` |
-| layout of the reduced build, unit by unit: every net routed, no design rule violation, no negative setup or hold slack at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every unit | on the present RTL `vq_throttle` (setup +493.3 / +882.5 ps, hold +49.8 / +18.1 ps at WC / BC), `vq_alert` (+330.6 / +875.2, +44.4 / +20.6) and `vq_pattern` (+184.1 / +789.3, +36.1 / +15.9), each proved equal; the other 9 unit tops passed on earlier RTL, worst setup +59.2 ps at WC (`vq_sketch`), worst hold +14.5 ps at BC (`vq_book`) | `make pnr PNR_TOP=<unit>` |
-| whole reduced `vq_top` with every unit: routing, setup and hold at WC and BC, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | not run with the throttle controller; on the RTL before this release 0 unrouted, 0 violations, setup +75.6 / +610.8 ps, hold +37.1 / +14.9 ps at WC / BC, proved equal | `make pnr`, `make pnr-check`, `make pnr-equiv` |
-| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | not run with the throttle controller; passed on the RTL before this release (812,580 cells) | `make pnr-gates` |
-| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | not run with the throttle controller; all 40,000 cycles on the RTL before this release | `make pnr-reset` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit but the alert engine meets between registers: `vq_book` +17.3 ps, `vq_pattern` +55.4 ps, `vq_sketch` +74.9 ps, `vq_throttle` +199.8 ps; `vq_alert` -30.9 ps; outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -66.7 ps (inside the book); worst path between units +163.2 ps | `make synth-top` |
+| whole reduced `vq_top`, the layout sign-off: routing, setup and hold at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +63.8 / +648.8 ps, hold +34.2 / +11.5 ps at WC / BC, proved equal (861,845 cells) | `make pnr`, `make pnr-check`, `make pnr-equiv` |
+| synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass | `make pnr-gates` |
+| synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, the throttle stream's valid and last among the outputs | `make pnr-reset` |
+| layout of the reduced build, unit by unit (not the sign-off) | every unit | `vq_throttle` on the present RTL (setup +493.3 / +882.5 ps, hold +49.8 / +18.1 ps at WC / BC, proved equal); the other 11 unit tops passed on earlier RTL | `make pnr PNR_TOP=<unit>` |
 
 ## Known issues
 
-- The whole reduced `vq_top` has not been laid out with the throttle
-  controller, and the layouts of the unit tops alone other than `vq_throttle`,
-  `vq_alert` and `vq_pattern` were made on the RTL before this release's
-  output copies and the book's execute stage. A whole
-  layout took 146 minutes with a peak of 18.1 GB, so `make pnr`, `make
-  pnr-gates` and `make pnr-reset` were not rerun.
-- The sketch engine misses 575 MHz alone by 251.2 ps on its path from
+- The whole `vq_top` at full size, timed from the unit netlists, misses
+  575 MHz by 66.7 ps inside the book, from the search stage's reach register
+  through the re-centering engine's row decode, which fans out to every
+  flag row (`make synth-top`). The book alone meets by 17.3 ps (`make
+  synth-vq_book`), where before its one-term change of the overflow test it
+  met by 56.8 ps, and the same path timed in the book alone is not among its
+  200 worst. No attempt at it has been made. The reduced layout meets.
+- The alert engine misses 575 MHz alone at full size by 30.9 ps between
+  registers, from the pending configuration into the products of the token
+  time (`make synth-vq_alert`). Two attempts, the rate limiter's wait
+  clamped on entry to its queue stage and the FIFO counts selected by the
+  stream's ready, took it from -13.8 ps between registers and -19.6 ps on
+  `dma_tready_i` to this figure, with every input met. Its slack has moved
+  by up to 70 ps with small changes of its RTL.
+- The layouts of the unit tops alone other than `vq_throttle` were made on
+  earlier RTL and under the earlier crossing limit of one period of the
+  receiving clock. They are not the sign-off and were not rerun.
+- The sketch engine misses 575 MHz alone by 268.2 ps on its path from
   `slot_i` into the hash products, which the unit's 30% input budget times
-  (`make synth-vq_sketch`). Between registers it has 202.8 ps to spare, and
+  (`make synth-vq_sketch`). Between registers it has 74.9 ps to spare, and
   in the whole design the path from the participant directory's slot
-  register meets with 177.0 ps (`make synth-top`).
-- The book meets 575 MHz alone at full size by 56.8 ps between registers
-  (`make synth-vq_book`), short of the 60 ps aimed at after the execute
-  stage was changed, in two attempts. Its slack has moved by up to about
-  120 ps with small changes of its RTL or constraints, and the same target
-  on the RTL before the change missed by 98.8 ps. Optimization counts paths
-  between registers 12% longer than they are.
+  register meets with 163.2 ps (`make synth-top`).
+- Optimization counts paths between registers 12% longer than they are, and
+  the book's and the alert engine's slacks have still moved by 40 to
+  120 ps with small changes of their RTL.
 - The synthesis tool's own estimate after layout misses by 21 to 68 ps in
   every unit top but the ingest port and the window bank, in most of them on
   an output to another unit, whose load already holds the wire estimate of
   the whole die (`make synth-<unit>`).
 - The pattern tracker's estimate after layout at full size misses by
-  40.6 ps on its output registers into their 120 fF load and by 16.8 ps
-  inside, on a way's deadline in the pair tables (`make synth-vq_pattern`).
-  The estimate counts paths between registers 12% longer than they are,
-  like the optimization. With the earlier 8% the same RTL's estimate met by
-  44 ps, after the views' subtracts were split and the stage 7 word was
-  registered, where it had missed by 35 ps before.
+  38 ps (`make synth-vq_pattern`). The estimate counts paths between
+  registers 12% longer than they are, like the optimization.
+- A frame that is both counted under `DISABLED` and in progress at a core
+  reset loses its `DISABLED` count when that count waits in the port's
+  landing register in the very cycle that the MAC side sees the reset. This
+  was found by reading the RTL and has no test.
+- The checker bounds the rise of `tready` after a port reset's release by
+  400 core cycles, because the specification gives no figure
+  (`make test-top-port_reset_paused`).
 - The participant directory's `init_done_o` is the window bank's own sweep
   flag, which the directory also reads, because the bank serves the sketch
   engine too and has a single flag output.
