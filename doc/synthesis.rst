@@ -232,19 +232,24 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
 ``vq_alert``          142,268    33,987     404,163      1,664   -30.9     -30.9       27.1     \-      -33
 ``vq_csr``            28,529     8,086      4,967        0       177.3     177.3       358.1    \-      -36
 ``vq_throttle``       20,856     4,791      47,278       192     199.8     199.8       377.4    \-      -21
-``vq_top``            1,804,201  261,405    4,709,653    19,420  27.6      27.6        \-       221.1   \-
+``vq_top``            1,803,487  261,471    4,709,696    19,420  -66.7     -66.7       \-       198.9   \-
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
 
-Every unit meets the clock between registers, and every unit but the sketch
-engine meets it on every path. The sketch engine's worst path starts at
+Every unit but the alert engine meets the clock between registers, and
+every unit but the alert engine and the sketch engine meets it on every
+path. The alert engine misses by 30.9 ps from its pending configuration into
+the products of the token time. The sketch engine's worst path starts at
 ``slot_i`` under the 30% port budget and runs into its hash products. In the
 whole design the same path starts at the participant directory's slot
-register and meets with 177.0 ps to spare. The tool's own estimate after
+register and meets with 163.2 ps to spare. The tool's own estimate after
 layout misses in every unit but the port and the window bank, in most of
 them on an output to another unit, whose stated load already holds the wire
 estimate of the whole die. The ``vq_top`` row is ``make synth-top``, timed
-from the unit netlists above, with 1,804,201 cells. Its worst path lies
-inside the sequencer, from its stage 2 register into its record register.
+from the unit netlists above, with 1,803,487 cells. Its worst path lies
+inside the book, from the search stage's reach register through the
+re-centering engine's row decode into the flag rows, and misses by 66.7 ps,
+although the book alone meets by 17.3 ps and times the same path outside
+its 200 worst.
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
@@ -264,10 +269,10 @@ each pair of units among the 20,000 worst register endpoints, are these:
 ========================  =============================================  ==========
 From                      To                                             Slack (ps)
 ========================  =============================================  ==========
-control unit, pending     sketch engine, hash products                   157.2
-configuration
-participant directory,    sketch engine, hash products                   177.0
+participant directory,    sketch engine, hash products                   163.2
 slot register
+control unit, pending     sketch engine, hash products                   171.3
+configuration
 ========================  =============================================  ==========
 
 No other pair of units has a path among those endpoints. Before the outputs
@@ -276,14 +281,12 @@ inputs of the participant directory and the pattern tracker read left the
 book through an ``INVx1`` and missed by 7.1 ps. The book now drives its slot
 from ``INVx2`` and ``INVx3`` cells.
 
-The book's row is from the RTL whose execute stage makes its tests and far
-sums on the word of each RAM bank and chooses the side after them, and whose
-execute loop reads a copy of the result register of its own. The same target
-on the RTL before that missed by 98.8 ps between registers. The alert
-engine's row is from the RTL whose record FIFOs present their heads from
-registers. The same target on the RTL before missed by 38.6 ps between
-registers, from the statistics FIFO's read pointer through its read
-multiplexer and the beat multiplexer into the stream's beat register.
+The slacks of the book and the alert engine move by 40 to 120 ps with small
+changes of their RTL. The book met by 56.8 ps alone before its overflow
+test was limited to adds. The alert engine missed by 13.8 ps between
+registers and by 19.6 ps on ``dma_tready_i`` before its rate limiter's wait
+was clamped on entry to the queue stage and its FIFO counts were selected by
+the stream's ready.
 
 Layout
 ------
