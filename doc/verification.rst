@@ -67,7 +67,9 @@ unless ``+core_reset=N`` gives another length. A test declared with
 low takes the reset only at its first clock edge, where the hardware would
 clear it at once. Every reset therefore falls from high shortly after time
 zero, and the bus models and the merge monitor begin at the second core clock
-edge. With
+edge. For the same reason the testbench sets the design's reset
+synchronizers released at time zero, so that the reset nets they drive fall
+with their inputs. With
 ``+core_clock_late=N`` the core clock is stopped at power-on and starts ``N``
 cycle periods after the core reset is asserted, as it would before a PLL
 locks. The reset is then released after its length in periods, whether the

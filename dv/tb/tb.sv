@@ -74,6 +74,22 @@ module tb;
     end
   end
 
+  // The reset synchronizers of a design started from random state are set
+  // released at time zero, so that each reset net inside the design also
+  // falls from high when its input is asserted. A synchronizer whose last
+  // stage starts low would otherwise hold its flops' reset low without an
+  // edge, and with a late clock they would keep random values until the
+  // release edge. The hardware clears them as soon as the input falls.
+  initial begin
+    if ($test$plusargs("random_start")) begin
+      u_dut.u_core_reset.chain_q = '1;
+      u_dut.u_mac0_reset.chain_q = '1;
+      u_dut.u_mac1_reset.chain_q = '1;
+      u_dut.u_port0.u_ptr_rst_sync.chain_q = '1;
+      u_dut.u_port1.u_ptr_rst_sync.chain_q = '1;
+    end
+  end
+
   // the cycle number changes on the falling edge, so every process reads the
   // same number at a rising edge
   initial begin
