@@ -270,6 +270,9 @@ Tests
    * - ``power_up_late_12``, ``power_up_late_40``
      - the same with core resets of 12 and 40 cycles during which the core clock starts one cycle before the release
      - reset with the core clock stopped
+   * - ``power_up_stopped_12``
+     - the same with a core reset of 12 cycles and the core clock started 8 cycles after the release, so that the synchronizer gives the core its only two edges in reset
+     - reset with the core clock stopped
    * - ``power_up_full``
      - ``power_up_4`` at full size
      - full-size build

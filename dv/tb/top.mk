@@ -106,8 +106,9 @@ $(eval $(call top_test,replace_suspect,replace_suspect,reduced,89,+gateway=stead
 $(eval $(call top_test,core_reset_slow_sink,core_reset_slow_sink,reduced,1017,))
 $(eval $(call top_test,resync_order_key,resync_order_key,reduced,1018,))
 
-# power-on from a random state with a short core reset, and with a long one
-# during which the core clock starts only one cycle before the release
+# power-on from a random state with a short core reset, with a long one
+# during which the core clock starts only one cycle before the release, and
+# with the core clock stopped until after the release
 $(eval $(call top_test_random,power_up_2,power_up,reduced,9302,+core_reset=2))
 $(eval $(call top_test_random,power_up_3,power_up,reduced,9303,+core_reset=3))
 $(eval $(call top_test_random,power_up_4,power_up,reduced,9404,+core_reset=4))
@@ -121,4 +122,5 @@ $(eval $(call top_test_random,power_up_11,power_up,reduced,9311,+core_reset=11))
 $(eval $(call top_test_random,power_up_12,power_up,reduced,9412,+core_reset=12))
 $(eval $(call top_test_random,power_up_late_12,power_up,reduced,9512,+core_reset=12 +core_clock_late=11))
 $(eval $(call top_test_random,power_up_late_40,power_up,reduced,9340,+core_reset=40 +core_clock_late=39))
+$(eval $(call top_test_random,power_up_stopped_12,power_up,reduced,9514,+core_reset=12 +core_clock_late=20))
 $(eval $(call top_test_random,power_up_full,power_up,full,9204,+core_reset=4))
