@@ -856,6 +856,8 @@ Test                                   Result  Measured
                                                2 to 12 cycles from a random state
 ``power_up_late_12``, ``_late_40``     pass    the same with the core clock started one cycle before
                                                the release
+``power_up_stopped_12``                pass    the same with the core clock started 8 cycles after the
+                                               release
 ``power_up_full``                      pass    the same on the full build
 ``resync_order_key``                   pass    20 cases, each event of the key after a resynchronization
                                                as the model gives

@@ -151,7 +151,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass, unchanged with momentum ignition | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
 | momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
-| power-up from random state after core resets of 2 to 12 cycles, port resets under a merge pause and right after a frame's last beat, a core reset across a frame's end, levels lowered past 2^32 - 1, replaces made suspect by their second operation, an order key across symbol resynchronizations | pass, every counter and read as the model gives | pass | `make test-top-power_up_2` to `_12`, `_late_12`, `_late_40`, `_full`, `make test-top-port_reset_paused`, `port_reset_frame_end`, `core_reset_frame_end`, `level_subtract`, `replace_suspect`, `resync_order_key` |
+| power-up from random state after core resets of 2 to 12 cycles, also with the core clock started after the release, port resets under a merge pause and right after a frame's last beat, a core reset across a frame's end, levels lowered past 2^32 - 1, replaces made suspect by their second operation, an order key across symbol resynchronizations | pass, every counter and read as the model gives | pass | `make test-top-power_up_2` to `_12`, `_late_12`, `_late_40`, `_stopped_12`, `_full`, `make test-top-port_reset_paused`, `port_reset_frame_end`, `core_reset_frame_end`, `level_subtract`, `replace_suspect`, `resync_order_key` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 78 of 83 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, every top-level test run | `make coverage` |
