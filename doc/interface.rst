@@ -1473,10 +1473,11 @@ record.
 APB holds ``pready`` low during the reset and shortly after it, as Registers
 gives. During the sweep, registers can be accessed and ``STATUS`` bit 0 reads
 zero. Port counters kept in the core are cleared, and the ports keep their
-message index. A frame in progress when the core reset is asserted is counted
-once under ``NOT_READY``. Its messages not
-yet cut are dropped and take no message index, while those already cut keep
-theirs.
+message index. A frame in progress when the core reset is asserted, which is
+one whose last beat is taken after ``rst_ni`` falls, is counted once: under
+``DISABLED`` when the port's enable bit was clear at its start, and otherwise
+under ``NOT_READY``. Its messages not yet cut are dropped and take no message
+index, while those already cut keep theirs.
 
 Requests that meet
 ------------------
