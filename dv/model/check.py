@@ -79,8 +79,9 @@ def parse_merge(path):
                                 hex_field(parts[5], 32, where)))
             elif kind == "A" and len(parts) == 4:
                 entries.append(("A", cycle, int(parts[2], 16), int(parts[3], 16)))
-            elif kind == "R" and len(parts) == 3 and parts[2] in ("core", "p0", "p1"):
-                entries.append(("R", cycle, parts[2]))
+            elif kind == "R" and len(parts) in (3, 4) and parts[2] in ("core", "p0", "p1"):
+                # a core reset also gives the time of its fall in ps
+                entries.append(("R", cycle, parts[2], int(parts[3], 16) if len(parts) == 4 else None))
             else:
                 raise ValueError
         except (ValueError, IndexError):
@@ -244,6 +245,9 @@ class Checker:
                 self.fail(f"merge.log cycle {cycle}: port {port} message {cut} delivered twice", "twice")
             delivered[port][cut] = position
             self.cut_of_entry[position] = cut
+        for alignment in self.ports:
+            for problem in alignment.problems:
+                self.fail(problem, "cut")
         self.delivered = delivered
         self.plan_port_counts()
 
@@ -340,10 +344,10 @@ class Checker:
         for port in (0, 1):
             if not counts[port]:
                 continue
-            starts, resets = ingest.read_mac_log(self.path(f"mac{port}.log"))
+            starts, resets, ends = ingest.read_mac_log(self.path(f"mac{port}.log"))
             if len(resets) != counts[port]:
                 raise LogError(f"mac{port}.log has {len(resets)} port resets, the stimulus {counts[port]}")
-            ingest.time_frames(self.stimulus.sends, port, starts)
+            ingest.time_frames(self.stimulus.sends, port, starts, ends)
             number = {(send.file, send.frame.first_line): index
                       for index, send in enumerate(self.stimulus.sends) if send.port == port}
             for reset in resets:
@@ -515,13 +519,16 @@ class Checker:
         if not stimulus:
             return
         for port in (0, 1):
-            starts = ingest.read_frame_log(self.path(f"mac{port}.log"))
-            ingest.time_frames(self.stimulus.sends, port, starts)
+            starts, ends = ingest.read_frame_log(self.path(f"mac{port}.log"))
+            ingest.time_frames(self.stimulus.sends, port, starts, ends)
         untimed = [send for send in self.stimulus.sends if send.start is None]
         resets = []
         for position, event in zip(self.reset_order, stimulus):
             entry = self.entries[position] if position < len(self.entries) else self.entries[-1]
-            resets.append((entry[1], event[4], event[2]))
+            if entry[0] == "R" and entry[3] is not None:
+                resets.append((entry[1], event[4], event[2], entry[3]))
+            else:
+                resets.append((entry[1], event[4], event[2]))
             if entry[0] != "R":
                 self.note("a core reset without its merge-log line is timed by the slot next to it")
         ingest.place_core_resets(self.stimulus.sends, resets)

@@ -1159,6 +1159,97 @@ def test_core_reset_after_a_frame_ends():
     assert send.verdict.drop == "NOT_READY" and send.uncertain
 
 
+def timed_sends(tmp_path, count, disabled=False):
+    """Frames of four messages, 22 beats each, read back from a frame file so
+    that their beats are timed, the first starting at cycle 100 and each
+    taking its last beat at 1,000,000 ps plus 100,000 ps per frame."""
+    messages = [encode_message(ADD, seq=i + 1, qty=1) for i in range(4 * count)]
+    lines = []
+    for number in range(count):
+        lines += frame_lines(udp_frame(b"".join(messages[4 * number:4 * number + 4])))
+    path = tmp_path / "f.txt"
+    path.write_text("\n".join(lines) + "\n")
+    config = port_config()
+    config.enable = not disabled
+    sends = []
+    for number, frame in enumerate(ingest.read_frame_file(str(path))):
+        sends.append(ingest.Send(0, frame, config, True, 0, ingest.check_frame(frame, config), file="f.txt",
+                                 start=100 + 60 * number, end_ps=1_000_000 + 100_000 * number))
+    return messages, sends
+
+
+def test_core_reset_timed_against_the_last_beat(tmp_path):
+    _, sends = timed_sends(tmp_path, 1)
+    assert sends[0].frame.mac_cycles == 22
+    # a fall a tenth of a MAC cycle before the edge of the last beat meets the frame
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 256)])
+    assert sends[0].verdict.drop == "NOT_READY" and not sends[0].uncertain and sends[0].after_reset == 0
+    assert sends[0].cut_range == (3, 3)
+
+    # a fall after it leaves the frame whole, and one within the guard either way
+    _, sends = timed_sends(tmp_path, 1)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 + 256)])
+    assert sends[0].verdict.drop is None and sends[0].after_reset is None
+    _, sends = timed_sends(tmp_path, 1)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 100)])
+    assert sends[0].verdict.drop == "NOT_READY" and sends[0].uncertain and sends[0].cut_range == (3, 4)
+
+    # a fall half a MAC cycle before the beat that ends the third message
+    _, sends = timed_sends(tmp_path, 1)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 4 * 2560 - 1280)])
+    assert sends[0].cut_range == (2, 2) and not sends[0].uncertain
+
+    # a frame that started on a disabled port keeps its cause
+    _, sends = timed_sends(tmp_path, 1, disabled=True)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 256)])
+    assert sends[0].verdict.drop == "DISABLED" and not sends[0].uncertain and sends[0].after_reset == 0
+
+
+def test_message_indices_against_the_cut_range(tmp_path):
+    def wire(data):
+        return bytes([data[0] & 0xF3]) + data[1:30] + b"\0\0"
+
+    # the first message of each frame is delivered before its reset, which
+    # falls before the last beat of the first two
+    messages, sends = timed_sends(tmp_path, 3)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 256), (170, 16, 2, 1_100_000 - 256)])
+    alignment = ingest.PortAlignment(0, sends, resets=0)
+    assert alignment.locate(0, wire(messages[0])) == 0
+    assert alignment.locate(3, wire(messages[4])) == 3
+    assert alignment.locate(6, wire(messages[8])) == 6
+    assert alignment.problems == [] and alignment.uncut == 2
+
+    # an index for a message whose last beat came after the fall is reported
+    messages, sends = timed_sends(tmp_path, 2)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 256)])
+    alignment = ingest.PortAlignment(0, sends, resets=0)
+    assert alignment.locate(0, wire(messages[0])) == 0
+    assert alignment.locate(4, wire(messages[4])) == 4
+    assert len(alignment.problems) == 1 and "show 4 of its 4 messages" in alignment.problems[0]
+
+    # two frames in a row whose messages never reach the merge
+    messages, sends = timed_sends(tmp_path, 3)
+    ingest.place_core_resets(sends, [(110, 16, 1, 1_000_000 - 256), (170, 16, 2, 1_100_000 - 256)])
+    alignment = ingest.PortAlignment(0, sends, resets=0)
+    assert alignment.locate(6, wire(messages[8])) == 6
+    assert alignment.problems == [] and alignment.uncut == 2
+
+
+def test_mac_log_last_beats(tmp_path):
+    path = tmp_path / "mac0.log"
+    path.write_text("S 10 f.txt 1\nL 5a00 f.txt 1\nS 60 f.txt 40\nL 7f00 f.txt 40\n")
+    starts, resets, ends = ingest.read_mac_log(str(path))
+    assert ends == [(0x5A00, "f.txt", 1), (0x7F00, "f.txt", 40)] and resets == []
+
+
+def test_merge_log_core_reset_time(tmp_path):
+    import check
+    path = tmp_path / "merge.log"
+    path.write_text("R 20f core df9ac\nR 300 core\nR 310 p0\n")
+    assert check.parse_merge(str(path)) == [("R", 0x20F, "core", 0xDF9AC), ("R", 0x300, "core", None),
+                                            ("R", 0x310, "p0", None)]
+
+
 def test_frame_file_port_reset(tmp_path):
     lines = frame_lines(udp_frame(encode_message(ADD, seq=1, qty=1)))
     path = tmp_path / "f.txt"
@@ -1176,7 +1267,8 @@ def test_frame_file_port_reset(tmp_path):
 def test_mac_log_port_resets(tmp_path):
     path = tmp_path / "mac0.log"
     path.write_text("S 10 f.txt 1\nP 40 f.txt 1\nX 41 f.txt 30 5\nU 48 56\nS 60 f.txt 40\nP 90 - 0\n")
-    starts, resets = ingest.read_mac_log(str(path))
+    starts, resets, ends = ingest.read_mac_log(str(path))
+    assert ends == []
     assert starts == [(0x10, "f.txt", 1), (0x60, "f.txt", 40)]
     assert (resets[0].cycle, resets[0].whole, resets[0].cut) == (0x40, ("f.txt", 1), ("f.txt", 30))
     assert (resets[0].release, resets[0].rise) == (0x48, 0x56)

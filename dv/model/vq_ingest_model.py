@@ -17,6 +17,7 @@ class Frame:
     first_line: int = 0
     mac_cycles: int = 0
     resets_after: int = 0
+    beat_ends: list = field(default_factory=list)
 
 
 @dataclass
@@ -34,12 +35,14 @@ class Verdict:
     drop: str = None
     counts: list = field(default_factory=list)
     messages: list = field(default_factory=list)
+    payload_at: int = None
 
 
 def read_frame_file(path):
     """Returns the frames of one file; every line must parse."""
     frames = []
     beats = bytearray()
+    beat_ends = []
     first_line = 0
     mac_cycles = 0
     in_frame = False
@@ -90,10 +93,13 @@ def read_frame_file(path):
                 in_frame = True
                 first_line = number
                 mac_cycles = 0
+                beat_ends = []
             beats += tdata.to_bytes(8, "little")[:width]
+            beat_ends.append((len(beats), mac_cycles))
             mac_cycles += 1
             if tlast:
-                frames.append(Frame(bytes(beats), bool(tuser), f"{path}:{number}", first_line, mac_cycles))
+                frames.append(Frame(bytes(beats), bool(tuser), f"{path}:{number}", first_line, mac_cycles,
+                                    beat_ends=beat_ends))
                 beats = bytearray()
                 in_frame = False
     if in_frame:
@@ -179,6 +185,7 @@ def check_frame(frame, config, ready=True):
     if len(payload) % MESSAGE_BYTES:
         verdict.counts.append("PARTIAL")
     verdict.messages = [payload[i * MESSAGE_BYTES:(i + 1) * MESSAGE_BYTES] for i in range(whole)]
+    verdict.payload_at = payload_start
     return verdict
 
 
@@ -210,7 +217,9 @@ class Send:
     uncertain: bool = False
     file: str = ""
     start: int = None
+    end_ps: int = None
     cut_short: bool = False
+    cut_range: tuple = None
     after_reset: int = None
 
 
@@ -229,10 +238,11 @@ def read_stimulus(directory):
     """Walks stim.txt and tags every frame with the port configuration in force.
 
     A frame takes the enable and filter settings of the last writes before its
-    SEND line, and the core counts as not ready from a core reset until a POLL of
-    STATUS bit 0 or 40,000 cycles of WAIT. Frames queued between the last DRAIN
-    and a core reset, or while the core is not ready, are marked uncertain: their
-    counts depend on timing that the files do not show.
+    SEND line, and the core counts as not ready from a core reset (RESET core or
+    RESETEND) until a POLL of STATUS bit 0 or 40,000 cycles of WAIT. Frames
+    queued between the last DRAIN and a core reset, or while the core is not
+    ready, are marked uncertain: their counts depend on timing that the files do
+    not show.
     """
     registers = {}
     ready = True
@@ -282,11 +292,18 @@ def read_stimulus(directory):
                         events.append((f"p{port}", len(writes), len(sends), reads, 0))
             elif word == "DRAIN":
                 drained = len(sends)
-            elif word == "RESET":
-                domain = parts[1]
-                if domain not in ("core", "p0", "p1"):
-                    raise StimError(f"{path}:{number}: reset domain {domain}")
-                cycles = int(parts[2], 16)
+            elif word in ("RESET", "RESETEND"):
+                if word == "RESET":
+                    domain = parts[1]
+                    if domain not in ("core", "p0", "p1"):
+                        raise StimError(f"{path}:{number}: reset domain {domain}")
+                    cycles = int(parts[2], 16)
+                else:
+                    domain = "core"
+                    if int(parts[1]) not in (0, 1):
+                        raise StimError(f"{path}:{number}: port {parts[1]}")
+                    int(parts[2])
+                    cycles = int(parts[3], 16)
                 events.append((domain, len(writes), len(sends), reads, cycles))
                 if domain == "core":
                     # frames queued since the last drain may be cut anywhere by the reset
@@ -314,6 +331,7 @@ def read_stimulus(directory):
 MAC_PS = 2560
 CORE_PS = 1739
 RESET_MARGIN = 3
+RESET_GUARD_PS = MAC_PS // 20
 
 
 @dataclass
@@ -331,9 +349,11 @@ class PortReset:
 
 def read_mac_log(path):
     """Frame starts of one port's log, as (cycle, file, first line) in order,
-    and its port resets."""
+    its port resets, and the times in ps of the edges that took the last beat
+    of each frame, as (time, file, first line)."""
     starts = []
     resets = []
+    ends = []
     name = os.path.basename(path)
     if not os.path.exists(path):
         raise FrameFileError(f"missing {name}")
@@ -345,6 +365,8 @@ def read_mac_log(path):
             try:
                 if parts[0] == "S" and len(parts) == 4:
                     starts.append((int(parts[1], 16), parts[2], int(parts[3])))
+                elif parts[0] == "L" and len(parts) == 4:
+                    ends.append((int(parts[1], 16), parts[2], int(parts[3])))
                 elif parts[0] == "X" and len(parts) == 5:
                     int(parts[1], 16)
                     int(parts[4], 16)
@@ -360,39 +382,49 @@ def read_mac_log(path):
                     raise ValueError
             except ValueError:
                 raise FrameFileError(f"{name}:{number}: cannot parse '{line.strip()}'") from None
-    return starts, resets
+    return starts, resets, ends
 
 
 def read_frame_log(path):
-    """Frame starts of one port's log, as (cycle, file, first line) in order."""
-    return read_mac_log(path)[0]
+    """Frame starts and last-beat times of one port's log."""
+    starts, _, ends = read_mac_log(path)
+    return starts, ends
 
 
-def time_frames(sends, port, starts):
-    """Gives each frame of a port the core cycle of its first beat."""
+def time_frames(sends, port, starts, ends=()):
+    """Gives each frame of a port the core cycle of its first beat and, where
+    the log has it, the time in ps of the edge that took its last beat."""
     queue = [send for send in sends if send.port == port]
-    position = 0
-    for cycle, name, line in starts:
-        while position < len(queue) and (queue[position].file, queue[position].frame.first_line) != (name, line):
+    for attribute, times in (("start", starts), ("end_ps", ends)):
+        position = 0
+        for time, name, line in times:
+            while position < len(queue) and (queue[position].file, queue[position].frame.first_line) != (name, line):
+                position += 1
+            if position == len(queue):
+                raise FrameFileError(f"mac{port}.log: frame {name} line {line} is not queued on port {port}")
+            setattr(queue[position], attribute, time)
             position += 1
-        if position == len(queue):
-            raise FrameFileError(f"mac{port}.log: frame {name} line {line} is not queued on port {port}")
-        queue[position].start = cycle
-        position += 1
 
 
 def place_core_resets(sends, resets):
     """Applies core resets to the frames they meet.
 
     resets lists (cycle, cycles held, sends queued before the RESET line) in
-    order. The frame in progress at a reset is counted once under NOT_READY
+    order, with the time of the fall in ps as a fourth item where the merge log
+    gives it. The frame in progress at a reset is counted once under NOT_READY
     after it and keeps only the messages cut before it, how many the merge log
-    shows. A frame whose last beat lies within a few cycles of the reset may
-    have ended before it, so its count is uncertain. Frames that start later,
-    while the core is held in reset, are NOT_READY as well.
+    shows. A frame is in progress when the edge that took its last beat comes
+    after the fall. Where both times are known, only a last beat within
+    RESET_GUARD_PS of the fall, inside the flops' setup and hold, leaves the
+    count uncertain. Without them, a frame whose last beat lies within a few
+    cycles of the reset may have ended before it, so its count is uncertain.
+    Frames that start later, while the core is held in reset, are NOT_READY as
+    well.
     """
     ratio = MAC_PS / CORE_PS
-    for number, (cycle, held, queued) in enumerate(resets):
+    for number, reset in enumerate(resets):
+        cycle, held, queued = reset[:3]
+        fall_ps = reset[3] if len(reset) > 3 else None
         for send in sends[queued:]:
             send.after_reset = number
         for port in (0, 1):
@@ -404,19 +436,45 @@ def place_core_resets(sends, resets):
                         send.verdict = Verdict(drop="NOT_READY")
                         send.uncertain = send.start > cycle + held
                     continue
-                end = send.start + (send.frame.mac_cycles - 1) * ratio
-                if end < cycle - RESET_MARGIN:
-                    continue
-                send.after_reset = number
-                send.uncertain = end <= cycle + RESET_MARGIN
+                if fall_ps is not None and send.end_ps is not None:
+                    if send.end_ps < fall_ps - RESET_GUARD_PS:
+                        continue
+                    send.after_reset = number
+                    send.uncertain = send.end_ps <= fall_ps + RESET_GUARD_PS
+                else:
+                    end = send.start + (send.frame.mac_cycles - 1) * ratio
+                    if end < cycle - RESET_MARGIN:
+                        continue
+                    send.after_reset = number
+                    send.uncertain = end <= cycle + RESET_MARGIN
                 if send.verdict.drop == "DISABLED":
                     continue
                 if not send.verdict.drop:
                     send.cut_short = True
                     messages = send.verdict.messages
+                    if fall_ps is not None and send.end_ps is not None:
+                        send.cut_range = cut_range(send, fall_ps)
                 else:
                     messages = []
                 send.verdict = Verdict(drop="NOT_READY", messages=messages)
+
+
+def cut_range(send, fall_ps):
+    """How many messages of a frame in progress at a core reset were cut
+    before its fall: those whose last byte came with a beat taken before it
+    surely were, and those taken within RESET_GUARD_PS of it may have been."""
+    frame = send.frame
+    payload_at = send.verdict.payload_at
+    if not frame.beat_ends or payload_at is None:
+        return None
+    surely = possibly = 0
+    for number in range(len(send.verdict.messages)):
+        last_byte = payload_at + MESSAGE_BYTES * (number + 1) - 1
+        cycle = next(cycle for end, cycle in frame.beat_ends if end > last_byte)
+        edge = send.end_ps - (frame.mac_cycles - 1 - cycle) * MAC_PS
+        surely += edge < fall_ps - RESET_GUARD_PS
+        possibly += edge <= fall_ps + RESET_GUARD_PS
+    return surely, possibly
 
 
 @dataclass
@@ -439,8 +497,10 @@ class PortAlignment:
 
     def __init__(self, port, sends, resets):
         self.port = port
+        self.sends = sends
         self.cuts = []
         self.short = []
+        self.problems = []
         for number, send in enumerate(sends):
             if send.port != port or (send.verdict.drop and not send.cut_short):
                 continue
@@ -460,10 +520,12 @@ class PortAlignment:
         position = self.run_start + index
         in_order = self.last_index is None or index > self.last_index
         if in_order and position < len(self.cuts) and same_fields(self.cuts[position].data, wire):
+            self.settle(position)
             self.last_index = index
             self.last_cut = position
             return position
         if in_order and self.cut_frame(position, wire):
+            self.settle(position)
             self.last_index = index
             self.last_cut = position
             return position
@@ -472,6 +534,8 @@ class PortAlignment:
         for run_start in self.send_starts(self.next_send_start()):
             position = run_start + index
             if position < len(self.cuts) and same_fields(self.cuts[position].data, wire):
+                # indices restart at a port reset, so they tell nothing of the frames before it
+                self.settle(run_start, check=False)
                 self.resets_left -= 1
                 self.runs.append(run_start)
                 self.run_start = run_start
@@ -480,29 +544,69 @@ class PortAlignment:
                 return position
         return None
 
-    def cut_frame(self, position, wire):
-        """Drops the messages that a core reset kept a frame from cutting.
-
-        They take no index, so the first message after the reset shows how many
-        there were. Returns True when dropping them places the message.
-        """
+    def open_frames(self, limit):
+        """The frames cut short by core resets whose undelivered tail lies
+        before the cut position limit, as (send, first kept, end) in order."""
+        frames = []
         for send in self.short:
             span = [i for i, cut in enumerate(self.cuts) if cut.send == send]
             if not span:
                 continue
             first, end = span[0], span[-1] + 1
             kept = first if self.last_cut is None or self.last_cut < first else self.last_cut + 1
-            if kept >= end or position < kept:
+            if kept < end <= limit:
+                frames.append((send, kept, end))
+        return frames
+
+    def cut_frame(self, position, wire):
+        """Drops the messages that core resets kept frames from cutting.
+
+        They take no index, so the first message after the resets shows how many
+        there were in all. A frame whose cut_range is known gives up the messages
+        that the range leaves uncut first, and the rest come from the last
+        frames. Returns True when dropping them places the message.
+        """
+        target = next((place for place in range(position + 1, len(self.cuts))
+                       if same_fields(self.cuts[place].data, wire)), None)
+        if target is None:
+            return False
+        frames = self.open_frames(target)
+        left = target - position
+        if left > sum(end - kept for _, kept, end in frames):
+            return False
+        plan = {}
+        for send, kept, end in frames:
+            cut = self.sends[send].cut_range
+            plan[send] = min(len(self.sends[send].verdict.messages) - cut[1] if cut else 0, end - kept, left)
+            left -= plan[send]
+        for send, kept, end in reversed(frames):
+            more = min(end - kept - plan[send], left)
+            plan[send] += more
+            left -= more
+        for send, _, end in reversed(frames):
+            del self.cuts[end - plan[send]:end]
+            self.uncut += plan[send]
+        return True
+
+    def settle(self, position, check=True):
+        """Closes the frames cut short whose messages all lie before a placed
+        message, and holds each to its cut_range."""
+        for send in list(self.short):
+            span = [i for i, cut in enumerate(self.cuts) if cut.send == send]
+            if span and span[-1] >= position:
                 continue
-            for dropped in range(1, end - kept + 1):
-                if position < end - dropped:
-                    continue
-                if position + dropped < len(self.cuts) and same_fields(self.cuts[position + dropped].data, wire):
-                    del self.cuts[end - dropped:end]
-                    self.uncut += dropped
-                    self.short.remove(send)
-                    return True
-        return False
+            self.short.remove(send)
+            frame = self.sends[send]
+            cut = frame.cut_range
+            if cut is None or not check:
+                continue
+            total = len(frame.verdict.messages)
+            if not cut[0] <= len(span) <= cut[1]:
+                given = f"{cut[0]}" if cut[0] == cut[1] else f"{cut[0]} to {cut[1]}"
+                self.problems.append(
+                    f"port {self.port} frame {frame.file} line {frame.frame.first_line}: the message indices "
+                    f"after the core reset show {len(span)} of its {total} messages cut before the reset, "
+                    f"where its beats and the reset's fall give {given}")
 
     def next_send_start(self):
         if self.last_cut is None:
