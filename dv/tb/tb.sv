@@ -471,8 +471,35 @@ module tb;
   // the log line follows every slot of the cycle in which the reset is asserted
   task automatic core_reset(input int unsigned cycles);
     #(RESET_OFFSET_PS);
+    hold_core_reset(cycles);
+  endtask
+
+  // the core reset placed lead_ps before the mac edge that takes the last beat
+  // of the frame that the port sends now or next, or after it for a negative lead
+  task automatic core_reset_at_end(input int unsigned port, input longint lead_ps,
+                                   input int unsigned cycles);
+    longint fall_ps;
+    if (port == 0) begin
+      wait (u_mac0.end_due);
+      fall_ps = u_mac0.end_due_ps - lead_ps;
+      u_mac0.end_watched = 1'b1;
+    end else begin
+      wait (u_mac1.end_due);
+      fall_ps = u_mac1.end_due_ps - lead_ps;
+      u_mac1.end_watched = 1'b1;
+    end
+    if (fall_ps < longint'($time)) begin
+      $fatal(1, "tb: core reset due at %0d ps on port %0d, already past at %0d ps", fall_ps, port,
+             $time);
+    end
+    #(fall_ps - longint'($time));
+    hold_core_reset(cycles);
+  endtask
+
+  // assert, log and release
+  task automatic hold_core_reset(input int unsigned cycles);
     rst_n = 1'b0;
-    $fdisplay(merge_fd, "R %h core", cycle);
+    $fdisplay(merge_fd, "R %h core %h", cycle, $time);
     repeat (cycles) begin
       @(posedge clk);
     end
@@ -535,6 +562,7 @@ module tb;
     int unsigned port;
     int unsigned polls;
     int unsigned count;
+    longint      lead;
     int unsigned power_on_cycles;
     logic [63:0] value;
     logic [ADDR_W-1:0] addr;
@@ -673,6 +701,14 @@ module tb;
               $fatal(1, "tb: stim.txt line %0d, no domain %s", line_number, domain);
             end
           endcase
+        end
+
+        "RESETEND": begin
+          fields = $sscanf(line, "RESETEND %d %d %h", port, lead, count);
+          if (fields != 3 || port >= PORTS) begin
+            $fatal(1, "tb: stim.txt line %0d not parsed: %s", line_number, line);
+          end
+          core_reset_at_end(port, lead, count);
         end
 
         "DMABP": begin

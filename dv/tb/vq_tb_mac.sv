@@ -49,6 +49,12 @@ module vq_tb_mac #(
   int unsigned messages_sent;
   int          log_fd;
 
+  // the edge that will take the last beat of the frame in progress, while
+  // tready stays high, and whether a core reset was placed against it
+  bit          end_due;
+  longint      end_due_ps;
+  bit          end_watched;
+
   // the last frame taken whole, and tready after a reset
   string       whole_file;
   int          whole_line;
@@ -237,6 +243,9 @@ module vq_tb_mac #(
     rst_no = 1'b0;
     busy = 1'b0;
     messages_sent = 0;
+    end_due = 1'b0;
+    end_due_ps = 0;
+    end_watched = 1'b0;
     whole_file = "-";
     whole_line = 0;
     ready_due = 1'b0;
@@ -277,6 +286,7 @@ module vq_tb_mac #(
     int          index;
     int          frame_start;
     int          beats;
+    int unsigned span;
     int unsigned frame_messages;
     bit          in_frame;
     bit          skipping;
@@ -287,6 +297,12 @@ module vq_tb_mac #(
     logic [KEEP_W-1:0] keep;
     logic        last;
     logic        user;
+    string       ahead_kind;
+    logic [DATA_W-1:0] ahead_data;
+    logic [KEEP_W-1:0] ahead_keep;
+    logic        ahead_last;
+    logic        ahead_user;
+    int unsigned ahead_gap;
     int unsigned gap;
     int unsigned delay;
     int unsigned hold;
@@ -349,6 +365,22 @@ module vq_tb_mac #(
             beats = 0;
             frame_messages = 0;
             skip_gaps = 1'b0;
+
+            // mac cycles from the first beat to the last, idle cycles included
+            span = 0;
+            for (int ahead = index; ahead < lines.size(); ahead++) begin
+              ahead_kind = "";
+              void'($sscanf(lines[ahead], "%s", ahead_kind));
+              if (ahead_kind == "G" && $sscanf(lines[ahead], "G %h", ahead_gap) == 1) begin
+                span += ahead_gap;
+              end else if (ahead_kind == "B" && $sscanf(lines[ahead], "B %h %h %h %h", ahead_data,
+                                                        ahead_keep, ahead_last, ahead_user) == 4) begin
+                span++;
+                if (ahead_last) begin
+                  break;
+                end
+              end
+            end
           end
 
           tvalid_o = 1'b1;
@@ -366,6 +398,12 @@ module vq_tb_mac #(
           if (edge_reset) begin
             tvalid_o = 1'b0;
             last_sent = 1'b0;
+            if (end_watched) begin
+              $error("mac%0d: %s line %0d cut by a port reset before the core reset placed against it",
+                     PORT, name, frame_start + 1);
+            end
+            end_due = 1'b0;
+            end_watched = 1'b0;
             // a frame that had not started is sent again after the reset
             if (beats == 0) begin
               in_frame = 1'b0;
@@ -383,6 +421,8 @@ module vq_tb_mac #(
           if (beats == 0) begin
             $fdisplay(log_fd, "S %h %0s %0d", core_cycle_at(edge_ps), name, frame_start + 1);
             frame_bytes.delete();
+            end_due_ps = edge_ps + longint'(span - 1) * 2 * HALF_PERIOD_PS;
+            end_due = 1'b1;
           end
           for (int i = 0; i < KEEP_W; i++) begin
             if (keep[i]) begin
@@ -393,6 +433,13 @@ module vq_tb_mac #(
           last_sent = 1'b1;
           last_edge_ps = edge_ps;
           if (last) begin
+            $fdisplay(log_fd, "L %h %0s %0d", edge_ps, name, frame_start + 1);
+            if (end_watched && edge_ps != end_due_ps) begin
+              $error("mac%0d: last beat of %s line %0d taken at %0d ps, the core reset placed against %0d ps",
+                     PORT, name, frame_start + 1, edge_ps, end_due_ps);
+            end
+            end_due = 1'b0;
+            end_watched = 1'b0;
             in_frame = 1'b0;
             whole_file = name;
             whole_line = frame_start + 1;
