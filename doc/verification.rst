@@ -261,6 +261,9 @@ Tests
    * - ``core_reset_frame_end``
      - a core reset of 16 cycles asserted 3 to 10 MAC cycles before the last beat of a frame of four messages at full rate, so that the frame ends during the reset: it is counted once under ``NOT_READY``
      - core reset of the specification
+   * - ``core_reset_frame_sweep``, ``core_reset_frame_sweep_disabled``
+     - from a clean block each time, one frame of four messages (22 beats, every beat valid) on port 0 and then on port 1, enabled or disabled, with a core reset of 16 cycles that falls 0.1 to 2.9 MAC cycles before the edge that takes the frame's last beat, in tenths of a cycle and clear of every edge by a twentieth, or 0.1, 0.2, 0.3 and 0.5 cycles after it, and every counter read after the sweep: a frame whose last beat comes after the fall is counted once, under ``NOT_READY`` or ``DISABLED``, one that ended before it leaves no count, and the port's next message index shows only the messages cut before the fall
+     - core reset of the specification
    * - ``core_reset_slow_sink``
      - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
      - reset rule of the requirements, review 9

@@ -210,6 +210,12 @@ class Script:
     def reset(self, domain, cycles):
         self.add(f"RESET {domain} {cycles:x}", cycles)
 
+    def reset_at_end(self, port, lead_ps, cycles):
+        """A core reset that falls lead_ps before the MAC edge that takes the
+        last beat of the frame the port sends now or next, or after it when
+        lead_ps is negative."""
+        self.add(f"RESETEND {port} {lead_ps} {cycles:x}", cycles)
+
     def backpressure(self, percent):
         self.add(f"DMABP {percent:x}")
 
@@ -1243,6 +1249,54 @@ def test_core_reset_frame_end(g):
         g.drain()
         g.script.counters()
     g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+
+
+# Leads of the core reset's fall before the edge that takes a frame's last
+# beat, in tenths of a MAC cycle. Each edge keeps a twentieth of a cycle clear
+# on either side, where setup and hold decide. The last four fall after it.
+SWEEP_LEADS = [tenths for tenths in range(1, 30) if tenths % 10] + [-1, -2, -3, -5]
+
+
+def core_reset_sweep(g, enabled):
+    both = CTRL_P0 | CTRL_P1
+    cases = [(number, lead) for number in (0, 1) for lead in SWEEP_LEADS]
+
+    def ctrl_for(number):
+        return both if enabled else both & ~(1 << number)
+
+    clean_setup(g, ctrl=ctrl_for(cases[0][0]))
+    session = g.feed.session(0, range(16), range(24))
+
+    # one frame of four messages, 22 beats, every beat valid, and the core
+    # reset placed against its last beat; the next case starts clean
+    for number, (port, lead) in enumerate(cases):
+        g.ports[port].frame([g.feed.add(session) for _ in range(4)])
+        g.send()
+        g.script.reset_at_end(port, lead * MAC_PS // 10, 16)
+        g.notes.append(f"case p{port}_{g.ports[port].files - 1:03d}.txt: fall {lead * MAC_PS // 10} ps "
+                       f"before the last beat")
+        g.ctrl = ctrl_for(cases[number + 1][0]) if number + 1 < len(cases) else both
+        clean_setup_again(g)
+        session.orders.clear()
+        for each in g.ports:
+            each.catch_up()
+        g.script.counters()
+
+    # both ports enabled, so that the message index of each shows what was cut
+    for port in g.ports:
+        port.frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+
+
+@test
+def test_core_reset_frame_sweep(g):
+    core_reset_sweep(g, enabled=True)
+
+
+@test
+def test_core_reset_frame_sweep_disabled(g):
+    core_reset_sweep(g, enabled=False)
 
 
 @test
