@@ -20,6 +20,13 @@ module tb_ingest;
   localparam int FIFO_DEPTH = vq_cfg_pkg::MSG_FIFO_DEPTH;
   localparam int RUNT_LENGTHS[10] = '{1, 7, 8, 13, 14, 15, 20, 33, 34, 41};
 
+  // frame of the core reset sweep: untagged, 20-byte IPv4 header
+  localparam int EOF_PAYLOAD_AT = 42;
+  localparam int EOF_MSGS = 4;
+  localparam int EOF_BEATS = (EOF_PAYLOAD_AT + 32 * EOF_MSGS + 7) / 8;
+  localparam int EOF_HOLD = 16;
+  localparam int EOF_STEP = MAC_PERIOD / 20;
+
   localparam vq_port_cfg_t CFG_RESET = '{
       enable: 1'b1,
       mac_addr: 48'h02_00_5E_10_00_01,
@@ -202,6 +209,8 @@ module tb_ingest;
       fail($sformatf(
            "message index %0d, expected %0d", msg_index, longint'(e.index) + index_offset[e.epoch]
            ));
+      // follow the port from here, so that one skip is reported once
+      index_offset[e.epoch] = longint'(msg_index) - longint'(e.index);
     end
 
     if (latency_on) begin
@@ -375,8 +384,12 @@ module tb_ingest;
   endtask
 
   task automatic core_reset(input int hold);
-    reset_ev_t ev;
     @(negedge clk);
+    core_reset_now(hold);
+  endtask
+
+  task automatic core_reset_now(input int hold);
+    reset_ev_t ev;
     rst_n       = 1'b0;
     core_ready  = 1'b0;
     ready_tb    = 1'b0;
@@ -388,8 +401,9 @@ module tb_ingest;
     n_delivered   = 0;
     n_port_resets = 0;
     for (int i = 0; i < PORT_COUNTS; i++) sums[i] = 0;
+    // the frame in progress counts once, under DISABLED if it started so
     for (int i = phase_fid; i < frames.size(); i++) begin
-      if (!frames[i].ended && !frames[i].aborted) begin
+      if (!frames[i].ended && !frames[i].aborted && !frames[i].counts[PORT_DISABLED]) begin
         frames[i].counts = PORT_COUNTS'(1) << PORT_NOT_READY;
       end
     end
@@ -723,6 +737,120 @@ module tb_ingest;
     end
   endtask
 
+  // one frame with a core reset asserted lead ps before the edge that takes
+  // its last beat, or after that edge when lead is negative, then one frame
+  // of one message to check the next index
+  task automatic reset_eof_run(input bit en, input bit ready, input int lead);
+    frame_spec_t    s;
+    int             fid;
+    int             epoch_before;
+    longint         t_first;
+    longint         t_last;
+    longint         t_assert;
+    int             in_progress;
+    int             cut;
+    vq_port_count_e cause;
+    string          where;
+    string          seen;
+    bit             bad;
+
+    if (enabled_tb != en) set_enable(en);
+    if (ready_tb != ready) set_core_ready(ready);
+    s            = good_spec(cfg);
+    s.n_msgs     = EOF_MSGS;
+    fid          = frames.size();
+    epoch_before = epoch;
+    fork
+      send_spec(s);
+      begin
+        do @(negedge mac_clk); while (frames.size() <= fid || frame_base[fid] < 0);
+        t_first = accept_time[frame_base[fid]];
+        t_last  = t_first + longint'(EOF_BEATS - 1) * MAC_PERIOD;
+        #(t_last - longint'(lead) - $time);
+        t_assert = $time;
+        core_reset_now(EOF_HOLD);
+      end
+    join
+    where = $sformatf(
+        "core at eof, %s, reset %0.2f MAC cycles before the last beat",
+        !en ? "disabled port" : ready ? "enabled port" : "core not ready",
+        real'(lead) / real'(MAC_PERIOD)
+    );
+    if (accept_time.size() != frame_base[fid] + EOF_BEATS ||
+        accept_time[frame_base[fid]+EOF_BEATS-1] != t_last) begin
+      fail($sformatf("%s: the frame was not taken one beat a cycle", where));
+    end
+
+    // in progress when its last beat is taken after the assertion; on the
+    // edge itself either outcome is allowed, but only once
+    drain();
+    cause       = en ? PORT_NOT_READY : PORT_DISABLED;
+    in_progress = (t_assert < t_last) ? 1 : (t_assert > t_last) ? 0 : -1;
+    if (in_progress < 0 && sums[cause] <= 1) in_progress = int'(sums[cause]);
+    bad  = 1'b0;
+    seen = "";
+    for (int c = 0; c < PORT_COUNTS; c++) begin
+      vq_port_count_e which;
+      which = vq_port_count_e'(c);
+      if (sums[c] != ((c == cause) ? longint'(in_progress) : 0)) bad = 1'b1;
+      if (sums[c] != 0 || c == PORT_NOT_READY || c == PORT_DISABLED || c == PORT_FRAMES) begin
+        seen = {seen, $sformatf(" %s %0d", which.name(), sums[c])};
+      end
+    end
+    if (bad) fail($sformatf("%s:%s, expected %s %0d", where, seen, cause.name(), in_progress));
+
+    // messages cut before the assertion keep their index, the others take none
+    cut = 0;
+    for (int m = 0; m < frame_msgs[fid]; m++) begin
+      longint t_msg;
+      t_msg = t_first + longint'((EOF_PAYLOAD_AT + 32 * m + 31) / 8) * MAC_PERIOD;
+      if (t_msg < t_assert || (t_msg == t_assert && in_progress == 0)) cut++;
+    end
+    index_offset[epoch] = index_offset[epoch_before] + cut - frame_msgs[fid];
+    index_known[epoch]  = 1'b1;
+
+    set_core_ready(1'b1);
+    if (!en) set_enable(1'b1);
+    s        = good_spec(cfg);
+    s.n_msgs = 1;
+    send_spec(s);
+    drain();
+    if (sums[PORT_FRAMES] != 1 || sums[PORT_MESSAGES] != 1) begin
+      fail($sformatf(
+           "%s: next frame gave FRAMES %0d and MESSAGES %0d",
+           where,
+           sums[PORT_FRAMES],
+           sums[PORT_MESSAGES]
+           ));
+    end
+  endtask
+
+  // leads from eight MAC cycles after the last beat, which puts the frame's
+  // count in every register from the end-of-frame stages to the
+  // accumulators, in quarters of a cycle, then from one cycle after to three
+  // before in twentieths, then 0.99 and random leads. The port is enabled,
+  // then disabled, then enabled while the core is not ready.
+  task automatic reset_eof_phase();
+    phase_begin(1'b0);
+    port_reset(6);
+    while (!tready) @(negedge mac_clk);
+    for (int mode = 0; mode < 3; mode++) begin
+      bit en;
+      bit ready;
+      en    = mode != 1;
+      ready = mode != 2;
+      for (int lead = -8 * MAC_PERIOD; lead < -MAC_PERIOD; lead += MAC_PERIOD / 4) begin
+        reset_eof_run(en, ready, lead);
+      end
+      for (int lead = -MAC_PERIOD; lead <= 3 * MAC_PERIOD; lead += EOF_STEP) begin
+        reset_eof_run(en, ready, lead);
+      end
+      reset_eof_run(en, ready, 99 * MAC_PERIOD / 100);
+      repeat (8) reset_eof_run(en, ready, $urandom_range(0, 3 * MAC_PERIOD));
+    end
+    check_phase("core at eof", 1'b0);
+  endtask
+
   // test sequence
 
   initial begin
@@ -985,6 +1113,8 @@ module tb_ingest;
     if (sums[PORT_NOT_READY] != 1) begin
       fail($sformatf("reset in frame: NOT_READY %0d, expected 1", sums[PORT_NOT_READY]));
     end
+
+    reset_eof_phase();
 
     // core reset under traffic, then a sweep with traffic, then ready
     phase_begin(1'b0);
