@@ -12,7 +12,7 @@ module vq_ingest
     input  logic                   tvalid_i,
     input  logic                   tready_i,
     input  logic                   abort_i,
-    input  logic                   drop_counts_i,
+    input  logic                   core_start_i,
     input  logic                   enable_i,
     input  logic                   core_ready_i,
     input  logic [           47:0] mac_addr_i,
@@ -439,14 +439,17 @@ module vq_ingest
     end
   end
 
-  assign msg_valid_o = msg_valid_q && pass_q && !not_ready_q;
+  // the message in the register at the core reset's start was cut after
+  // the reset was sampled, so it takes no index
+  assign msg_valid_o = msg_valid_q && pass_q && !not_ready_q && !core_start_i;
   assign msg_data_o  = msg_data_q;
   assign busy_o      = in_valid_q || msg_valid_q;
 
   // end of frame: a token follows the last beat down the checksum pipeline,
-  // collecting each result in the cycle it is final for this frame. When a
-  // core reset is seen, the tokens of frames that ended before it are
-  // dropped, and only the frame in progress keeps its NOT_READY count.
+  // collecting each result in the cycle it is final for this frame. In the
+  // cycle that the core reset is seen, the token in stage 1 belongs to the
+  // beat that the reset synchronizer first sampled low, so it is kept and
+  // marked not ready, and every token beyond it is dropped.
 
   logic               eof1_valid_q;
   logic [BYTES_W-1:0] eof1_bytes_q;
@@ -467,7 +470,7 @@ module vq_ingest
       eof1_not_ready_q <= 1'b0;
       eof1_runt_q      <= 1'b0;
     end else begin
-      eof1_valid_q <= eof && (!drop_counts_i || not_ready_now);
+      eof1_valid_q <= eof;
       if (eof) begin
         eof1_bytes_q     <= frame_bytes;
         eof1_user_q      <= in_user_q;
@@ -526,11 +529,11 @@ module vq_ingest
       eof2_payload_len_q <= '0;
       eof2_pseudo_q      <= '0;
     end else begin
-      eof2_valid_q <= eof1_valid_q && (!drop_counts_i || eof1_not_ready_q);
+      eof2_valid_q <= eof1_valid_q;
       if (eof1_valid_q) begin
         eof2_user_q        <= eof1_user_q;
         eof2_disabled_q    <= eof1_disabled_q;
-        eof2_not_ready_q   <= eof1_not_ready_q;
+        eof2_not_ready_q   <= eof1_not_ready_q || core_start_i;
         eof2_runt_q        <= eof1_runt_q;
         eof2_not_ip_udp_q  <= not_ip_udp;
         eof2_fragment_q    <= fragment;
@@ -596,7 +599,7 @@ module vq_ingest
       eof4_partial_q <= 1'b0;
       eof4_pseudo_q <= '0;
     end else begin
-      eof3_valid_q <= eof2_valid_q && (!drop_counts_i || eof2_not_ready_q);
+      eof3_valid_q <= eof2_valid_q && !core_start_i;
       if (eof2_valid_q) begin
         eof3_flags_q <= '{
             user: eof2_user_q,
@@ -614,7 +617,7 @@ module vq_ingest
         eof3_partial_q <= partial_bytes != '0;
         eof3_pseudo_q <= eof2_pseudo_q;
       end
-      eof4_valid_q <= eof3_valid_q && (!drop_counts_i || eof3_flags_q.not_ready);
+      eof4_valid_q <= eof3_valid_q && !core_start_i;
       if (eof3_valid_q) begin
         eof4_flags_q <= eof3_flags_q;
         eof4_csum_on_q <= eof3_csum_on_q;
@@ -652,7 +655,7 @@ module vq_ingest
       eof5_ip_acc_q <= '0;
       eof5_udp_acc_q <= '0;
     end else begin
-      eof5_valid_q <= eof4_valid_q && (!drop_counts_i || eof4_flags_q.not_ready);
+      eof5_valid_q <= eof4_valid_q && !core_start_i;
       if (eof4_valid_q) begin
         eof5_flags_q <= eof4_flags_q;
         eof5_csum_on_q <= eof4_csum_on_q;
@@ -707,7 +710,7 @@ module vq_ingest
     if (!rst_ni) begin
       frame_count_o <= '0;
     end else begin
-      frame_count_o <= (drop_counts_i && !eof5_flags_q.not_ready) ? '0 : count_d;
+      frame_count_o <= core_start_i ? '0 : count_d;
     end
   end
 
@@ -723,6 +726,15 @@ module vq_ingest
       a_one_header_cause, clk_i, rst_ni,
       $onehot0(
           frame_count_o & ~((PORT_COUNTS'(1) << PORT_UDP_CHECKSUM) | (PORT_COUNTS'(1) << PORT_FRAME_ERROR) | (PORT_COUNTS'(1) << PORT_LENGTH) | (PORT_COUNTS'(1) << PORT_PARTIAL))))
+  `VQ_ASSERT(a_start_end_not_ready, clk_i, rst_ni, core_start_i && eof |-> not_ready_now)
+  `VQ_ASSERT(a_start_keeps_first, clk_i, rst_ni,
+             core_start_i && eof1_valid_q |=> eof2_valid_q && eof2_not_ready_q)
+  `VQ_ASSERT(
+      a_start_drops_rest, clk_i, rst_ni,
+      core_start_i |=> !eof3_valid_q && !eof4_valid_q && !eof5_valid_q && (frame_count_o == '0))
+  `VQ_ASSERT(a_start_counts_once, clk_i, rst_ni,
+             core_start_i && eof1_valid_q ##1 !core_start_i [* 4] |=> $onehot(frame_count_o)
+             && (frame_count_o[PORT_DISABLED] || frame_count_o[PORT_NOT_READY]))
   `VQ_ASSERT_KNOWN(a_msg_valid_known, clk_i, rst_ni, msg_valid_o)
   `VQ_ASSERT_KNOWN(a_frame_count_known, clk_i, rst_ni, frame_count_o)
 

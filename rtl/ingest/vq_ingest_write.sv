@@ -64,7 +64,7 @@ module vq_ingest_write
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       land_count_q <= '0;
-    end else if (core_start_i && !frame_count_i[PORT_NOT_READY]) begin
+    end else if (core_start_i) begin
       land_count_q <= '0;
     end else begin
       land_count_q <= frame_count_i;
@@ -106,9 +106,9 @@ module vq_ingest_write
   assign write_status = !land_valid_q && pending && !status_out && !fifo_full_i;
 
   // The counts stay out of the core reset, so a count made while the core is
-  // in reset waits here until the write stage runs again. The counts gathered
-  // before the reset are cleared as it is seen, like the core's counters,
-  // and only a NOT_READY count that lands then is kept. A whole count leaves
+  // in reset waits here until the write stage runs again. Every count that
+  // has left the parser when the reset is seen belongs to a frame that ended
+  // before it, and is cleared like the core's counters. A whole count leaves
   // only what arrived since the decision.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +127,7 @@ module vq_ingest_write
             taken = ACC_W'(land_count_q[i]) + ACC_W'(count_prev_q[i]);
           end
           if (core_start_i) begin
-            acc_q[i] <= land_count_q[PORT_NOT_READY] ? ACC_W'(land_count_q[i]) : '0;
+            acc_q[i] <= '0;
           end else begin
             acc_q[i] <= status_out ? taken : kept;
           end
@@ -170,6 +170,7 @@ module vq_ingest_write
   `VQ_ASSERT(
       a_core_fields_zero, clk_i, rst_ni,
       (acc_q[PORT_MESSAGES] == '0) && (acc_q[PORT_FIFO_FULL] == '0) && (acc_q[PORT_RESET] == '0))
+  `VQ_ASSERT(a_start_clears, clk_i, rst_ni, core_start_i |=> !pending && (land_count_q == '0))
   `VQ_ASSERT(a_status_nonzero, clk_i, wr_rst_ni, write_status |-> field != '0)
   `VQ_ASSERT_KNOWN(a_fifo_valid_known, clk_i, wr_rst_ni, fifo_valid_o)
   `VQ_ASSERT_KNOWN(a_fifo_drop_known, clk_i, wr_rst_ni, fifo_drop_o)

@@ -76,9 +76,11 @@ module vq_port
       .q_o   (core_run_m)
   );
 
-  // start of a core reset on the mac side. The parser sees the core not
-  // ready from the same edge, so the counts dropped here are exactly those
-  // of frames that ended before it.
+  // start of a core reset on the mac side. The synchronizer's output in
+  // this cycle is the sample taken one edge earlier, so the beat taken at
+  // that edge is the first after the assertion. The parser sees the core not
+  // ready from this cycle and keeps the end of a frame whose last beat was
+  // that one.
   logic core_run_q;
   logic core_start;
 
@@ -115,7 +117,7 @@ module vq_port
       .tvalid_i     (mac_tvalid_i),
       .tready_i     (wr_run),
       .abort_i      (!port_run_m),
-      .drop_counts_i(core_start),
+      .core_start_i (core_start),
       .enable_i     (enable_m),
       .core_ready_i (core_ready_m && core_run_m),
       .mac_addr_i   (cfg_i.mac_addr),
@@ -251,6 +253,7 @@ module vq_port
       a_status_core_fields, clk_i, rst_ni,
       status_head |-> (rd_entry.data[16*PORT_MESSAGES+:16] == '0) && (rd_entry.data[16*PORT_FIFO_FULL+:16] == '0) && (rd_entry.data[16*PORT_RESET+:16] == '0))
   `VQ_ASSERT(a_no_transfer_in_reset, mac_clk_i, mac_rst_ni, !mac_ptr_rst_n |-> !wr_valid)
+  `VQ_ASSERT(a_no_index_in_core_reset, mac_clk_i, hold_rst_n, !core_run_m |-> !parse_valid)
   `VQ_ASSERT_KNOWN(a_msg_valid_known, clk_i, rst_ni, msg_valid_o)
   `VQ_ASSERT_KNOWN(a_count_known, clk_i, rst_ni, count_inc_o)
   `VQ_ASSERT_KNOWN(a_tready_known, mac_clk_i, mac_rst_ni, mac_tready_o)
