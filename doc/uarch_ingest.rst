@@ -235,16 +235,32 @@ zero, so no entry written before the reset is ever read. The entries in the
 FIFO are discarded without a count, like every core counter. The parser keeps
 running with ``tready`` high.
 
-The frame counts are not reset with the write stage. A second synchronizer
-tells the parser and the frame counts that the core reset has begun, and
-from that MAC cycle the parser sees the core as not ready. In the same cycle
-the counts of every frame that ended earlier are dropped, wherever they are
-between the last beat and the accumulators. A frame that starts while the
-core is not ready is dropped and counted under ``NOT_READY``, and so is the
-frame in progress when the reset is seen, whether it ends during the reset
-or after it. These counts wait in the accumulators until the write stage
-runs again. Such a frame delivers no message after the core is seen not
-ready, and its message indices may skip.
+The frame counts are not reset with the write stage. A second two-stage
+synchronizer samples that reset on the MAC clock, and the port sees the
+reset in the cycle in which the synchronizer's output first reads it, two
+MAC edges after the assertion. The first stage sampled it at the edge before
+that cycle, so the beat taken at that edge is the first beat taken after the
+assertion. Every decision below is made from the synchronizer's output in
+that cycle.
+
+* A token in stage 1 of the end-of-frame pipeline belongs to a frame whose
+  last beat was that beat. It is kept and marked not ready.
+* The tokens in the later stages, the counts on their way to the write
+  stage, the landing register and the accumulators belong to frames that
+  ended before the assertion. They are cleared, like the core's counters.
+* The message in the parser's output register was cut from that beat. It is
+  dropped and takes no index.
+
+From the same cycle the parser sees the core as not ready. A frame in
+progress when the reset is seen, or one that starts while the core is not
+ready, cuts no more messages and is counted once, under ``DISABLED`` if the
+port was disabled at its start and otherwise under ``NOT_READY``, whether it
+ends during the reset or after it. These counts wait in the accumulators
+until the write stage runs again. Messages cut before the assertion keep
+their index, and those that the write stage had not yet written are lost.
+A reset asserted close to a MAC edge can be sampled at that edge or at the
+next one. The frame, its counts and its last message then all follow the
+edge at which the reset was sampled.
 
 Rules at the ports
 ------------------
@@ -301,6 +317,10 @@ flush paused    port reset while the core takes nothing, every message flushed
 reset at eof    port reset 0 to 6 cycles after the last beat of four frames, every
                 frame counted and every message delivered or flushed
 reset in frame  core reset three beats before the end of a frame, one ``NOT_READY``
+core at eof     core reset of 16 core cycles from 8 MAC cycles after to 3 before the
+                edge that takes a frame's last beat, in steps of 0.05 cycle from 1
+                after, for an enabled port, a disabled port and a core not ready,
+                every counter and the next message index against the reference
 core reset      core reset in traffic, then frames while not ready
 core flush      core reset with a full FIFO
 both resets     both resets at once, then line rate
@@ -311,7 +331,7 @@ Result                                     Value                                
 =========================================  =========================================  ==========================
 message latency, core cycles, maximum      10.9 (at most 12 required)                 ``make test-ingest``
 messages lost at line rate                 0                                          ``make test-ingest``
-synthesis, cells and registers             11,570 and 3,055, with 7 RAM macros        ``make synth-vq_port``
-slack at the slow corner, core and MAC     354 ps and 398 ps                          ``make synth-vq_port``
-slack between core registers               903 ps                                     ``make synth-vq_port``
+synthesis, cells and registers             11,709 and 3,061, with 7 RAM macros        ``make synth-vq_port``
+slack at the slow corner, core and MAC     354 ps and 367 ps                          ``make synth-vq_port``
+slack between core registers               926 ps                                     ``make synth-vq_port``
 =========================================  =========================================  ==========================
