@@ -152,6 +152,11 @@ Order  Counter               Condition
                              configuration
 =====  ====================  ===========================================================
 
+A port takes its enable bit and the core's state through a synchronizer on
+the MAC clock. A frame sees them as they were before the MAC clock edge ahead
+of the one that takes its first beat, so a change applies to frames whose
+first beat is taken at the second MAC edge after the change or later.
+
 A frame that passes is counted under ``FRAMES``. Its UDP payload is
 ``UDP length - 8`` bytes from the end of the UDP header, and is cut into
 32-byte messages from its first byte. Bytes after the end of the UDP datagram
@@ -1463,8 +1468,10 @@ low. It keeps ``tready`` low and the rest of the block is unaffected.
 
 A core reset clears every core state. After it the core sweeps its RAMs,
 which takes at most 40,000 core cycles at full size. During the reset and the
-sweep, ports drop whole frames under ``NOT_READY`` and ``dma_tvalid_o`` and
-``thr_tvalid_o`` are low.
+sweep, ports drop whole frames and ``dma_tvalid_o`` and ``thr_tvalid_o`` are
+low. A frame that starts then is counted by the order of Frame acceptance:
+under ``DISABLED`` while the port's enable bit is clear, which the core reset
+clears, and otherwise under ``NOT_READY``.
 Events still in the core when the reset is asserted are lost with their
 records, and so is every record that the DMA stream has not sent whole. A
 record that the reset meets part-sent ends after the beats already taken,
@@ -1473,11 +1480,17 @@ record.
 APB holds ``pready`` low during the reset and shortly after it, as Registers
 gives. During the sweep, registers can be accessed and ``STATUS`` bit 0 reads
 zero. Port counters kept in the core are cleared, and the ports keep their
-message index. A frame in progress when the core reset is asserted, which is
-one whose last beat is taken after ``rst_ni`` falls, is counted once: under
-``DISABLED`` when the port's enable bit was clear at its start, and otherwise
-under ``NOT_READY``. Its messages not yet cut are dropped and take no message
-index, while those already cut keep theirs.
+message index. A frame in progress when the core reset is asserted is counted
+once: under ``DISABLED`` when the port's enable bit was clear at its start, and
+otherwise under ``NOT_READY``. A frame is in progress when it started before
+the assertion, as Frame acceptance gives for a change of the core's state, and
+its last beat is taken after ``rst_ni`` falls. Its messages not yet cut, whose
+last byte is taken after the fall, are dropped and take no message index,
+while those already cut keep theirs.
+
+When a port reset is asserted while the core reset is, or within two MAC
+clock cycles after ``rst_ni`` rises, the port's frame in progress and the
+counts that the port has not yet passed to the core are lost.
 
 Requests that meet
 ------------------
