@@ -79,9 +79,10 @@ def parse_merge(path):
                                 hex_field(parts[5], 32, where)))
             elif kind == "A" and len(parts) == 4:
                 entries.append(("A", cycle, int(parts[2], 16), int(parts[3], 16)))
-            elif kind == "R" and len(parts) in (3, 4) and parts[2] in ("core", "p0", "p1"):
-                # a core reset also gives the time of its fall in ps
-                entries.append(("R", cycle, parts[2], int(parts[3], 16) if len(parts) == 4 else None))
+            elif kind == "R" and len(parts) in (3, 4, 5) and parts[2] in ("core", "p0", "p1"):
+                # a core reset also gives the times of its fall and its release in ps
+                times = [int(part, 16) for part in parts[3:]] + [None] * (5 - len(parts))
+                entries.append(("R", cycle, parts[2], *times))
             else:
                 raise ValueError
         except (ValueError, IndexError):
@@ -321,8 +322,12 @@ class Checker:
             latest[port] = anchor
             verdict = send.verdict
             names = [verdict.drop] if verdict.drop else ["FRAMES"] + verdict.counts
+            if send.lost:
+                names = []
             for name in names:
                 self.port_event(anchor, port, name, uncertain[number])
+            if send.alternative and not send.lost:
+                self.port_event(anchor, port, send.alternative, True)
 
     def lost_at_reset(self, send, following):
         """A message cut before a core reset and not delivered ahead of it is lost without a count."""
@@ -344,10 +349,10 @@ class Checker:
         for port in (0, 1):
             if not counts[port]:
                 continue
-            starts, resets, ends = ingest.read_mac_log(self.path(f"mac{port}.log"))
+            starts, resets, ends, firsts = ingest.read_mac_log(self.path(f"mac{port}.log"))
             if len(resets) != counts[port]:
                 raise LogError(f"mac{port}.log has {len(resets)} port resets, the stimulus {counts[port]}")
-            ingest.time_frames(self.stimulus.sends, port, starts, ends)
+            ingest.time_frames(self.stimulus.sends, port, starts, ends, firsts)
             number = {(send.file, send.frame.first_line): index
                       for index, send in enumerate(self.stimulus.sends) if send.port == port}
             for reset in resets:
@@ -516,22 +521,25 @@ class Checker:
     def time_frames(self):
         """Places the frames against core resets by the frame logs."""
         stimulus = [event for event in self.stimulus.events if event[0] == "core"]
+        self.core_reset_times = []
         if not stimulus:
             return
         for port in (0, 1):
-            starts, ends = ingest.read_frame_log(self.path(f"mac{port}.log"))
-            ingest.time_frames(self.stimulus.sends, port, starts, ends)
+            starts, ends, firsts = ingest.read_frame_log(self.path(f"mac{port}.log"))
+            ingest.time_frames(self.stimulus.sends, port, starts, ends, firsts)
         untimed = [send for send in self.stimulus.sends if send.start is None]
         resets = []
         for position, event in zip(self.reset_order, stimulus):
             entry = self.entries[position] if position < len(self.entries) else self.entries[-1]
             if entry[0] == "R" and entry[3] is not None:
-                resets.append((entry[1], event[4], event[2], entry[3]))
+                resets.append((entry[1], event[4], event[2], entry[3], entry[4]))
             else:
                 resets.append((entry[1], event[4], event[2]))
             if entry[0] != "R":
                 self.note("a core reset without its merge-log line is timed by the slot next to it")
-        ingest.place_core_resets(self.stimulus.sends, resets)
+        ctrl_writes = [(entry[1], entry[3]) for entry in self.entries if entry[0] == "A" and entry[2] == 0x008]
+        ingest.place_core_resets(self.stimulus.sends, resets, ctrl_writes)
+        self.core_reset_times = resets
         if untimed:
             self.note(f"{len(untimed)} frames have no start in the frame logs")
 
@@ -1546,6 +1554,9 @@ class Checker:
             self.place_resets()
             self.time_frames()
             self.read_port_resets()
+            for port in (0, 1):
+                ingest.lose_counts_at_port_resets(self.stimulus.sends, port, self.port_resets[port],
+                                                  self.core_reset_times)
             self.align()
             self.watch_live()
             self.run()

@@ -1235,19 +1235,152 @@ def test_message_indices_against_the_cut_range(tmp_path):
     assert alignment.problems == [] and alignment.uncut == 2
 
 
+def test_core_reset_timed_against_the_first_beat(tmp_path):
+    # the frame's first beat is 1,000,000 - 21 MAC cycles, and the edge ahead
+    # of it decides which state it sees
+    first = 1_000_000 - 21 * 2560
+
+    def placed(lead, disabled=False, ctrl_writes=()):
+        _, sends = timed_sends(tmp_path, 1, disabled)
+        assert sends[0].first_ps() == first
+        sends[0].start = 130
+        ingest.place_core_resets(sends, [(110, 16, 1, first - lead, first - lead + 16 * 1739)],
+                                 list(ctrl_writes))
+        return sends[0]
+
+    # a first beat before the fall, or at the first edge after it, sees the
+    # enabled port, and the frame is in progress at the reset
+    for tenths in (-9, -1, 1, 9):
+        send = placed(tenths * 256)
+        assert send.verdict.drop == "NOT_READY" and not send.uncertain and send.after_reset == 0
+        assert send.cut_range == (0, 0) and send.alternative is None
+
+    # from the second edge after the fall, the port is disabled by the reset
+    for tenths in (11, 19, 21, 39):
+        send = placed(tenths * 256)
+        assert send.verdict.drop == "DISABLED" and not send.uncertain and send.after_reset == 0
+        assert not send.cut_short and send.cut_range is None
+
+    # an edge within the guard of the fall leaves either count
+    send = placed(2560 + 100)
+    assert send.verdict.drop == "DISABLED" and send.uncertain and send.alternative == "NOT_READY"
+    send = placed(2560 - 100)
+    assert send.verdict.drop == "DISABLED" and send.uncertain and send.alternative == "NOT_READY"
+    send = placed(2560 - 200)
+    assert send.verdict.drop == "NOT_READY" and not send.uncertain
+
+    # a frame queued on a disabled port stays DISABLED on both sides of the edge
+    assert placed(5 * 256, disabled=True).verdict.drop == "DISABLED"
+    assert placed(15 * 256, disabled=True).verdict.drop == "DISABLED"
+    send = placed(2560 + 100, disabled=True)
+    assert send.verdict.drop == "DISABLED" and not send.uncertain
+
+    # a write that enables the port again comes after the start cycle 130, well
+    # before it, or just before it
+    assert placed(15 * 256, ctrl_writes=[(104, 3), (140, 1)]).verdict.drop == "DISABLED"
+    send = placed(15 * 256, ctrl_writes=[(111, 2), (112, 3)])
+    assert send.verdict.drop == "NOT_READY" and send.uncertain and send.alternative is None
+    send = placed(15 * 256, ctrl_writes=[(128, 1)])
+    assert send.verdict.drop == "NOT_READY" and send.uncertain and send.alternative == "DISABLED"
+
+
+def test_core_reset_start_by_cycles():
+    config = port_config()
+    frame = ingest.Frame(udp_frame(encode_message(ADD, seq=1, qty=1)), False, "t", 1, 10)
+
+    def placed(start, ctrl_writes=None):
+        send = ingest.Send(0, frame, config, True, 0, ingest.check_frame(frame, config), file="f", start=start)
+        ingest.place_core_resets([send], [(100, 20, 1)], ctrl_writes)
+        return send
+
+    # without times, a start more than 3 cycles after the reset sees it
+    assert placed(105).verdict.drop == "DISABLED" and not placed(105).uncertain
+    send = placed(102)
+    assert send.verdict.drop == "DISABLED" and send.uncertain and send.alternative == "NOT_READY"
+    # after the release the writes decide, and where they are not known either count may stand
+    send = placed(140)
+    assert send.verdict.drop == "NOT_READY" and send.uncertain and send.alternative == "DISABLED"
+    assert placed(140, []).verdict.drop == "DISABLED" and not placed(140, []).uncertain
+
+
+def port_reset_sends(tmp_path):
+    """A frame in progress at a core reset, one that starts during it and one
+    that starts during the reset of the port, the core reset falling at
+    1,000,000 ps and released at 1,100,000 ps."""
+    messages = [encode_message(ADD, seq=i + 1, qty=1) for i in range(12)]
+    lines = []
+    for number in range(3):
+        lines += frame_lines(udp_frame(b"".join(messages[4 * number:4 * number + 4])))
+    path = tmp_path / "f.txt"
+    path.write_text("\n".join(lines) + "\n")
+    config = port_config()
+    sends = []
+    for number, frame in enumerate(ingest.read_frame_file(str(path))):
+        sends.append(ingest.Send(0, frame, config, True, 0, ingest.check_frame(frame, config), file="f.txt",
+                                 start=560 + 60 * number, start_ps=990_000 + 70_000 * number))
+    reset = (570, 58, 3, 1_000_000, 1_100_000)
+    ingest.place_core_resets(sends, [reset], [])
+    assert [send.verdict.drop for send in sends] == ["NOT_READY", "DISABLED", "DISABLED"]
+    return sends, reset
+
+
+def test_port_reset_during_a_core_reset(tmp_path):
+    # while the core reset is held, the frames it met that ended before the port
+    # reset and the frame the port reset cut are lost, and the next one is not
+    sends, reset = port_reset_sends(tmp_path)
+    port_reset = ingest.PortReset(620, whole=0, cut=1, time=1_080_000)
+    ingest.lose_counts_at_port_resets(sends, 0, [port_reset], [reset])
+    assert [send.lost for send in sends] == [True, True, False]
+
+    # within two MAC cycles after the release, and at the edge of that span
+    sends, reset = port_reset_sends(tmp_path)
+    ingest.lose_counts_at_port_resets(sends, 0, [ingest.PortReset(630, whole=1, time=1_104_000)], [reset])
+    assert [send.lost for send in sends] == [True, True, False]
+    sends, reset = port_reset_sends(tmp_path)
+    ingest.lose_counts_at_port_resets(sends, 0, [ingest.PortReset(630, whole=1, time=1_105_150)], [reset])
+    assert [(send.lost, send.uncertain) for send in sends] == [(False, True), (False, True), (False, False)]
+
+    # later, and before the core reset, the counts stand
+    for time in (1_105_300, 990_000):
+        sends, reset = port_reset_sends(tmp_path)
+        ingest.lose_counts_at_port_resets(sends, 0, [ingest.PortReset(630, whole=1, time=time)], [reset])
+        assert not any(send.lost for send in sends)
+        assert not any(send.uncertain for send in sends)
+
+    # by core cycles alone, about a cycle at either end is uncertain
+    sends, reset = port_reset_sends(tmp_path)
+    ingest.lose_counts_at_port_resets(sends, 0, [ingest.PortReset(629, whole=1)], [reset[:3]])
+    assert [send.lost for send in sends] == [True, True, False]
+    sends, reset = port_reset_sends(tmp_path)
+    ingest.lose_counts_at_port_resets(sends, 0, [ingest.PortReset(631, whole=1)], [reset[:3]])
+    assert [(send.lost, send.uncertain) for send in sends] == [(False, True), (False, True), (False, False)]
+    sends, reset = port_reset_sends(tmp_path)
+    ingest.lose_counts_at_port_resets(sends, 0, [ingest.PortReset(633, whole=1)], [reset[:3]])
+    assert not any(send.lost or send.uncertain for send in sends)
+
+
+def test_mac_log_times(tmp_path):
+    path = tmp_path / "mac0.log"
+    path.write_text("S 10 f.txt 1 4e20\nL 5a00 f.txt 1\nP 40 f.txt 1 6d60\n")
+    starts, resets, ends, firsts = ingest.read_mac_log(str(path))
+    assert starts == [(0x10, "f.txt", 1)] and firsts == [(0x4E20, "f.txt", 1)]
+    assert resets[0].time == 0x6D60 and resets[0].whole == ("f.txt", 1)
+
+
 def test_mac_log_last_beats(tmp_path):
     path = tmp_path / "mac0.log"
     path.write_text("S 10 f.txt 1\nL 5a00 f.txt 1\nS 60 f.txt 40\nL 7f00 f.txt 40\n")
-    starts, resets, ends = ingest.read_mac_log(str(path))
+    starts, resets, ends, firsts = ingest.read_mac_log(str(path))
     assert ends == [(0x5A00, "f.txt", 1), (0x7F00, "f.txt", 40)] and resets == []
 
 
 def test_merge_log_core_reset_time(tmp_path):
     import check
     path = tmp_path / "merge.log"
-    path.write_text("R 20f core df9ac\nR 300 core\nR 310 p0\n")
-    assert check.parse_merge(str(path)) == [("R", 0x20F, "core", 0xDF9AC), ("R", 0x300, "core", None),
-                                            ("R", 0x310, "p0", None)]
+    path.write_text("R 20f core df9ac e19d4\nR 210 core df9ac\nR 300 core\nR 310 p0\n")
+    assert check.parse_merge(str(path)) == [("R", 0x20F, "core", 0xDF9AC, 0xE19D4),
+                                            ("R", 0x210, "core", 0xDF9AC, None),
+                                            ("R", 0x300, "core", None, None), ("R", 0x310, "p0", None, None)]
 
 
 def test_frame_file_port_reset(tmp_path):
@@ -1267,7 +1400,7 @@ def test_frame_file_port_reset(tmp_path):
 def test_mac_log_port_resets(tmp_path):
     path = tmp_path / "mac0.log"
     path.write_text("S 10 f.txt 1\nP 40 f.txt 1\nX 41 f.txt 30 5\nU 48 56\nS 60 f.txt 40\nP 90 - 0\n")
-    starts, resets, ends = ingest.read_mac_log(str(path))
+    starts, resets, ends, firsts = ingest.read_mac_log(str(path))
     assert ends == []
     assert starts == [(0x10, "f.txt", 1), (0x60, "f.txt", 40)]
     assert (resets[0].cycle, resets[0].whole, resets[0].cut) == (0x40, ("f.txt", 1), ("f.txt", 30))

@@ -217,10 +217,22 @@ class Send:
     uncertain: bool = False
     file: str = ""
     start: int = None
+    start_ps: int = None
     end_ps: int = None
     cut_short: bool = False
     cut_range: tuple = None
     after_reset: int = None
+    alternative: str = None
+    lost: bool = False
+
+    def first_ps(self):
+        """The time of the edge that took the first beat, from the log or, since
+        tready stays high through a frame taken whole, from its last beat."""
+        if self.start_ps is not None:
+            return self.start_ps
+        if self.end_ps is not None:
+            return self.end_ps - (self.frame.mac_cycles - 1) * MAC_PS
+        return None
 
 
 @dataclass
@@ -238,11 +250,11 @@ def read_stimulus(directory):
     """Walks stim.txt and tags every frame with the port configuration in force.
 
     A frame takes the enable and filter settings of the last writes before its
-    SEND line, and the core counts as not ready from a core reset (RESET core or
-    RESETEND) until a POLL of STATUS bit 0 or 40,000 cycles of WAIT. Frames
-    queued between the last DRAIN and a core reset, or while the core is not
-    ready, are marked uncertain: their counts depend on timing that the files do
-    not show.
+    SEND line, and the core counts as not ready from a core reset (RESET core,
+    RESETEND or RESETSTART) until a POLL of STATUS bit 0 or 40,000 cycles of
+    WAIT. Frames queued between the last DRAIN and a core reset, or while the
+    core is not ready, are marked uncertain: their counts depend on timing that
+    the files do not show.
     """
     registers = {}
     ready = True
@@ -292,7 +304,7 @@ def read_stimulus(directory):
                         events.append((f"p{port}", len(writes), len(sends), reads, 0))
             elif word == "DRAIN":
                 drained = len(sends)
-            elif word in ("RESET", "RESETEND"):
+            elif word in ("RESET", "RESETEND", "RESETSTART"):
                 if word == "RESET":
                     domain = parts[1]
                     if domain not in ("core", "p0", "p1"):
@@ -338,22 +350,24 @@ RESET_GUARD_PS = MAC_PS // 20
 class PortReset:
     """One port reset of a frame log: the core cycle of its assertion, the
     last frame taken whole before it and the frame it cut, each as (file, first
-    line), and the core cycles of its release and of the first edge after it
-    with tready high."""
+    line), the core cycles of its release and of the first edge after it
+    with tready high, and the time of its assertion in ps."""
     cycle: int
     whole: tuple = None
     cut: tuple = None
     release: int = None
     rise: int = None
+    time: int = None
 
 
 def read_mac_log(path):
     """Frame starts of one port's log, as (cycle, file, first line) in order,
     its port resets, and the times in ps of the edges that took the last beat
-    of each frame, as (time, file, first line)."""
+    and the first beat of each frame, each as (time, file, first line)."""
     starts = []
     resets = []
     ends = []
+    firsts = []
     name = os.path.basename(path)
     if not os.path.exists(path):
         raise FrameFileError(f"missing {name}")
@@ -363,8 +377,10 @@ def read_mac_log(path):
             if not parts:
                 continue
             try:
-                if parts[0] == "S" and len(parts) == 4:
+                if parts[0] == "S" and len(parts) in (4, 5):
                     starts.append((int(parts[1], 16), parts[2], int(parts[3])))
+                    if len(parts) == 5:
+                        firsts.append((int(parts[4], 16), parts[2], int(parts[3])))
                 elif parts[0] == "L" and len(parts) == 4:
                     ends.append((int(parts[1], 16), parts[2], int(parts[3])))
                 elif parts[0] == "X" and len(parts) == 5:
@@ -372,9 +388,10 @@ def read_mac_log(path):
                     int(parts[4], 16)
                     if resets and resets[-1].cut is None:
                         resets[-1].cut = (parts[2], int(parts[3]))
-                elif parts[0] == "P" and len(parts) == 4:
+                elif parts[0] == "P" and len(parts) in (4, 5):
                     whole = None if parts[2] == "-" else (parts[2], int(parts[3]))
-                    resets.append(PortReset(int(parts[1], 16), whole))
+                    time = int(parts[4], 16) if len(parts) == 5 else None
+                    resets.append(PortReset(int(parts[1], 16), whole, time=time))
                 elif parts[0] == "U" and len(parts) == 3 and resets and resets[-1].rise is None:
                     resets[-1].release = int(parts[1], 16)
                     resets[-1].rise = int(parts[2], 16)
@@ -382,20 +399,21 @@ def read_mac_log(path):
                     raise ValueError
             except ValueError:
                 raise FrameFileError(f"{name}:{number}: cannot parse '{line.strip()}'") from None
-    return starts, resets, ends
+    return starts, resets, ends, firsts
 
 
 def read_frame_log(path):
-    """Frame starts and last-beat times of one port's log."""
-    starts, _, ends = read_mac_log(path)
-    return starts, ends
+    """Frame starts, last-beat times and first-beat times of one port's log."""
+    starts, _, ends, firsts = read_mac_log(path)
+    return starts, ends, firsts
 
 
-def time_frames(sends, port, starts, ends=()):
+def time_frames(sends, port, starts, ends=(), firsts=()):
     """Gives each frame of a port the core cycle of its first beat and, where
-    the log has it, the time in ps of the edge that took its last beat."""
+    the log has them, the times in ps of the edges that took its last beat and
+    its first."""
     queue = [send for send in sends if send.port == port]
-    for attribute, times in (("start", starts), ("end_ps", ends)):
+    for attribute, times in (("start", starts), ("end_ps", ends), ("start_ps", firsts)):
         position = 0
         for time, name, line in times:
             while position < len(queue) and (queue[position].file, queue[position].frame.first_line) != (name, line):
@@ -406,20 +424,24 @@ def time_frames(sends, port, starts, ends=()):
             position += 1
 
 
-def place_core_resets(sends, resets):
+def place_core_resets(sends, resets, ctrl_writes=None):
     """Applies core resets to the frames they meet.
 
     resets lists (cycle, cycles held, sends queued before the RESET line) in
-    order, with the time of the fall in ps as a fourth item where the merge log
-    gives it. The frame in progress at a reset is counted once under NOT_READY
-    after it and keeps only the messages cut before it, how many the merge log
-    shows. A frame is in progress when the edge that took its last beat comes
-    after the fall. Where both times are known, only a last beat within
-    RESET_GUARD_PS of the fall, inside the flops' setup and hold, leaves the
-    count uncertain. Without them, a frame whose last beat lies within a few
-    cycles of the reset may have ended before it, so its count is uncertain.
-    Frames that start later, while the core is held in reset, are NOT_READY as
-    well.
+    order, with the times of the fall and the release in ps as fourth and fifth
+    items where the merge log gives them. ctrl_writes lists the CTRL writes of the merge log as (cycle,
+    data), where they are known.
+
+    A frame sees the enable bit and the core's state as they were before the
+    MAC edge ahead of the one that took its first beat. When that edge comes
+    after the fall, the frame starts after the reset, which cleared CTRL, and
+    restart() gives its count. Otherwise a frame whose last beat is taken after
+    the fall was in progress. It is counted once after the reset, under
+    DISABLED when it started on a disabled port and otherwise under NOT_READY,
+    and keeps only the messages cut before the fall. Where both times are
+    known, only an edge within RESET_GUARD_PS of the fall, inside the flops'
+    setup and hold, leaves the outcome uncertain. Without them, the start and
+    end cycles place the frame with a margin of a few cycles.
     """
     ratio = MAC_PS / CORE_PS
     for number, reset in enumerate(resets):
@@ -428,13 +450,13 @@ def place_core_resets(sends, resets):
         for send in sends[queued:]:
             send.after_reset = number
         for port in (0, 1):
+            enabled_at = first_enable(ctrl_writes, cycle, port)
             timed = [send for send in sends[:queued] if send.port == port and send.start is not None]
             for send in timed:
-                if send.start > cycle:
+                side = start_side(send, cycle, fall_ps)
+                if side != "before":
                     send.after_reset = number
-                    if send.verdict.drop != "DISABLED":
-                        send.verdict = Verdict(drop="NOT_READY")
-                        send.uncertain = send.start > cycle + held
+                    restart(send, enabled_at, cycle + held, side == "either")
                     continue
                 if fall_ps is not None and send.end_ps is not None:
                     if send.end_ps < fall_ps - RESET_GUARD_PS:
@@ -447,6 +469,7 @@ def place_core_resets(sends, resets):
                         continue
                     send.after_reset = number
                     send.uncertain = end <= cycle + RESET_MARGIN
+                send.alternative = None
                 if send.verdict.drop == "DISABLED":
                     continue
                 if not send.verdict.drop:
@@ -457,6 +480,114 @@ def place_core_resets(sends, resets):
                 else:
                     messages = []
                 send.verdict = Verdict(drop="NOT_READY", messages=messages)
+
+
+# the CTRL writes are not known
+UNKNOWN = object()
+
+
+def first_enable(ctrl_writes, cycle, port):
+    """The cycle of the first CTRL write after a core reset that sets the
+    port's enable bit, None when there is none, or UNKNOWN."""
+    if ctrl_writes is None:
+        return UNKNOWN
+    for write_cycle, data in ctrl_writes:
+        if write_cycle > cycle and (data >> port) & 1:
+            return write_cycle
+    return None
+
+
+def start_side(send, cycle, fall_ps):
+    """Whether a frame sees the state from before a core reset's fall, from
+    after it, or either. The MAC edge ahead of its first beat decides, one MAC
+    cycle, or about 1.5 core cycles, before the start cycle of the log."""
+    first = send.first_ps()
+    if fall_ps is not None and first is not None:
+        seen = first - MAC_PS
+        if seen < fall_ps - RESET_GUARD_PS:
+            return "before"
+        return "after" if seen > fall_ps + RESET_GUARD_PS else "either"
+    if send.start <= cycle:
+        return "before"
+    return "after" if send.start > cycle + RESET_MARGIN else "either"
+
+
+def restart(send, enabled_at, release, either):
+    """Counts a frame that sees the state after a core reset's fall. The reset
+    clears CTRL, so the frame is DISABLED until a write enables its port again
+    and then NOT_READY until the sweep ends, which no log shows, so that count
+    is uncertain. A frame that starts within RESET_MARGIN cycles of the write,
+    or of the release where the writes are not known, may see either. With
+    either set, the frame may also have seen the state before the fall, when it
+    was in progress at the reset and counts as such."""
+    if enabled_at is UNKNOWN:
+        enabled = False if send.start <= release + RESET_MARGIN else None
+    elif enabled_at is None or send.start <= enabled_at:
+        enabled = False
+    else:
+        enabled = True if send.start > enabled_at + RESET_MARGIN else None
+    if enabled is False:
+        drop, uncertain, alternative = "DISABLED", False, None
+    elif enabled:
+        drop, uncertain, alternative = "NOT_READY", True, None
+    else:
+        drop, uncertain, alternative = "NOT_READY", True, "DISABLED"
+    if either:
+        before = "NOT_READY" if send.config.enable else "DISABLED"
+        if before != drop:
+            alternative = before
+            uncertain = True
+    send.verdict = Verdict(drop=drop)
+    send.uncertain = uncertain
+    send.alternative = alternative
+    send.cut_short = False
+    send.cut_range = None
+
+
+def lose_counts_at_port_resets(sends, port, port_resets, resets):
+    """Applies a port reset that meets a core reset.
+
+    A port reset asserted while the core reset is held, or within two MAC
+    cycles after its release, loses the frame that the port has in progress and
+    the counts that the port has not yet passed to the core. The core takes no
+    count while it is held, so those are the counts of every frame placed after
+    the core reset that the port took whole before the port reset. port_resets
+    come from the port's frame log, with their frames as indices of sends, and
+    resets as for place_core_resets, with the time of the release in ps as a
+    fifth item. A port reset within RESET_GUARD_PS of either end of that span
+    leaves the counts uncertain. Where the logs give core cycles only, the
+    margin is about a cycle.
+    """
+    span = 2 * MAC_PS / CORE_PS
+    for port_reset in port_resets:
+        for number, reset in enumerate(resets):
+            cycle, held = reset[:2]
+            fall_ps = reset[3] if len(reset) > 3 else None
+            rise_ps = reset[4] if len(reset) > 4 else None
+            if None not in (fall_ps, rise_ps, port_reset.time):
+                end_ps = rise_ps + 2 * MAC_PS
+                if fall_ps + RESET_GUARD_PS < port_reset.time < end_ps - RESET_GUARD_PS:
+                    sure = True
+                elif port_reset.time < fall_ps - RESET_GUARD_PS or port_reset.time > end_ps + RESET_GUARD_PS:
+                    continue
+                else:
+                    sure = False
+            # the release lies on the edge of cycle + held - 1 or cycle + held
+            elif cycle + 2 <= port_reset.cycle < cycle + held - 1 + span:
+                sure = True
+            elif port_reset.cycle <= cycle - 1 or port_reset.cycle - 1 >= cycle + held + span:
+                continue
+            else:
+                sure = False
+            for index, send in enumerate(sends):
+                if send.port != port:
+                    continue
+                met = send.after_reset == number and index <= port_reset.whole
+                if met or index == port_reset.cut:
+                    if sure:
+                        send.lost = True
+                    else:
+                        send.uncertain = True
 
 
 def cut_range(send, fall_ps):
