@@ -9,6 +9,7 @@ module tb;
   localparam int unsigned MAC_HALF_PS = 1280;
   localparam int unsigned MAC1_PHASE_PS = 731;
   localparam int unsigned RESET_OFFSET_PS = 300;
+  localparam longint START_NOTICE_PS = 4 * 2 * MAC_HALF_PS;
   localparam int unsigned POWER_ON_CYCLES = 16;
   localparam longint QUIET_CYCLES = 500;
   localparam int unsigned POLL_LIMIT = 200000;
@@ -496,14 +497,40 @@ module tb;
     hold_core_reset(cycles);
   endtask
 
-  // assert, log and release
+  // the core reset placed lead_ps before the mac edge that takes the first beat
+  // of the frame that the port sends next, or after it for a negative lead; the
+  // port holds that frame until the first of its edges at least four mac cycles
+  // and the lead ahead
+  task automatic core_reset_at_start(input int unsigned port, input longint lead_ps,
+                                     input int unsigned cycles);
+    longint start_ps;
+    longint fall_ps;
+    start_ps = longint'($time) + START_NOTICE_PS + ((lead_ps > 0) ? lead_ps : 0);
+    if (port == 0) begin
+      start_ps = u_mac0.edge_at_or_after(start_ps);
+      u_mac0.hold_start(start_ps);
+    end else begin
+      start_ps = u_mac1.edge_at_or_after(start_ps);
+      u_mac1.hold_start(start_ps);
+    end
+    fall_ps = start_ps - lead_ps;
+    #(fall_ps - longint'($time));
+    hold_core_reset(cycles);
+  endtask
+
+  // assert, release and log, with the cycle of the fall; no slot or write is
+  // logged while the reset is held
   task automatic hold_core_reset(input int unsigned cycles);
+    longint      fall_ps;
+    logic [63:0] fall_cycle;
     rst_n = 1'b0;
-    $fdisplay(merge_fd, "R %h core %h", cycle, $time);
+    fall_ps = $time;
+    fall_cycle = cycle;
     repeat (cycles) begin
       @(posedge clk);
     end
     rst_n <= 1'b1;
+    $fdisplay(merge_fd, "R %h core %h %h", fall_cycle, fall_ps, $time);
   endtask
 
   task automatic drain();
@@ -709,6 +736,14 @@ module tb;
             $fatal(1, "tb: stim.txt line %0d not parsed: %s", line_number, line);
           end
           core_reset_at_end(port, lead, count);
+        end
+
+        "RESETSTART": begin
+          fields = $sscanf(line, "RESETSTART %d %d %h", port, lead, count);
+          if (fields != 3 || port >= PORTS) begin
+            $fatal(1, "tb: stim.txt line %0d not parsed: %s", line_number, line);
+          end
+          core_reset_at_start(port, lead, count);
         end
 
         "DMABP": begin

@@ -55,6 +55,11 @@ module vq_tb_mac #(
   longint      end_due_ps;
   bit          end_watched;
 
+  // the edge at which the next frame must take its first beat, while a core
+  // reset is placed against it
+  bit          start_held;
+  longint      start_due_ps;
+
   // the last frame taken whole, and tready after a reset
   string       whole_file;
   int          whole_line;
@@ -100,6 +105,24 @@ module vq_tb_mac #(
 
   function automatic bit idle();
     return (files.size() == 0) && !busy;
+  endfunction
+
+  // the first rising edge at or after a time
+  function automatic longint edge_at_or_after(input longint time_ps);
+    longint first;
+    longint period;
+    first = longint'(PHASE_PS) + longint'(HALF_PERIOD_PS);
+    period = 2 * longint'(HALF_PERIOD_PS);
+    if (time_ps <= first) begin
+      return first;
+    end
+    return first + ((time_ps - first + period - 1) / period) * period;
+  endfunction
+
+  // holds the next frame until the edge at time_ps, which then takes its first beat
+  function automatic void hold_start(input longint time_ps);
+    start_due_ps = time_ps;
+    start_held = 1'b1;
   endfunction
 
   // the first recorded end of a message, dropping the records before it, whose
@@ -212,7 +235,7 @@ module vq_tb_mac #(
   task automatic hold_reset(input int unsigned cycles);
     rst_no = 1'b0;
     ready_due = 1'b0;
-    $fdisplay(log_fd, "P %h %0s %0d", core_cycle_at($time), whole_file, whole_line);
+    $fdisplay(log_fd, "P %h %0s %0d %h", core_cycle_at($time), whole_file, whole_line, $time);
     repeat (cycles) begin
       @(posedge clk_o);
     end
@@ -220,6 +243,15 @@ module vq_tb_mac #(
     release_cycle = core_cycle_at($time);
     ready_due = 1'b1;
   endtask
+
+  // a frame held for a core reset must start at its edge
+  always @(posedge clk_o) begin
+    if (start_held && $time > start_due_ps) begin
+      $error("mac%0d: no frame started at %0d ps, where the core reset was placed against it", PORT,
+             start_due_ps);
+      start_held = 1'b0;
+    end
+  end
 
   // the first edge after a release at which tready is high
   always @(posedge clk_o) begin
@@ -246,6 +278,8 @@ module vq_tb_mac #(
     end_due = 1'b0;
     end_due_ps = 0;
     end_watched = 1'b0;
+    start_held = 1'b0;
+    start_due_ps = 0;
     whole_file = "-";
     whole_line = 0;
     ready_due = 1'b0;
@@ -360,6 +394,10 @@ module vq_tb_mac #(
               tvalid_o = 1'b0;
               next_edge();
             end
+            while (start_held && edge_ps + 2 * longint'(HALF_PERIOD_PS) < start_due_ps) begin
+              tvalid_o = 1'b0;
+              next_edge();
+            end
             in_frame = 1'b1;
             frame_start = index;
             beats = 0;
@@ -419,7 +457,12 @@ module vq_tb_mac #(
           end
 
           if (beats == 0) begin
-            $fdisplay(log_fd, "S %h %0s %0d", core_cycle_at(edge_ps), name, frame_start + 1);
+            $fdisplay(log_fd, "S %h %0s %0d %h", core_cycle_at(edge_ps), name, frame_start + 1, edge_ps);
+            if (start_held && edge_ps != start_due_ps) begin
+              $error("mac%0d: first beat of %s line %0d taken at %0d ps, the core reset placed against %0d ps",
+                     PORT, name, frame_start + 1, edge_ps, start_due_ps);
+            end
+            start_held = 1'b0;
             frame_bytes.delete();
             end_due_ps = edge_ps + longint'(span - 1) * 2 * HALF_PERIOD_PS;
             end_due = 1'b1;
