@@ -264,6 +264,12 @@ Tests
    * - ``core_reset_frame_sweep``, ``core_reset_frame_sweep_disabled``
      - from a clean block each time, one frame of four messages (22 beats, every beat valid) on port 0 and then on port 1, enabled or disabled, with a core reset of 16 cycles that falls 0.1 to 2.9 MAC cycles before the edge that takes the frame's last beat, in tenths of a cycle and clear of every edge by a twentieth, or 0.1, 0.2, 0.3 and 0.5 cycles after it, and every counter read after the sweep: a frame whose last beat comes after the fall is counted once, under ``NOT_READY`` or ``DISABLED``, one that ended before it leaves no count, and the port's next message index shows only the messages cut before the fall
      - core reset of the specification
+   * - ``core_reset_frame_start``
+     - from a clean block each time, one frame of four messages (22 beats, every beat valid) on enabled port 0 and then on enabled port 1, with a core reset of 16 cycles whose fall lies from 3.9 MAC cycles before to 0.9 cycles after the edge that takes the frame's first beat, in tenths of a cycle and clear of every edge by a twentieth, and every counter read after the sweep: a frame whose first beat comes before the second MAC edge after the fall counts once under ``NOT_READY``, a later one under ``DISABLED``, and the port's next message index shows no message cut
+     - frame acceptance and core reset of the specification
+   * - ``core_reset_port_reset``
+     - on each port, a port reset after a frame that started during a core reset of 60 cycles, and after one in progress at it, while the core reset is held, a port reset 0.25 to 1.25 MAC cycles after the release of a 24-cycle core reset that cuts a second frame, and one 3 to 4 MAC cycles after it, every counter read after each case: the counts of the first three cases are lost and the last is kept
+     - core reset of the specification
    * - ``core_reset_slow_sink``
      - a core reset in rate-alert traffic behind a sink ready 40% of the time, with pane and heavy-hitter statistics on, inside the last frame of port 0 and just after the last frame of port 1, an APB read and a frame on port 1 in the first cycle after it, then the block set up again and the same traffic behind the same sink
      - reset rule of the requirements, review 9
@@ -869,6 +875,12 @@ Test                                   Result  Measured
 ``port_reset_frame_end``               pass    every frame taken whole before the reset counted with its
                                                causes, every message read or counted
 ``core_reset_frame_end``               pass    ``NOT_READY`` 1 for the frame ending during the reset
+``core_reset_frame_start``             pass    90 cases, ``NOT_READY`` 1 for a first beat from 0.9 MAC
+                                               cycles before the fall to 0.9 after it, ``DISABLED`` 1
+                                               from 1.1 to 3.9 after it, no message index taken
+``core_reset_port_reset``              pass    8 cases, ``DISABLED`` and ``NOT_READY`` 0 for a port
+                                               reset during the core reset and 0.7 MAC cycles after
+                                               its release, ``DISABLED`` 1 for one 3.7 cycles after it
 ``level_subtract``                     pass    no ``AGG_OVERFLOW`` for 10 lowering operations, one for
                                                the real overflow at the end
 ``replace_suspect``                    pass    4 alerts and 4 raises, none for the 4 replaces made

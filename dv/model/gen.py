@@ -216,6 +216,12 @@ class Script:
         lead_ps is negative."""
         self.add(f"RESETEND {port} {lead_ps} {cycles:x}", cycles)
 
+    def reset_at_start(self, port, lead_ps, cycles):
+        """A core reset that falls lead_ps before the MAC edge that takes the
+        first beat of the frame the port sends next, or after it when lead_ps
+        is negative."""
+        self.add(f"RESETSTART {port} {lead_ps} {cycles:x}", cycles)
+
     def backpressure(self, percent):
         self.add(f"DMABP {percent:x}")
 
@@ -1297,6 +1303,101 @@ def test_core_reset_frame_sweep(g):
 @test
 def test_core_reset_frame_sweep_disabled(g):
     core_reset_sweep(g, enabled=False)
+
+
+# Leads of the core reset's fall before the edge that takes a frame's first
+# beat, in tenths of a MAC cycle, from a first beat one cycle before the fall
+# to one four cycles after it. Each edge keeps a twentieth of a cycle clear.
+START_LEADS = [tenths for tenths in range(-10, 41) if tenths % 10]
+
+
+@test
+def test_core_reset_frame_start(g):
+    clean_setup(g, ctrl=CTRL_P0 | CTRL_P1)
+    session = g.feed.session(0, range(16), range(24))
+
+    # one frame of four messages on an enabled port, and the core reset placed
+    # against its first beat; the next case starts clean
+    for port in (0, 1):
+        for lead in START_LEADS:
+            g.ports[port].frame([g.feed.add(session) for _ in range(4)])
+            g.send()
+            g.script.reset_at_start(port, lead * MAC_PS // 10, 16)
+            g.notes.append(f"case p{port}_{g.ports[port].files - 1:03d}.txt: fall {lead * MAC_PS // 10} ps "
+                           f"before the first beat")
+            clean_setup_again(g)
+            session.orders.clear()
+            for each in g.ports:
+                each.catch_up()
+            g.script.counters()
+
+    # the message index of each port shows what was cut
+    for port in g.ports:
+        port.frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+
+
+@test
+def test_core_reset_port_reset(g):
+    clean_setup(g, ctrl=CTRL_P0 | CTRL_P1)
+    session = g.feed.session(0, range(16), range(24))
+    start = 5 * MAC_PS // 2
+
+    def case(port, lead, held, note):
+        g.script.reset_at_start(port, lead, held)
+        g.notes.append(f"case p{port}_{g.ports[port].files - 1:03d}.txt: {note}")
+
+    def clean():
+        clean_setup_again(g)
+        session.orders.clear()
+        for each in g.ports:
+            each.catch_up()
+        g.script.counters()
+
+    for number, port in enumerate(g.ports):
+        # a frame that starts 2.5 MAC cycles after the fall, so that it counts
+        # under DISABLED, and the port reset after its last beat while the core
+        # reset of 60 cycles is still held
+        port.frame([g.feed.add(session) for _ in range(4)])
+        port.reset_after(1, 4)
+        g.send()
+        case(number, start, 60, "port reset after a frame that started during the core reset, "
+                                "which is still held")
+        clean()
+
+        # the same with a frame that started half a MAC cycle before the fall
+        port.frame([g.feed.add(session) for _ in range(4)])
+        port.reset_after(1, 4)
+        g.send()
+        case(number, -MAC_PS // 2, 60, "port reset after a frame in progress at the core reset, "
+                                       "which is still held")
+        clean()
+
+        # a short frame that ends during a core reset of 24 cycles, a long one
+        # behind it, and the port reset a quarter to one and a quarter MAC
+        # cycles after the release, inside the long frame
+        port.frame([g.feed.add(session)])
+        port.frame([g.feed.add(session) for _ in range(4)])
+        g.send()
+        case(number, start, 24, "port reset within two MAC cycles after the release of the core reset")
+        g.script.reset(f"p{number}", 4)
+        clean()
+
+        # the short frame alone, and the port reset three to four MAC cycles
+        # after the release, which keeps its count
+        port.frame([g.feed.add(session)])
+        g.send()
+        case(number, start, 24, "port reset three MAC cycles after the release of the core reset")
+        g.wait(4)
+        g.script.reset(f"p{number}", 4)
+        clean()
+
+    # the message index of each port restarts at its last reset
+    for port in g.ports:
+        port.frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
 
 
 @test
