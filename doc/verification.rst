@@ -879,8 +879,9 @@ Test                                   Result  Measured
                                                cycles before the fall to 0.9 after it, ``DISABLED`` 1
                                                from 1.1 to 3.9 after it, no message index taken
 ``core_reset_port_reset``              pass    8 cases, ``DISABLED`` and ``NOT_READY`` 0 for a port
-                                               reset during the core reset and 0.7 MAC cycles after
-                                               its release, ``DISABLED`` 1 for one 3.7 cycles after it
+                                               reset during the core reset and 0.7 or 0.8 MAC cycles
+                                               after its release, ``DISABLED`` 1 for one 3.7 or 3.5
+                                               cycles after it
 ``level_subtract``                     pass    no ``AGG_OVERFLOW`` for 10 lowering operations, one for
                                                the real overflow at the end
 ``replace_suspect``                    pass    4 alerts and 4 raises, none for the 4 replaces made
