@@ -151,7 +151,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | state differences of clean sessions under about 5% bad input | none | none | `make test-top-errors` |
 | spoofing and layering cases of the design review (S1 to S5), every alert and pattern table read against the model | pass | pass, unchanged with momentum ignition | `make test-top-pattern_steady`, `_requote`, `_sets`, `_resync`, `_silence`, `make test-pattern` |
 | momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
-| power-up from random state after core resets of 2 to 12 cycles, also with the core clock started after the release, port resets under a merge pause and right after a frame's last beat, a core reset across a frame's end, levels lowered past 2^32 - 1, replaces made suspect by their second operation, an order key across symbol resynchronizations | pass, every counter and read as the model gives | pass | `make test-top-power_up_2` to `_12`, `_late_12`, `_late_40`, `_stopped_12`, `_full`, `make test-top-port_reset_paused`, `port_reset_frame_end`, `core_reset_frame_end`, `level_subtract`, `replace_suspect`, `resync_order_key` |
+| power-up from random state after core resets of 2 to 12 cycles, also with the core clock started after the release, port resets under a merge pause and right after a frame's last beat, a core reset across a frame's end, a core reset swept in tenths of a MAC cycle across the first and the last beat of a frame on an enabled and a disabled port, port resets during and just after a core reset, levels lowered past 2^32 - 1, replaces made suspect by their second operation, an order key across symbol resynchronizations | pass, every counter and read as the model gives | pass | `make test-top-power_up_2` to `_12`, `_late_12`, `_late_40`, `_stopped_12`, `_full`, `make test-top-port_reset_paused`, `port_reset_frame_end`, `core_reset_frame_end`, `core_reset_frame_sweep`, `core_reset_frame_sweep_disabled`, `core_reset_frame_start`, `core_reset_port_reset`, `level_subtract`, `replace_suspect`, `resync_order_key` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
 | planted faults caught by their unit test | every row, at most two waived | 77 of 82 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, every top-level test run | `make coverage` |
@@ -201,10 +201,13 @@ The chapter Synthesis and layout of the documentation describes both.
 - The pattern tracker's estimate after layout at full size misses by
   38 ps (`make synth-vq_pattern`). The estimate counts paths between
   registers 12% longer than they are, like the optimization.
-- A frame that is both counted under `DISABLED` and in progress at a core
-  reset loses its `DISABLED` count when that count waits in the port's
-  landing register in the very cycle that the MAC side sees the reset. This
-  was found by reading the RTL and has no test.
+- A core reset asserted again within about one MAC cycle after a port has
+  seen the release of the one before is taken by that port as part of the
+  earlier reset. The count of a frame in progress at the earlier reset, which
+  the port has not yet passed to the core, then appears after the later
+  one instead of being cleared by it. The frame is still counted once. This
+  was found by reading the RTL and by a simulation of the port alone, and
+  has no top-level test.
 - The checker bounds the rise of `tready` after a port reset's release by
   400 core cycles, because the specification gives no figure
   (`make test-top-port_reset_paused`).
