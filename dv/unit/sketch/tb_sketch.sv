@@ -352,6 +352,50 @@ module tb_sketch;
     drive(a);
   endtask
 
+  // seeds and keys at the corners of the multiply, each pair as an epoch
+  // that restarts the sketch, then a table read of its column in every row
+  task automatic hash_corners();
+    logic     [31:0] seeds       [6];
+    logic     [47:0] keys        [4];
+    vq_slot_t        a;
+    vq_slot_t        read;
+    logic     [31:0] key;
+    seeds = '{32'hFFFF_FFFF, 32'h8000_0000, 32'hAAAA_AAAA, 32'h5555_5554, 32'h7FFF_FFFF, 32'hCCCC_CCCD};
+    keys = '{48'hFFFF_FFFF_FF, 48'h8000_8001_80, 48'hAAAA_5555_A5, 48'h7FFF_0001_01};
+    for (int c = 0; c < 12; c++) begin
+      for (int r = 0; r < SKETCH_ROWS; r++) cfg_pending.seed[r] = seeds[(c+r)%6];
+      cfg_pending.key_mode = vq_key_mode_e'(c % 2);
+      pane_number += 1;
+      drive('0);
+      a = hot[0];
+      a.cause = CAUSE_NONE;
+      a.msg.msg_type = MSG_ADD;
+      {a.msg.participant, a.msg.symbol, a.msg.session} = keys[c%4];
+      a.epoch = 1'b1;
+      a.restart_sketch = 1'b1;
+      a.pane = pane_number;
+      drive(a);
+      key = key_of(a, cfg_pending.key_mode);
+      read = '0;
+      read.kind = SLOT_COMMAND;
+      read.cmd.op = CMD_TABLE_READ;
+      read.cmd.table_id = TBL_SKETCH;
+      read.pane = pane_number;
+      for (int r = 0; r < SKETCH_ROWS; r++) begin
+        read.cmd.data[1:0] = 2'(r);
+        read.cmd.data[31:16] = 16'(column_of(key, cfg_pending.seed[r]));
+        drive(read);
+      end
+    end
+
+    // random seeds again for the traffic that follows
+    a = hot_event();
+    pane_number += 1;
+    new_seeds(a);
+    a.pane = pane_number;
+    drive(a);
+  endtask
+
   task automatic directed_bursts();
     vq_slot_t a;
     vq_slot_t b;
@@ -477,6 +521,7 @@ module tb_sketch;
 
     directed_bursts();
     seed_low_bit();
+    hash_corners();
     random_slots(RANDOM_SLOTS);
 
     // reset in mid-traffic, then an event in the first cycle after the sweep
