@@ -17,12 +17,25 @@ Key and columns
 The key is ``(participant << 16) | symbol``, or ``(participant << 16) |
 session`` in session keying, with the key mode of the active configuration.
 Row ``r`` takes the top bits of the low 32 bits of ``key * (seed_r | 1)``.
-The multiply takes two stages. The first forms the 32 partial products of the
-low 32 bits from the slot's key and the odd seeds, with the pending set for
-an epoch slot, and reduces them to a sum word and a carry word with the
-library's carry-save reducer (``vq_carry_save``): the 16 partial products of
-each half of the key in one instance each, and the four words of the two
-halves in a third. The second stage adds the two words and takes the column.
+The multiply takes two stages. The odd seed is read as 16 radix-4 Booth
+digits. Digit ``j`` is formed from seed bits ``2j+1`` to ``2j-1`` and adds
+the key times +1, +2, -1, -2 or nothing at weight ``4^j``. The lowest digit of
+an odd seed is +1 or -1. A negative multiple is the complement of the
+positive one plus one, and the ones of all 16 digits make a 17th partial
+product. The first stage selects the key by key mode and the seeds of the
+slot, with the pending set for an epoch slot, decodes the digits into one-hot
+selects and registers the key, its complement and the selects. The second
+stage forms the 17 partial products, reduces them to a sum and a carry word
+with the library's carry-save reducer (``vq_carry_save``), adds the two with
+the library's prefix adder (``vq_prefix_adder``) and takes the columns.
+
+A key bit or a digit select reaches up to 32 partial product bits of a row,
+and synthesis leaves such a net unbuffered. Each row therefore registers its
+own copies of the key, its complement and the selects, one set for the low
+and one for the high 16 bits of the product, so that no register drives more
+than 16 partial product bits. The copies carry a keep attribute, because
+synthesis joins equal and complementary registers. Behind the unit's inputs
+there are then only the key and seed multiplexers and the digit decode.
 
 Conservative update
 -------------------
@@ -92,9 +105,10 @@ Pipeline
 =====  =========================================================================
 Cycle  Work
 =====  =========================================================================
-0      partial products of the key and odd seeds reduced to two words, pane
-       plus offset
-1      carry chain of the product, columns, bank requests
+0      key and seeds of the slot, seed digits decoded, key and selects
+       registered for each row and half of the product
+1      partial products reduced to two words and added, columns, pane plus
+       offset, bank requests
 2-3    bank reads
 4      bases and links, comparisons of every row pair for both carries
 5      decision, bank update with the pre-restart count as bias
@@ -166,6 +180,9 @@ reduced build, 120,000 slots           one key back to back across a pane advanc
                                        empty slots with a wrong pane, reset in mid-traffic, only
                                        empty slots out between the release of reset and the first
                                        slot after it
+                                       seeds and keys at the corners of the multiply (every digit
+                                       negative, none, alternating, top key bits set), each read back
+                                       at its column in every row
 full build                             the same at 4,096 columns                                         pass
 reduced build, random start state      the first run, registers starting random                          pass
 =====================================  ================================================================  ======
@@ -180,12 +197,9 @@ Synthesis
 
 The unit was synthesized alone at full size on the slow corner with the
 project's constraints (``make synth-vq_sketch``), and the chapter Synthesis
-and layout gives its figures on the present RTL. Every register-to-register
-path meets the clock, and so does synthesis's own estimate after layout. The
-first hash stage takes the key and the seeds straight from ``slot_i`` and
-``cfg_pending_i``, so under the unit's input budget of 30% of the period
-that path misses. Both ports are driven by registers in the block (the
-participant directory's slot register and the pending configuration set),
-where the same path is register to register. The unit is also laid out
-alone at reduced size (``make pnr PNR_TOP=vq_sketch``), with the results in
-that chapter.
+and layout gives its figures on the present RTL. Every path meets the clock,
+those from the unit's inputs under its input budget of 30% of the period
+included. Synthesis's own estimate after layout misses by 30 ps, on the
+``slot_o`` register into its 120 fF load. The unit is also laid out alone at
+reduced size (``make pnr PNR_TOP=vq_sketch``), with the results in that
+chapter.

@@ -36,13 +36,18 @@ module vq_sketch
   assign seed     = slot_i.epoch ? cfg_pending_i.seed : seed_q;
   assign key_mode = slot_i.epoch ? cfg_pending_i.key_mode : key_mode_q;
 
+  // The active copy loads the slot's own selection, so the epoch bit drives
+  // only the one multiplexer in front of the hash.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       seed_q     <= '0;
       key_mode_q <= KEY_SYMBOL;
-    end else if (cfg_load_i || slot_i.epoch) begin
+    end else if (cfg_load_i) begin
       seed_q     <= cfg_pending_i.seed;
       key_mode_q <= cfg_pending_i.key_mode;
+    end else begin
+      seed_q     <= seed;
+      key_mode_q <= key_mode;
     end
   end
 
@@ -80,75 +85,50 @@ module vq_sketch
     end
   end
 
-  // column hash, two stages: the partial products of the key and the odd
-  // seeds reduced to two words, then the carry chain
-  localparam int unsigned HALF_ROWS = 16;
+  // Column hash over two stages. The odd seeds are taken as radix-4 Booth
+  // digits, each adding the key times +1, +2, -1, -2 or nothing at weight
+  // 4^j, and the ones that complete the negative multiples make one more
+  // partial product. The first stage selects the key and decodes the digits,
+  // the second forms the 17 partial products, reduces them to two words and
+  // adds them. The lowest digit of an odd seed is +1 or -1.
+  localparam int unsigned KEY_W = 32;
+  localparam int unsigned DIGITS = KEY_W / 2;
+  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALF_W = KEY_W / HALVES;
 
-  typedef logic [1:0][31:0] parts_t;
-
-  logic                  h1_valid_q;
-  logic                  h1_counted_q;
-  logic   [SKETCH_W-1:0] h1_column_q;
-  logic   [   TAG_W-1:0] h1_pane_q;
-  parts_t [    ROWS-1:0] h1_product_q;
-  parts_t [    ROWS-1:0] product_parts;
-  logic   [        31:0] key;
+  logic [KEY_W-1:0]             key;
+  logic [ ROWS-1:0][DIGITS-1:0] plus_one;
+  logic [ ROWS-1:0][DIGITS-1:1] plus_two;
+  logic [ ROWS-1:0][DIGITS-1:0] minus_one;
+  logic [ ROWS-1:0][DIGITS-1:1] minus_two;
 
   assign key = {
     slot_i.msg.participant,
     (key_mode == KEY_SESSION) ? {8'd0, slot_i.msg.session} : slot_i.msg.symbol
   };
 
-  // low product of each row in carry-save form, each half of the key reduced
-  // alone and the two halves joined
-  for (genvar r = 0; r < ROWS; r++) begin : g_hash
-    logic [         31:0]       multiplier;
-    logic [HALF_ROWS-1:0][31:0] lower;
-    logic [HALF_ROWS-1:0][31:0] upper;
-    logic [          3:0][31:0] halves;
-
-    assign multiplier = seed[r] | 32'd1;
-
-    always_comb begin
-      for (int i = 0; i < HALF_ROWS; i++) begin
-        lower[i] = key[i] ? (multiplier << i) : '0;
-        upper[i] = key[HALF_ROWS+i] ? (multiplier << (HALF_ROWS + i)) : '0;
+  // digit j of an odd seed comes from its bits 2j+1 to 2j-1
+  always_comb begin
+    logic [KEY_W:0] extended;
+    logic [    2:0] window;
+    for (int r = 0; r < ROWS; r++) begin
+      extended = {seed[r] | 32'd1, 1'b0};
+      for (int j = 0; j < DIGITS; j++) begin
+        window = extended[2*j+:3];
+        plus_one[r][j] = (window == 3'b001) || (window == 3'b010);
+        minus_one[r][j] = (window == 3'b101) || (window == 3'b110);
+      end
+      for (int j = 1; j < DIGITS; j++) begin
+        window = extended[2*j+:3];
+        plus_two[r][j] = (window == 3'b011);
+        minus_two[r][j] = (window == 3'b100);
       end
     end
-
-    vq_carry_save #(
-        .WIDTH(32),
-        .ROWS (HALF_ROWS)
-    ) u_lower (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .rows_i (lower),
-        .sum_o  (halves[0]),
-        .carry_o(halves[1])
-    );
-
-    vq_carry_save #(
-        .WIDTH(32),
-        .ROWS (HALF_ROWS)
-    ) u_upper (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .rows_i (upper),
-        .sum_o  (halves[2]),
-        .carry_o(halves[3])
-    );
-
-    vq_carry_save #(
-        .WIDTH(32),
-        .ROWS (4)
-    ) u_join (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .rows_i (halves),
-        .sum_o  (product_parts[r][0]),
-        .carry_o(product_parts[r][1])
-    );
   end
+
+  logic                h1_valid_q;
+  logic                h1_counted_q;
+  logic [SKETCH_W-1:0] h1_column_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,20 +141,127 @@ module vq_sketch
   end
 
   always_ff @(posedge clk_i) begin
-    h1_column_q  <= slot_i.cmd.data[16+:SKETCH_W];
-    h1_pane_q    <= pane + offset;
-    h1_product_q <= product_parts;
+    h1_column_q <= slot_i.cmd.data[16+:SKETCH_W];
   end
 
-  logic [ROWS-1:0][        31:0] product;
-  logic [ROWS-1:0][SKETCH_W-1:0] column;
+  // A key bit or a digit select meets up to 32 partial product bits in a
+  // row, and synthesis leaves such a net unbuffered. Each row therefore
+  // takes the key, its complement and the selects from registers of its
+  // own, one set for the low and one for the high half of the product, so
+  // that no register meets more than 16 bits. The copies are kept apart
+  // because synthesis joins equal and complementary registers, and the
+  // selects of +1 and -1 are complements in the lowest digit.
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    // key bits and digits that reach this half, and the first digit whose
+    // weight lies in it
+    localparam int unsigned BITS = (h + 1) * HALF_W;
+    localparam int unsigned REACH = BITS / 2;
+    localparam int unsigned FIRST = h * HALF_W / 2;
 
-  always_comb begin
-    for (int r = 0; r < ROWS; r++) begin
-      product[r] = h1_product_q[r][0] + h1_product_q[r][1];
-      column[r]  = h1_counted_q ? product[r][31-:SKETCH_W] : h1_column_q;
+    (* keep *)
+    logic [ROWS-1:0][ BITS-1:0] key_q;
+    (* keep *)
+    logic [ROWS-1:0][ BITS-1:0] key_inverse_q;
+    (* keep *)
+    logic [ROWS-1:0][REACH-1:0] plus_one_q;
+    (* keep *)
+    logic [ROWS-1:0][REACH-1:1] plus_two_q;
+    (* keep *)
+    logic [ROWS-1:0][REACH-1:0] minus_one_q;
+    (* keep *)
+    logic [ROWS-1:0][REACH-1:1] minus_two_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int r = 0; r < ROWS; r++) begin
+        key_q[r]         <= key[BITS-1:0];
+        key_inverse_q[r] <= ~key[BITS-1:0];
+        plus_one_q[r]    <= plus_one[r][REACH-1:0];
+        plus_two_q[r]    <= plus_two[r][REACH-1:1];
+        minus_one_q[r]   <= minus_one[r][REACH-1:0];
+        minus_two_q[r]   <= minus_two[r][REACH-1:1];
+      end
+    end
+
+    // this half of every partial product
+    logic [ROWS-1:0][DIGITS:0][HALF_W-1:0] bits;
+
+    always_comb begin
+      logic [ BITS-1:0]           twice;
+      logic [ BITS-1:0]           twice_inverse;
+      logic [REACH-1:0][BITS-1:0] multiple;
+      bits = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        twice = {key_q[r][BITS-2:0], 1'b0};
+        twice_inverse = {key_inverse_q[r][BITS-2:0], 1'b1};
+        for (int j = 0; j < REACH; j++) begin
+          multiple[j] = ({BITS{plus_one_q[r][j]}} & key_q[r]) |
+                        ({BITS{minus_one_q[r][j]}} & key_inverse_q[r]);
+        end
+        for (int j = 1; j < REACH; j++) begin
+          multiple[j] = multiple[j] | ({BITS{plus_two_q[r][j]}} & twice) |
+                        ({BITS{minus_two_q[r][j]}} & twice_inverse);
+        end
+        for (int j = 0; j < REACH; j++) begin
+          bits[r][j] = HALF_W'((multiple[j] << (2 * j)) >> (BITS - HALF_W));
+        end
+        for (int j = FIRST; j < REACH; j++) begin
+          bits[r][DIGITS][2*j-h*HALF_W] = minus_one_q[r][j];
+        end
+        for (int j = (FIRST > 0) ? FIRST : 1; j < REACH; j++) begin
+          bits[r][DIGITS][2*j-h*HALF_W] = bits[r][DIGITS][2*j-h*HALF_W] || minus_two_q[r][j];
+        end
+      end
     end
   end
+
+  logic [ROWS-1:0][SKETCH_W-1:0] column;
+
+  for (genvar r = 0; r < ROWS; r++) begin : g_hash
+    logic [ DIGITS:0][KEY_W-1:0] partial;
+    logic [KEY_W-1:0]            sum;
+    logic [KEY_W-1:0]            carry;
+    logic [KEY_W-1:0]            product;
+    logic                        carry_out;
+    logic                        unused_product;
+
+    for (genvar h = 0; h < HALVES; h++) begin : g_join
+      for (genvar j = 0; j <= DIGITS; j++) begin : g_partial
+        assign partial[j][h*HALF_W+:HALF_W] = g_half[h].bits[r][j];
+      end
+    end
+
+    vq_carry_save #(
+        .WIDTH(KEY_W),
+        .ROWS (DIGITS + 1)
+    ) u_reduce (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .rows_i (partial),
+        .sum_o  (sum),
+        .carry_o(carry)
+    );
+
+    vq_prefix_adder #(
+        .WIDTH(KEY_W)
+    ) u_add (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .left_i (sum),
+        .right_i(carry),
+        .carry_i(1'b0),
+        .sum_o  (product),
+        .carry_o(carry_out)
+    );
+
+    assign column[r] = h1_counted_q ? product[KEY_W-1-:SKETCH_W] : h1_column_q;
+    assign unused_product = ^{carry_out, product[KEY_W-SKETCH_W-1:0]};
+  end
+
+  // The pane registers hold the slot's pane and offset in this cycle, so the
+  // pane of the bank access is added from them.
+  logic [TAG_W-1:0] access_pane;
+
+  assign access_pane = pane_q + offset_q;
 
   // row banks in lockstep, counting in the offset panes
   logic [   ROWS-1:0][PANE_COUNT_W-1:0] base;
@@ -201,7 +288,7 @@ module vq_sketch
         .rst_ni     (rst_ni),
         .req_valid_i(h1_valid_q),
         .req_key_i  (column[r]),
-        .pane_i     (h1_pane_q),
+        .pane_i     (access_pane),
         .base_o     (base[r]),
         .link_o     (link[r]),
         .inc_i      (inc[r]),
