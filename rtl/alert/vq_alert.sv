@@ -143,10 +143,15 @@ module vq_alert
   // several cycles before any unit can load it.
   localparam int unsigned TOKEN_DIGITS = 4;
 
-  // one copy of TOKEN_DEPTH - 1 for each digit product
+  // Both factors are registered beside pending_q, one copy of TOKEN_DEPTH - 1
+  // for each digit product and a copy of TOKEN_NS that drives the products
+  // alone, because the bits of pending_q also fan out to the configuration
+  // multiplexer.
   (* keep *)
-  logic [TOKEN_DIGITS-1:0][7:0] depth_less_q;
-  logic [TOKEN_DIGITS-1:0][15:0] tau_digit_q;
+  logic [TOKEN_DIGITS-1:0][DIGIT_W-1:0] depth_less_q;
+  (* keep *)
+  logic [TOKEN_DIGITS-1:0][DIGIT_W-1:0] token_digit_q;
+  logic [TOKEN_DIGITS-1:0][2*DIGIT_W-1:0] tau_digit_q;
   logic [1:0][23:0] tau_row_q;
   logic [23:0] tau_sum;
   logic [TAU_W-1:0] tau_pending_q;
@@ -154,9 +159,10 @@ module vq_alert
   assign tau_sum = tau_row_q[1] + 24'(tau_row_q[0][23:16]);
 
   always_ff @(posedge clk_i) begin
-    depth_less_q <= {TOKEN_DIGITS{cfg_pending_i.token_depth - 8'd1}};
+    depth_less_q  <= {TOKEN_DIGITS{cfg_pending_i.token_depth - 8'd1}};
+    token_digit_q <= cfg_pending_i.token_ns;
     for (int k = 0; k < TOKEN_DIGITS; k++) begin
-      tau_digit_q[k] <= depth_less_q[k] * pending_q.token_ns[8*k+:8];
+      tau_digit_q[k] <= digit_product(depth_less_q[k], token_digit_q[k]);
     end
     for (int k = 0; k < 2; k++) begin
       tau_row_q[k] <= {tau_digit_q[2*k+1] + 16'(tau_digit_q[2*k][15:8]), tau_digit_q[2*k][7:0]};
@@ -521,6 +527,7 @@ module vq_alert
   `VQ_ASSERT(
       a_alert_blocked_aligned, clk_i, rst_ni,
       blocked_q == (slot_q[STAGE_DECIDE].suspect || slot_q[STAGE_DECIDE].quarantined || (slot_q[STAGE_DECIDE-1].op.second && slot_q[STAGE_DECIDE-1].suspect)))
+  `VQ_ASSERT(a_alert_token_copy, clk_i, rst_ni, token_digit_q == pending_q.token_ns)
   `VQ_ASSERT_KNOWN(a_alert_slot_kind_known, clk_i, rst_ni, slot_i.kind)
   `VQ_ASSERT_KNOWN(a_alert_raised_known, clk_i, rst_ni, pattern_i.raised)
   `VQ_ASSERT_KNOWN(a_alert_load_known, clk_i, rst_ni, load)

@@ -15,7 +15,6 @@ module vq_alert_eval
     output logic          [RATE_CLASSES-1:0] off_o
 );
 
-  localparam int unsigned DIGIT_W = 8;
   localparam int unsigned COUNT_DIGITS = TOTAL_W / DIGIT_W;
   localparam int unsigned FACTOR_DIGITS = 16 / DIGIT_W;
   localparam int unsigned ROW_W = 16 + DIGIT_W;
@@ -58,18 +57,6 @@ module vq_alert_eval
     logic [TOTAL_W-1:0] value;
     logic [TOTAL_W-1:0] limit;
   } plain_t;
-
-  // An 8 x 8 product as a sum of shifted rows. Written this way it builds as a
-  // small adder tree without digit recoding, well inside a cycle.
-  function automatic logic [2*DIGIT_W-1:0] digit_product(input logic [DIGIT_W-1:0] a,
-                                                         input logic [DIGIT_W-1:0] b);
-    logic [2*DIGIT_W-1:0] sum;
-    sum = '0;
-    for (int k = 0; k < DIGIT_W; k++) begin
-      sum = sum + ((b[k] ? (2 * DIGIT_W)'(a) : '0) << k);
-    end
-    return sum;
-  endfunction
 
   logic [TOTAL_W-1:0] cancels;
   logic [TOTAL_W-1:0] adds;

@@ -26,6 +26,21 @@ package vq_alert_pkg;
 
   typedef logic signed [RATE_W-1:0] vq_rate_t;
 
+  // Digit products of the class tests and the rate-limit tolerance. An 8 x 8
+  // product is written as a sum of shifted rows, so that it builds as a small
+  // adder tree without digit recoding, well inside a cycle.
+  localparam int unsigned DIGIT_W = 8;
+
+  function automatic logic [2*DIGIT_W-1:0] digit_product(input logic [DIGIT_W-1:0] a,
+                                                         input logic [DIGIT_W-1:0] b);
+    logic [2*DIGIT_W-1:0] sum;
+    sum = '0;
+    for (int k = 0; k < DIGIT_W; k++) begin
+      sum = sum + ((b[k] ? (2 * DIGIT_W)'(a) : '0) << k);
+    end
+    return sum;
+  endfunction
+
   // participant state word; of the rate classes all but the pair class,
   // which keeps its bit per sketch key
   localparam int unsigned STATE_BITS = RATE_CLASSES - 1;
