@@ -486,14 +486,35 @@ module vq_alert_state
   assign decision_o = decision_q;
   assign pair_bit_o = pair_q[STAGE_QUEUE];
 
-  // stage 8: schedule time T = max(T, t) + TOKEN_NS = t + TOKEN_NS + lag
-  logic [TIME_W-1:0] time_new;
-  logic [TIME_W-1:0] time_in;
-  logic [TIME_W-1:0] time_out_q[STAGE_STATE_WRITE:STAGE_QUEUE+STATE_FWD];
+  // stage 8: schedule time T = max(T, t) + TOKEN_NS = t + TOKEN_NS + lag. The
+  // wait has LAG_W bits, so the bits above take t + TOKEN_NS or its
+  // increment, formed a stage early, by the carry of the lower add.
+  logic [TIME_W-1:LAG_W] due_up_q;
+  logic [     LAG_W-1:0] time_low;
+  logic                  time_carry;
+  logic [    TIME_W-1:0] time_new;
+  logic [    TIME_W-1:0] time_in;
+  logic [    TIME_W-1:0] time_out_q [STAGE_STATE_WRITE:STAGE_QUEUE+STATE_FWD];
+
+  always_ff @(posedge clk_i) begin
+    due_up_q <= due_q[STAGE_QUEUE-1][TIME_W-1:LAG_W] + 1'b1;
+  end
+
+  vq_prefix_adder #(
+      .WIDTH(LAG_W)
+  ) u_time_adder (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .left_i (due_q[STAGE_QUEUE][LAG_W-1:0]),
+      .right_i(wait_q),
+      .carry_i(1'b0),
+      .sum_o  (time_low),
+      .carry_o(time_carry)
+  );
 
   always_comb begin
-    time_new = due_q[STAGE_QUEUE] + TIME_W'(wait_q);
-    time_in = (|source_q[STAGE_QUEUE]) ? '0 : ram_time_q[STAGE_QUEUE];
+    time_new = {time_carry ? due_up_q : due_q[STAGE_QUEUE][TIME_W-1:LAG_W], time_low};
+    time_in  = (|source_q[STAGE_QUEUE]) ? '0 : ram_time_q[STAGE_QUEUE];
     for (int d = 1; d <= STATE_FWD; d++) begin
       if (source_q[STAGE_QUEUE][d]) begin
         time_in = time_in | time_out_q[STAGE_QUEUE+d];
