@@ -20,6 +20,10 @@ module vq_alert_fifo #(
     $error("fifo depth must be a power of two");
   end
 
+  localparam int unsigned WIDTH = $bits(T);
+  localparam int unsigned SLICE_W = 64;
+  localparam int unsigned SLICES = (WIDTH + SLICE_W - 1) / SLICE_W;
+
   T                   mem_q       [DEPTH];
   T                   head_q      [    2];
   logic               head_sel_q;
@@ -79,8 +83,33 @@ module vq_alert_fifo #(
     end
   end
 
+  // The output multiplexer takes its select from copies of the head selection,
+  // one for each slice of 64 bits, because the selection alone would drive
+  // every bit of the record into the stream's beat multiplexer.
+  (* keep *)
+  logic [SLICES-1:0] out_sel_q;
+  logic [ WIDTH-1:0] head_bits [2];
+  logic [ WIDTH-1:0] head_out;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_sel_q <= '0;
+    end else begin
+      out_sel_q <= {SLICES{head_sel_q ^ pop_i}};
+    end
+  end
+
+  assign head_bits[0] = head_q[0];
+  assign head_bits[1] = head_q[1];
+
+  always_comb begin
+    for (int b = 0; b < WIDTH; b++) begin
+      head_out[b] = head_bits[out_sel_q[b/SLICE_W]][b];
+    end
+  end
+
   assign valid_o = count_q != '0;
-  assign head_o  = head_q[head_sel_q];
+  assign head_o  = T'(head_out);
   assign count_o = count_q;
 
   `VQ_ASSERT_NEVER(a_fifo_overflow, clk_i, rst_ni, write_i && !pop_i && count_q == COUNT_W'(DEPTH))
@@ -88,6 +117,7 @@ module vq_alert_fifo #(
   `VQ_ASSERT(a_fifo_count_range, clk_i, rst_ni, count_q <= COUNT_W'(DEPTH))
   `VQ_ASSERT(a_fifo_next_ptr, clk_i, rst_ni, read_next_q == read_ptr_q + 1'b1)
   `VQ_ASSERT(a_fifo_head_copy, clk_i, rst_ni, count_q != '0 |-> head_o == mem_q[read_ptr_q])
+  `VQ_ASSERT(a_fifo_select_copies, clk_i, rst_ni, out_sel_q == {SLICES{head_sel_q}})
   `VQ_ASSERT(a_fifo_pop_spacing, clk_i, rst_ni, pop_i |=> !pop_i)
   `VQ_ASSERT(a_fifo_next_copy, clk_i, rst_ni, count_q > COUNT_W'(1) && !$past(pop_i)
                                               |-> head_q[!head_sel_q] == mem_q[read_next_q])
