@@ -330,11 +330,22 @@ module vq_alert
 
   assign full = reserved_q + ALERT_COUNT_W'(decision.queued) >= ALERT_COUNT_W'(ALERT_DEPTH);
 
+  // the stream's ready only selects between counts formed from registers
+  logic [ALERT_COUNT_W-1:0] reserved_up;
+  logic [ALERT_COUNT_W-1:0] reserved_down;
+
+  assign reserved_up   = reserved_q + 1'b1;
+  assign reserved_down = reserved_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
     end else begin
-      reserved_q <= reserved_q + ALERT_COUNT_W'(decision.queued) - ALERT_COUNT_W'(alert_pop);
+      case ({decision.queued, alert_pop})
+        2'b10:   reserved_q <= reserved_up;
+        2'b01:   reserved_q <= reserved_down;
+        default: reserved_q <= reserved_q;
+      endcase
     end
   end
 
