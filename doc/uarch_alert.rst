@@ -84,7 +84,8 @@ Stage  Work
 6      ratio compares and class tests, state of a source event two or more
        slots ahead
 7      decision, with the previous slot's result forwarded and the tracker's
-       raised classes added to the mask, throttle trigger mask
+       raised classes added to the mask, throttle trigger mask, upper 24 bits
+       of ``t + TOKEN_NS`` plus one
 8      record queued in the alert FIFO with the episode's evidence, pair-bit row
        written, new schedule time, table read response formed, ``thr_req_o``
 9      state RAM written, ``slot_o``, table read response, event pulses
@@ -125,7 +126,11 @@ and thresholds, the class enables, ``TOKEN_NS`` and the rate-limit tolerance)
 into registers that travel with the slot.
 
 The tolerance ``(TOKEN_DEPTH - 1) * TOKEN_NS`` is computed from the pending set
-over three cycles and loaded with it. This relies on the pending set being
+over three cycles and loaded with it. Its two factors are registered from
+``cfg_pending_i`` in the same cycle as the pending set, in copies of their own
+that drive only the four 8 x 8 digit products, so they always equal the
+pending set's fields. The digit products are built as sums of shifted rows,
+like those of the class tests. This relies on the pending set being
 stable from at least three cycles before ``cfg_load_i`` or the epoch slot,
 which the control block guarantees (see the control and status chapter).
 
@@ -152,7 +157,10 @@ as the signed sum before its floor at zero, and a negative value stands for
 zero, so that the floor stays out of the decision loop. ``T`` itself is rebuilt as
 ``t + TOKEN_NS + r`` for the RAM and for table reads, with ``t + TOKEN_NS``
 formed over stages 2 and 3, its carry between the two halves registered, and
-the lag added in stage 8.
+the lag added in stage 8. The lag enters stage 8 floored at zero in a register
+of its own. It is added to the lower 40 bits of ``t + TOKEN_NS`` by a prefix
+adder, whose carry selects the upper 24 bits or their increment, which is
+formed in stage 7.
 
 Back-to-back events of one participant are forwarded. Stage 1 finds the
 nearest older evaluated event of the same participant among the 8 slots ahead
@@ -298,10 +306,12 @@ them. The evidence is taken only under a pattern bit of the mask, so a
 rate-only record has zero in those beats whatever ``pattern_i`` carried. The
 alert FIFO holds 8 records, counting the one on the stream, and an entry is
 reserved at the decision so that a record never finds the FIFO full after it
-was counted as queued. The evidence is held in a FIFO of its own (8 entries
-of 192 bits) that is written and popped with the record FIFO, because one
-array of both, 5,536 bits, is larger than the 4,096 bits that synthesis
-builds from registers. An assertion keeps the two counts equal.
+was counted as queued. The stream's ready reaches the reserved count and the
+FIFOs' counts only as the select between the count, its increment and its
+decrement, each formed from registers. The evidence is held in a FIFO of its
+own (8 entries of 192 bits) that is written and popped with the record FIFO,
+because one array of both, 5,536 bits, is larger than the 4,096 bits that
+synthesis builds from registers. An assertion keeps the two counts equal.
 
 Pane records are built for every slot of kind event with a non-zero
 ``pane_step`` while ``pane_stats_en_i`` is high. The unit keeps 16 pane
@@ -345,8 +355,12 @@ has its first beat on the stream in the cycle after the last beat before it
 is taken, and the latency is unchanged. After a pop the other register holds
 the record behind the new head from the second cycle on. Two pops are
 therefore never allowed in consecutive cycles, which holds because every
-record has at least four beats. Assertions check both registers against the
-FIFO's array and the spacing of the pops.
+record has at least four beats. The output multiplexer between the two
+registers takes its select from copies of the selection, one for each 64 bits
+of the record, each loaded with the selection's next value, so that no
+register drives the select of a whole record into the beat multiplexer.
+Assertions check both registers against the FIFO's array, the copies against
+the selection and the spacing of the pops.
 
 Alert burst
 ~~~~~~~~~~~
@@ -485,30 +499,25 @@ the units that read its outputs and with the 12% margin of the present flow.
 Cells      Registers  Area (um2)   Macros  Slack, all     Slack, between
                                            paths (ps)     registers (ps)
 =========  =========  ===========  ======  =============  ===============
-141,808    33,946     404,128      1,664   27.1           57.5
+144,556    34,057     404,286      1,664   27.1           49.8
 =========  =========  ===========  ======  =============  ===============
 
 The clock is met on every path. The worst of all paths are the slot outputs
-(``slot_o``) into their 120 fF load, and the worst between registers is a
-digit product of the rate-limit tolerance (``pending_q`` into
-``tau_digit_q``). The synthesis tool's estimate after layout misses by 35 ps
-on the same slot outputs, and by 9.5 ps between registers, in the lag sum of
-the decision loop.
+(``slot_o``) into their 120 fF load. The worst between registers is the
+limit sum of stage 5 (``delta_q`` into ``limit_idle_q``), followed by the
+other sums of that stage, ``tau - TOKEN_NS`` in stage 3 (81.3 ps) and the
+schedule add of stage 8 (108.2 ps). The worst path from an input runs from
+``dma_tready_i`` into the statistics FIFO's count and leaves 51.9 ps. The
+synthesis tool's estimate after layout misses by 34 ps on the output
+``hh_ready_o``, and by 27.9 ps between registers, in the select of stage 6
+in front of the decision loop.
 
-Before the FIFOs presented their heads from registers, the path from the
-statistics FIFO's read pointer through its read multiplexer and the beat
-multiplexer into the stream's beat register missed the clock by 38.6 ps over
-23 levels. That path now starts at the head selection of the alert FIFO,
-whose register drives about 600 loads through two levels of inverters, and
-leaves 59.7 ps. A first version that loaded one head register on every pop
-put ``dma_tready_i`` in front of 900 data registers and missed by 13.7 ps
-from that input. With the two head registers the paths from
-``dma_tready_i`` end at the FIFOs' counts, with 40.6 ps to spare. The
-reports of the target list neither path, so these two figures were read from
-its netlist, timed again by hand with the flow's libraries, constraints and
-wire estimate, which give the same 57.5 ps for the worst path between
-registers. The record FIFO holds 4,000 bits and the
-evidence FIFO 1,536, both built from registers, and each FIFO adds two head
-records. The beat multiplexer of the DMA stream is kept as a net of its own,
-because without it synthesis moved the ready's enable in front of the
-multiplexer and missed the clock from ``dma_tready_i``.
+The reports of the target can leave out the paths through the beat
+multiplexer of the DMA stream, which is kept as a net of its own, because without it synthesis
+moved the ready's enable in front of the multiplexer and missed the clock
+from ``dma_tready_i``. The figures above were therefore also read from the
+netlist, timed again as written with the flow's libraries, constraints and
+wire estimate. That timing gives the same worst paths as the reports, and
+the paths into the stream's beat register leave at least 576 ps. The record
+FIFO holds 4,000 bits and the evidence FIFO 1,536, both built from
+registers, and each FIFO adds two head records.
