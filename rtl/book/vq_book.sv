@@ -148,19 +148,21 @@ module vq_book
 
   vq_side_tag_t [TAGS-1:1] tag_q;
   vq_plan_t plan;
+  logic [ROW_W-1:0] plan_next_row;
   logic inject;
   vq_side_op_t engine_op;
   vq_side_op_t side_op;
 
   vq_book_recenter u_recenter (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(init_done_q),
-      .plan_i  (plan),
-      .tag_i   (tag_q),
-      .idle_i  (slot_side.kind == SOP_NONE),
-      .inject_o(inject),
-      .op_o    (engine_op)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (init_done_q),
+      .plan_i    (plan),
+      .next_row_i(plan_next_row),
+      .tag_i     (tag_q),
+      .idle_i    (slot_side.kind == SOP_NONE),
+      .inject_o  (inject),
+      .op_o      (engine_op)
   );
 
   assign side_op = inject ? engine_op : slot_side;
@@ -197,11 +199,12 @@ module vq_book
   vq_best_t best5;
 
   vq_book_search u_search (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .res_i (side_res),
-      .best_o(best5),
-      .plan_o(plan)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .res_i     (side_res),
+      .best_o    (best5),
+      .plan_o    (plan),
+      .next_row_o(plan_next_row)
   );
 
   // side results to the header stage

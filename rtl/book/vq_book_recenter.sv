@@ -9,6 +9,7 @@ module vq_book_recenter
     input  logic                     rst_ni,
     input  logic                     enable_i,
     input  vq_plan_t                 plan_i,
+    input  logic         [ROW_W-1:0] next_row_i,
     input  vq_side_tag_t [LATENCY:1] tag_i,
     input  logic                     idle_i,
     output logic                     inject_o,
@@ -20,7 +21,6 @@ module vq_book_recenter
   vq_hold_t hold_q;
   vq_hold_t hold_d;
   logic [SIDE_ROWS-1:0] flags_q;
-  logic [SIDE_ROWS-1:0] flags_d;
   logic [FLAG_SEL_W-1:0] walk_q;
   logic [FLAG_SEL_W-1:0] walk_d;
   logic [BURST_W-1:0] burst_q;
@@ -29,28 +29,46 @@ module vq_book_recenter
   logic [FLAG_GROUP_W-1:0] group_q;
   logic [FLAG_GROUP_W-1:0] group_d;
 
+  function automatic logic tags_touch(input vq_side_tag_t [LATENCY:1] tags, input int first,
+                                      input int last, input logic [ROW_W-1:0] row);
+    logic hit;
+    hit = 1'b0;
+    for (int k = first; k <= last; k++) begin
+      hit |= row_hit(tags[k], row[ROW_W-1:1], vq_side_e'(row[0]));
+    end
+    return hit;
+  endfunction
+
+  function automatic logic tags_clear(input vq_side_tag_t [LATENCY:1] tags, input int first,
+                                      input int last, input logic [SYMBOL_W-1:0] symbol);
+    logic hit;
+    hit = 1'b0;
+    for (int k = first; k <= last; k++) begin
+      hit |= (tags[k].kind == SOP_CLEAR) && (tags[k].symbol == symbol);
+    end
+    return hit;
+  endfunction
+
   // A plan is stale once a younger operation has touched its side. Only registered tags
   // are looked at: the slot entering now is seen one cycle later, before any step can
   // take a slot after it.
+  //
+  // The tags older than the first are compared a cycle ahead, against the row of the next
+  // plan and the tags that move up into their place, so the plan itself meets one compare.
+  logic [ROW_W-1:0] plan_row;
+  logic older_stale_q;
+  logic older_cleared_q;
   logic plan_stale;
   logic plan_cleared;
   logic plan_take;
   logic plan_own;
-  logic [ROW_W-1:0] plan_row;
 
-  always_comb begin
-    plan_stale   = 1'b0;
-    plan_cleared = 1'b0;
-    for (int k = 1; k <= LATENCY; k++) begin
-      plan_stale |= row_hit(tag_i[k], plan_i.symbol, plan_i.side);
-      plan_cleared |= (tag_i[k].kind == SOP_CLEAR) && (tag_i[k].symbol == plan_i.symbol);
-    end
-  end
-
+  assign plan_row = {plan_i.symbol, plan_i.side};
+  assign plan_stale = older_stale_q || tags_touch(tag_i, 1, 1, plan_row);
+  assign plan_cleared = older_cleared_q || tags_clear(tag_i, 1, 1, plan_i.symbol);
   assign plan_take = plan_i.need && !plan_cleared && (plan_stale || !plan_i.blocked);
   assign plan_own = (mode_q != ENGINE_FREE) && (plan_i.symbol == hold_q.symbol) &&
       (plan_i.side == hold_q.side);
-  assign plan_row = {plan_i.symbol, plan_i.side};
 
   // a side that has had its run of steps makes way for other waiting sides
   logic yield;
@@ -58,9 +76,48 @@ module vq_book_recenter
 
   // waiting requests, one group of flags a cycle
   //
+  // A flag edit is registered and written into flags_q a cycle after it is decided, so
+  // the late decision drives a few registers and not every row. The edit is held as a
+  // one-hot group and one-hot bits within it, so no register drives every row either.
+  // flags_now is the array with the edit applied, the flags as they stand.
+  //
   // group_q holds the flags of the group at walk_q. It is formed a cycle ahead for the
   // group kept and for the next group, and the walk only chooses between them, to keep
   // the 64:1 select of flags_q off the path into the engine's decision.
+  logic [FLAG_GROUPS-1:0] edit_group_q;
+  logic [FLAG_GROUPS-1:0] plan_group;
+  logic [FLAG_GROUP_W-1:0] edit_set_q;
+  logic [FLAG_GROUP_W-1:0] edit_set_d;
+  logic [FLAG_GROUP_W-1:0] edit_clear_q;
+  logic [FLAG_GROUP_W-1:0] edit_clear_d;
+  logic [FLAG_GROUPS-1:0] probe_group_q;
+  logic [FLAG_GROUPS-1:0] walk_group;
+  logic [FLAG_GROUP_W-1:0] probe_clear_q;
+  logic [FLAG_GROUP_W-1:0] probe_clear_d;
+  logic [SIDE_ROWS-1:0] flags_now;
+
+  function automatic logic [FLAG_GROUP_W-1:0] edit_group(
+      input logic [FLAG_GROUP_W-1:0] flags, input logic edit_hit,
+      input logic [FLAG_GROUP_W-1:0] set, input logic [FLAG_GROUP_W-1:0] clear,
+      input logic probe_hit, input logic [FLAG_GROUP_W-1:0] probe_clear);
+    logic [FLAG_GROUP_W-1:0] edited;
+    edited = edit_hit ? ((flags & ~clear) | set) : flags;
+    return probe_hit ? (edited & ~probe_clear) : edited;
+  endfunction
+
+  always_comb begin
+    for (int g = 0; g < FLAG_GROUPS; g++) begin
+      flags_now[FLAG_GROUP_W*g+:FLAG_GROUP_W] = edit_group(
+        flags_q[FLAG_GROUP_W*g+:FLAG_GROUP_W],
+        edit_group_q[g],
+        edit_set_q,
+        edit_clear_q,
+        probe_group_q[g],
+        probe_clear_q
+      );
+    end
+  end
+
   logic [FLAG_IDX_W-1:0] group_first;
   logic [FLAG_GROUP_W-1:0] first_bit;
   logic [FLAG_GROUP_W-1:0] plan_bit;
@@ -84,11 +141,24 @@ module vq_book_recenter
 
     assign walk_next = walk_q + FLAG_SEL_W'(1);
     assign walk_row = {walk_q, group_first};
+    assign walk_group = FLAG_GROUPS'(1) << walk_q;
+    assign plan_group = FLAG_GROUPS'(1) << plan_row[ROW_W-1:FLAG_IDX_W];
     assign plan_in_group = plan_row[ROW_W-1:FLAG_IDX_W] == walk_q;
     assign plan_in_ahead = plan_row[ROW_W-1:FLAG_IDX_W] == walk_next;
-    assign group_ahead = flags_q[FLAG_GROUP_W*walk_next+:FLAG_GROUP_W];
+
+    // the pending edit is applied after the select of the next group
+    assign group_ahead = edit_group(
+        flags_q[FLAG_GROUP_W*walk_next+:FLAG_GROUP_W],
+        edit_group_q[walk_next],
+        edit_set_q,
+        edit_clear_q,
+        probe_group_q[walk_next],
+        probe_clear_q
+    );
   end else begin : g_walk_one
     assign walk_row = ROW_W'(group_first);
+    assign walk_group = 1'b1;
+    assign plan_group = 1'b1;
     assign plan_in_group = 1'b1;
     assign plan_in_ahead = 1'b0;
     assign group_ahead = '0;
@@ -130,9 +200,9 @@ module vq_book_recenter
   logic walk_on;
 
   always_comb begin
-    mode_d  = mode_q;
-    hold_d  = hold_q;
-    walk_d  = walk_q;
+    mode_d = mode_q;
+    hold_d = hold_q;
+    walk_d = walk_q;
     burst_d = burst_q;
     row_clear = 1'b0;
     probe_take = 1'b0;
@@ -156,7 +226,7 @@ module vq_book_recenter
           hold_d = probe_hold;
           probe_take = 1'b1;
         end else begin
-          walk_d = (FLAG_GROUPS > 1) ? walk_q + FLAG_SEL_W'(1) : '0;
+          walk_d  = (FLAG_GROUPS > 1) ? walk_q + FLAG_SEL_W'(1) : '0;
           walk_on = 1'b1;
         end
       end
@@ -186,10 +256,9 @@ module vq_book_recenter
     endcase
 
     // flag edits, a clear after a set of the same row
-    flags_d = flags_q;
-    if (row_set) flags_d[plan_row] = 1'b1;
-    if (row_clear) flags_d[plan_row] = 1'b0;
-    if (probe_take) flags_d[walk_row] = 1'b0;
+    edit_set_d = (row_set && !row_clear) ? plan_bit : '0;
+    edit_clear_d = row_clear ? plan_bit : '0;
+    probe_clear_d = probe_take ? first_bit : '0;
 
     // same edits on the group at the next walk
     if (walk_on && (FLAG_GROUPS > 1)) begin
@@ -212,14 +281,28 @@ module vq_book_recenter
       burst_q <= '0;
       waiting_q <= 1'b0;
       group_q <= '0;
+      older_stale_q <= 1'b0;
+      older_cleared_q <= 1'b0;
+      edit_group_q <= '0;
+      edit_set_q <= '0;
+      edit_clear_q <= '0;
+      probe_group_q <= '0;
+      probe_clear_q <= '0;
     end else begin
       mode_q <= mode_d;
       hold_q <= hold_d;
-      flags_q <= flags_d;
+      flags_q <= flags_now;
       walk_q <= walk_d;
       burst_q <= burst_d;
-      waiting_q <= |flags_q;
+      waiting_q <= |flags_now;
       group_q <= group_d;
+      older_stale_q <= tags_touch(tag_i, 1, LATENCY - 1, next_row_i);
+      older_cleared_q <= tags_clear(tag_i, 1, LATENCY - 1, next_row_i[ROW_W-1:1]);
+      edit_group_q <= plan_group;
+      edit_set_q <= edit_set_d;
+      edit_clear_q <= edit_clear_d;
+      probe_group_q <= walk_group;
+      probe_clear_q <= probe_clear_d;
     end
   end
 
@@ -245,7 +328,11 @@ module vq_book_recenter
              (plan_i.valid && plan_i.engine) |-> (mode_q == ENGINE_FLIGHT))
   `VQ_ASSERT(a_inject_idle, clk_i, rst_ni, inject_o |-> idle_i)
   `VQ_ASSERT(a_group_current, clk_i, rst_ni,
-             group_q == flags_q[FLAG_GROUP_W*walk_q+:FLAG_GROUP_W])
+             group_q == flags_now[FLAG_GROUP_W*walk_q+:FLAG_GROUP_W])
+  `VQ_ASSERT(a_older_stale, clk_i, rst_ni, plan_i.valid |-> (older_stale_q == tags_touch(
+                                           tag_i, 2, LATENCY, plan_row)))
+  `VQ_ASSERT(a_older_cleared, clk_i, rst_ni, plan_i.valid |-> (older_cleared_q == tags_clear(
+                                             tag_i, 2, LATENCY, plan_i.symbol)))
   `VQ_ASSERT_KNOWN(a_mode_known, clk_i, rst_ni, mode_q)
 
 endmodule

@@ -5,11 +5,12 @@ module vq_book_search
   import vq_cfg_pkg::*;
   import vq_book_pkg::*;
 (
-    input  logic         clk_i,
-    input  logic         rst_ni,
-    input  vq_side_res_t res_i,
-    output vq_best_t     best_o,
-    output vq_plan_t     plan_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  vq_side_res_t             res_i,
+    output vq_best_t                 best_o,
+    output vq_plan_t                 plan_o,
+    output logic         [ROW_W-1:0] next_row_o
 );
 
   localparam int unsigned N = OVERFLOW_LEVELS;
@@ -350,7 +351,10 @@ module vq_book_search
   assign unused_res = ^{res_i.tick, res_i.row_we, res_i.level_we, res_i.level};
 
   assign best_o = span_q.best;
+  assign next_row_o = {limit_q.symbol, limit_q.side};
 
+  `VQ_ASSERT(a_next_row, clk_i, rst_ni,
+             plan_o.valid |-> ({plan_o.symbol, plan_o.side} == $past(next_row_o)))
   `VQ_ASSERT(
       a_plan_moves, clk_i, rst_ni,
       (plan_o.need && !plan_o.blocked) |-> (plan_o.up ? (plan_o.anchor_multi > plan_o.anchor) : (plan_o.anchor_multi < plan_o.anchor)))
