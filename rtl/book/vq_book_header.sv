@@ -146,6 +146,10 @@ module vq_book_header
   logic [SYMBOLS-1:0] suspect_q;
   logic suspect_write6_q;
   logic suspect_value6_q;
+  logic [SUSPECT_GROUPS-1:0] suspect_group6_q;
+  logic [SUSPECT_GROUP_W-1:0] suspect_bit6_q;
+  (* keep *)
+  logic [SUSPECT_GROUPS-1:0] suspect_copy6_q;
   logic suspect_read5_q;
   logic suspect_before;
   logic suspect_after;
@@ -192,6 +196,10 @@ module vq_book_header
 
   // The flag is read a stage early, with the write landing in that cycle forwarded. The
   // flags are written a cycle late, so the flag written last is forwarded again here.
+  //
+  // The write is registered as a one-hot group of flags, a one-hot flag within the group
+  // and a copy of the value for each group, so that no register drives every flag. The
+  // copies are kept apart, because synthesis merges equal registers.
   assign suspect_before = (suspect_write6_q && (symbol6_q == op5.symbol)) ? suspect_value6_q :
       suspect_read5_q;
   assign causes = op5.reject || cross_fault ||
@@ -203,14 +211,25 @@ module vq_book_header
       suspect_write6_q <= 1'b0;
       suspect_value6_q <= 1'b0;
       suspect_read5_q <= 1'b0;
+      suspect_group6_q <= '0;
+      suspect_bit6_q <= '0;
+      suspect_copy6_q <= '0;
       suspect_q <= '0;
     end else begin
       suspect_write6_q <= op5.kind != HDR_NONE;
       suspect_value6_q <= suspect_after;
       suspect_read5_q <= (suspect_write6_q && (symbol6_q == op4_q.symbol)) ? suspect_value6_q :
           suspect_q[op4_q.symbol];
-      if (suspect_write6_q) begin
-        suspect_q[symbol6_q] <= suspect_value6_q;
+      suspect_group6_q <= (op5.kind != HDR_NONE) ?
+          SUSPECT_GROUPS'(1) << (op5.symbol >> SUSPECT_IDX_W) : '0;
+      suspect_bit6_q <= SUSPECT_GROUP_W'(1) << op5.symbol[SUSPECT_IDX_W-1:0];
+      suspect_copy6_q <= {SUSPECT_GROUPS{suspect_after}};
+      for (int g = 0; g < SUSPECT_GROUPS; g++) begin
+        for (int i = 0; i < SUSPECT_GROUP_W; i++) begin
+          if (suspect_group6_q[g] && suspect_bit6_q[i]) begin
+            suspect_q[SUSPECT_GROUP_W*g+i] <= suspect_copy6_q[g];
+          end
+        end
       end
     end
   end
@@ -296,6 +315,7 @@ module vq_book_header
 `endif
   `VQ_ASSERT(a_before_known, clk_i, rst_ni,
              ((op5.kind == HDR_OP) || (op5.kind == HDR_READ)) |-> !$isunknown(prior))
+  `VQ_ASSERT(a_suspect_write, clk_i, rst_ni, (suspect_group6_q != '0) == suspect_write6_q)
   `VQ_ASSERT(a_time_order, clk_i, rst_ni,
              ((op5.kind == HDR_OP) && prior.crossing.valid) |-> !elapsed[TIME_W])
 

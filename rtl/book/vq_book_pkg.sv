@@ -30,6 +30,11 @@ package vq_book_pkg;
   localparam int unsigned FLAG_IDX_W = $clog2(FLAG_GROUP_W);
   localparam int unsigned BURST_W = 4;
 
+  // suspect flags, written in groups
+  localparam int unsigned SUSPECT_GROUP_W = 32;
+  localparam int unsigned SUSPECT_GROUPS = SYMBOLS / SUSPECT_GROUP_W;
+  localparam int unsigned SUSPECT_IDX_W = $clog2(SUSPECT_GROUP_W);
+
   // slot_i to slot_o
   localparam int unsigned LATENCY = 6;
 
