@@ -182,6 +182,7 @@ module vq_book
 
   // side state
   vq_side_res_t side_res;
+  logic [PRICE_W-1:0] search_anchor;
   logic agg_overflow3;
   logic overflow_full3;
   logic [RESP_W-1:0] read_data3;
@@ -191,6 +192,7 @@ module vq_book
       .rst_ni         (rst_ni),
       .op_i           (side_op),
       .res_o          (side_res),
+      .search_anchor_o(search_anchor),
       .agg_overflow_o (agg_overflow3),
       .overflow_full_o(overflow_full3),
       .read_data_o    (read_data3)
@@ -202,6 +204,7 @@ module vq_book
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .res_i     (side_res),
+      .anchor_i  (search_anchor),
       .best_o    (best5),
       .plan_o    (plan),
       .next_row_o(plan_next_row)

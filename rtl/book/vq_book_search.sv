@@ -5,12 +5,13 @@ module vq_book_search
   import vq_cfg_pkg::*;
   import vq_book_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  vq_side_res_t             res_i,
-    output vq_best_t                 best_o,
-    output vq_plan_t                 plan_o,
-    output logic         [ROW_W-1:0] next_row_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  vq_side_res_t               res_i,
+    input  logic         [PRICE_W-1:0] anchor_i,
+    output vq_best_t                   best_o,
+    output vq_plan_t                   plan_o,
+    output logic         [  ROW_W-1:0] next_row_o
 );
 
   localparam int unsigned N = OVERFLOW_LEVELS;
@@ -70,7 +71,7 @@ module vq_book_search
   vq_scan_t scan_d;
   vq_scan_t scan_q;
 
-  assign anchor3 = res_i.row.anchor;
+  assign anchor3 = anchor_i;
 
   // ticks below the anchor tick hold prices of the next page up
   always_comb begin
@@ -348,7 +349,7 @@ module vq_book_search
   end
 
   logic unused_res;
-  assign unused_res = ^{res_i.tick, res_i.row_we, res_i.level_we, res_i.level};
+  assign unused_res = ^{res_i.tick, res_i.row_we, res_i.level_we, res_i.level, res_i.row.anchor};
 
   assign best_o = span_q.best;
   assign next_row_o = {limit_q.symbol, limit_q.side};

@@ -5,13 +5,14 @@ module vq_book_side
   import vq_cfg_pkg::*;
   import vq_book_pkg::*;
 (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  vq_side_op_t               op_i,
-    output vq_side_res_t              res_o,
-    output logic                      agg_overflow_o,
-    output logic                      overflow_full_o,
-    output logic         [RESP_W-1:0] read_data_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  vq_side_op_t                op_i,
+    output vq_side_res_t               res_o,
+    output logic         [PRICE_W-1:0] search_anchor_o,
+    output logic                       agg_overflow_o,
+    output logic                       overflow_full_o,
+    output logic         [ RESP_W-1:0] read_data_o
 );
 
   localparam int unsigned OCC_BITS = WINDOW_TICKS;
@@ -274,6 +275,10 @@ module vq_book_side
   logic [OCC_BITS-1:0] latest_occ3_q;
   (* keep *)
   logic [AGG_W-1:0] latest_level3_q;
+
+  // the search compares every far level and tick with the anchor, from a copy of its own
+  (* keep *)
+  logic [PRICE_W-1:0] search_anchor3_q;
 
   // execute on the state left by every older operation
   vq_side_row_t [1:0] bank_row;
@@ -562,6 +567,7 @@ module vq_book_side
     latest_row3_q <= row_out;
     latest_occ3_q <= occ_out;
     latest_level3_q <= level_out;
+    search_anchor3_q <= row_out.anchor;
     res4_q <= res3_q;
     read_data3_q <= read_data;
   end
@@ -576,6 +582,7 @@ module vq_book_side
   assign unused_copies = ^{res4.engine, res4.row_we, res4.level_we};
 
   assign res_o = res3;
+  assign search_anchor_o = search_anchor3_q;
   assign agg_overflow_o = agg_overflow3_q;
   assign overflow_full_o = overflow_full3_q;
   assign read_data_o = read_data3_q;
@@ -641,7 +648,7 @@ module vq_book_side
   end
 
   assign latest_copy_agrees = (latest_row3_q === res3_q.row) && (latest_occ3_q === res3_q.occ) &&
-      (latest_level3_q === res3_q.level);
+      (latest_level3_q === res3_q.level) && (search_anchor3_q === res3_q.row.anchor);
 
   `VQ_ASSERT(a_row_sorted, clk_i, rst_ni, res3.row_we |-> row_sorted)
   `VQ_ASSERT(a_row_outside, clk_i, rst_ni, res3.row_we |-> row_outside)
