@@ -140,35 +140,50 @@ cycle early, and its select is registered once for every 16 bits of the
 time. The suspect flag is written a cycle after its test and
 forwarded to the next operation on the symbol. It is read a stage early, at
 cycle 4, with the write of that cycle forwarded, so the test at cycle 5 holds
-no select over all symbols. The re-centering search
+no select over all symbols. The write is registered as a one-hot group of 32
+flags, a one-hot flag within the group and a copy of the value for each
+group, so no register drives every flag. The search compares every far level
+and every tick with the anchor, so it reads the anchor from a copy of the
+result register of its own. The re-centering search
 compares all bounds of a step in parallel in one stage and picks the step in
 the next. The engine looks only at registered tags of the slots in flight,
 so a slot that enters the book is seen by the engine one cycle later, before
-a step can follow it.
+a step can follow it. The tags older than the youngest are compared with the
+side of the next plan a cycle ahead, so a plan meets a single tag compare
+when it arrives.
 
 Synthesis of the unit alone at full size (``make synth-vq_book``) gives
-385,928 cells, 32,173 registers and 1,272,103 um2 with 5,328 macros. The
+383,584 cells, 32,545 registers and 1,272,035 um2 with 5,328 macros. The
 period is met before layout at the slow corner with no failing endpoint. The
-slot output meets its budget into 120 fF with 27.1 ps, and the least slack
-between registers is 56.8 ps. The timing report gives each endpoint its worst
-path, and the 2,000 endpoints with the least slack, down to 260.4 ps, are
-reached from these registers:
+slot output meets its budget into 120 fF with 27.1 ps, no input comes closer,
+and the least slack between registers is 44.3 ps. The timing report gives
+each endpoint its worst path, and the 2,000 endpoints between registers with
+the least slack, down to 178.2 ps, are reached from these registers:
 
 =================================================================  ==========
 Path                                                               Slack (ps)
 =================================================================  ==========
-execute loop, from the operation's copies through a far sum to     56.8
+time since the crossing, from the held select at stage 4           44.3
+time since the crossing, from the header operation at stage 4      63.5
+execute loop, from the operation's copies through a far sum to     83.3
 the result register
-time since the crossing, from the header operation at stage 4      74.5
-search, from the result register to the group scan                 148.1
+re-centering engine, from the plan into the scanned group          124.6
 =================================================================  ==========
 
-The synthesis tool's own estimate after layout misses by 53 ps, on the path
-from the copy of the sweep flag into ``init_done_o``. On the RTL before the
-tests were made per RAM bank and the loop had its own copy of the result,
-the same target missed by 98.8 ps between registers, on the path from the
-bank select of one far aggregate through its drain compare and the removal
-of the level into the result register. Its estimate missed by 37 ps on the
+The whole design is timed from the unit netlists with the wire estimate of
+the whole die (``make synth-top``), which loads a net that spreads over the
+unit far more heavily than the unit's own estimate does. A net of a few
+hundred inputs that the unit alone leaves with over 100 ps to spare can miss
+the period there, which is why the flag arrays are written from one-hot
+groups and the search has its own anchor. Timed that way, the book's worst
+path is the same as alone, 44.3 ps.
+
+The synthesis tool's own estimate after layout misses by 35 ps, on the paths
+from the output registers into ``slot_o`` and ``init_done_o``. On the RTL
+before the tests were made per RAM bank and the loop had its own copy of the
+result, the same target missed by 98.8 ps between registers, on the path
+from the bank select of one far aggregate through its drain compare and the
+removal of the level into the result register. Its estimate missed by 37 ps on the
 same output.
 
 Layout of the unit alone at reduced size (``make pnr PNR_TOP=vq_book``) passes
@@ -261,6 +276,11 @@ flag, and the flags are scanned 32 at a time, one group a cycle, when the
 engine is free. The group under the scan is kept in a register of its own,
 formed a cycle ahead for the group kept and for the next group, so the engine
 decides from that register and not through a select of all 2,048 flags. A
+flag is set or cleared a cycle after the engine decides on it, from
+registers that hold the edit as a one-hot group and one-hot flags within the
+group. The next group and the test for waiting sides take that pending edit
+into account, so the engine sees each edit in the same cycle as before, and
+the decision itself drives a few registers and not every flag. A
 free engine loads the plan's step fields on every cycle, and only the symbol,
 side and probe bit wait on the scan. An operation on the side that the engine
 holds sets no flag, because the engine's next plan already sees it. After 16
