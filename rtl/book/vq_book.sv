@@ -148,19 +148,21 @@ module vq_book
 
   vq_side_tag_t [TAGS-1:1] tag_q;
   vq_plan_t plan;
+  logic [ROW_W-1:0] plan_next_row;
   logic inject;
   vq_side_op_t engine_op;
   vq_side_op_t side_op;
 
   vq_book_recenter u_recenter (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .enable_i(init_done_q),
-      .plan_i  (plan),
-      .tag_i   (tag_q),
-      .idle_i  (slot_side.kind == SOP_NONE),
-      .inject_o(inject),
-      .op_o    (engine_op)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .enable_i  (init_done_q),
+      .plan_i    (plan),
+      .next_row_i(plan_next_row),
+      .tag_i     (tag_q),
+      .idle_i    (slot_side.kind == SOP_NONE),
+      .inject_o  (inject),
+      .op_o      (engine_op)
   );
 
   assign side_op = inject ? engine_op : slot_side;
@@ -180,6 +182,7 @@ module vq_book
 
   // side state
   vq_side_res_t side_res;
+  logic [PRICE_W-1:0] search_anchor;
   logic agg_overflow3;
   logic overflow_full3;
   logic [RESP_W-1:0] read_data3;
@@ -189,6 +192,7 @@ module vq_book
       .rst_ni         (rst_ni),
       .op_i           (side_op),
       .res_o          (side_res),
+      .search_anchor_o(search_anchor),
       .agg_overflow_o (agg_overflow3),
       .overflow_full_o(overflow_full3),
       .read_data_o    (read_data3)
@@ -197,11 +201,13 @@ module vq_book
   vq_best_t best5;
 
   vq_book_search u_search (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .res_i (side_res),
-      .best_o(best5),
-      .plan_o(plan)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .res_i     (side_res),
+      .anchor_i  (search_anchor),
+      .best_o    (best5),
+      .plan_o    (plan),
+      .next_row_o(plan_next_row)
   );
 
   // side results to the header stage
