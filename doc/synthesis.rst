@@ -219,37 +219,30 @@ Top                   Cells      Registers  Area (um2)   Macros  Core,     Core,
                                                                            registers                    layout (ps)
                                                                            (ps)
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
-``vq_port``           11,700     3,061      2,360        7       353.8     904.9       353.8    378.2   32
+``vq_port``           11,709     3,061      2,358        7       353.8     926.1       353.8    367.4   29
 ``vq_front``          20,122     5,596      10,505       32      29.2      142.9       29.2     \-      -28
 ``vq_sequencer``      44,940     12,518     11,522       16      29.1      126.4       29.1     \-      -36
 ``vq_order_table``    371,571    37,855     1,343,902    5,632   148.6     156.1       148.6    \-      -58
-``vq_book``           385,609    32,173     1,272,068    5,328   17.3      17.3        27.1     \-      -52
+``vq_book``           383,584    32,545     1,272,035    5,328   27.1      44.3        27.1     \-      -35
 ``vq_window_bank``    24,953     2,873      106,336      448     151.3     151.3       361.2    \-      29
 ``vq_pdir``           187,298    22,550     568,842      2,368   41.3      189.0       41.3     \-      -40
-``vq_sketch``         123,222    20,339     429,177      1,792   -268.2    74.9        41.3     \-      -33
+``vq_sketch``         124,531    20,915     429,356      1,792   41.3      71.7        41.3     \-      -30
 ``vq_heavy``          228,687    40,874     47,821       66      179.8     179.8       381.6    \-      -52
 ``vq_pattern``        225,665    36,574     564,556      2,316   55.4      55.4        379.4    \-      -38
-``vq_alert``          142,268    33,987     404,163      1,664   -30.9     -30.9       27.1     \-      -33
+``vq_alert``          144,556    34,057     404,286      1,664   27.1      49.8        27.1     \-      -34
 ``vq_csr``            28,529     8,086      4,967        0       177.3     177.3       358.1    \-      -36
 ``vq_throttle``       20,856     4,791      47,278       192     199.8     199.8       377.4    \-      -21
-``vq_top``            1,803,487  261,471    4,709,696    19,420  -66.7     -66.7       \-       198.9   \-
+``vq_top``            1,805,077  262,489    4,709,962    19,420  27.6      27.6        \-       187.5   \-
 ====================  =========  =========  ===========  ======  ========  ==========  =======  ======  ============
 
-Every unit but the alert engine meets the clock between registers, and
-every unit but the alert engine and the sketch engine meets it on every
-path. The alert engine misses by 30.9 ps from its pending configuration into
-the products of the token time. The sketch engine's worst path starts at
-``slot_i`` under the 30% port budget and runs into its hash products. In the
-whole design the same path starts at the participant directory's slot
-register and meets with 163.2 ps to spare. The tool's own estimate after
-layout misses in every unit but the port and the window bank, in most of
-them on an output to another unit, whose stated load already holds the wire
-estimate of the whole die. The ``vq_top`` row is ``make synth-top``, timed
-from the unit netlists above, with 1,803,487 cells. Its worst path lies
-inside the book, from the search stage's reach register through the
-re-centering engine's row decode into the flag rows, and misses by 66.7 ps,
-although the book alone meets by 17.3 ps and times the same path outside
-its 200 worst.
+Every unit and the whole design meet the clock on every path. The worst
+path of most units is an output into the load that the whole design puts on
+it. The tool's own estimate after layout misses in every unit but the port
+and the window bank, in most of them on an output to another unit, whose
+stated load already holds the wire estimate of the whole die. The
+``vq_top`` row is ``make synth-top``, timed from the unit netlists above,
+with 1,805,077 cells. Its worst path lies inside the session sequencer, from
+its second stage into a record register.
 
 Area includes the macros, at 229.3 um2 for each 64 x 64 tile.
 ``vq_window_bank`` is timed at its default parameters, one lane of 4,096
@@ -262,31 +255,23 @@ Every output of a unit that goes to another unit comes from a register that
 drives that output and nothing else, apart from the exceptions that the
 units' chapters list (the front end's ``cmd_ready_o`` and the participant
 directory's ``init_done_o``). A register's own hold path counts as part of
-it. The worst paths between units of ``make synth-top``, from
-``build/synth/vq_top/boundary_core.txt``, which keeps the worst path between
-each pair of units among the 20,000 worst register endpoints, are these:
+it. ``make synth-top`` writes the worst path between each pair of units
+among its 20,000 worst register endpoints to
+``build/synth/vq_top/boundary_core.txt``. No path between units is among
+them, so every such path has more than 291.6 ps to spare, the slack of the
+last of those endpoints.
 
-========================  =============================================  ==========
-From                      To                                             Slack (ps)
-========================  =============================================  ==========
-participant directory,    sketch engine, hash products                   163.2
-slot register
-control unit, pending     sketch engine, hash products                   171.3
-configuration
-========================  =============================================  ==========
+Before the outputs were sized for the whole design's loads, a bit of the
+book's slot that 136 inputs of the participant directory and the pattern
+tracker read left the book through an ``INVx1`` and missed by 7.1 ps. The
+book now drives its slot from ``INVx2`` and ``INVx3`` cells.
 
-No other pair of units has a path among those endpoints. Before the outputs
-were sized for the whole design's loads, a bit of the book's slot that 136
-inputs of the participant directory and the pattern tracker read left the
-book through an ``INVx1`` and missed by 7.1 ps. The book now drives its slot
-from ``INVx2`` and ``INVx3`` cells.
-
-The slacks of the book and the alert engine move by 40 to 120 ps with small
-changes of their RTL. The book met by 56.8 ps alone before its overflow
-test was limited to adds. The alert engine missed by 13.8 ps between
-registers and by 19.6 ps on ``dma_tready_i`` before its rate limiter's wait
-was clamped on entry to the queue stage and its FIFO counts were selected by
-the stream's ready.
+A unit alone is timed with the wire estimate of its own die, and the whole
+design with that of the whole die, so a net with some hundreds of loads is
+much slower in ``make synth-top`` than in the unit's own run. Such nets are
+cut up in the RTL by registered decodes and register copies, as the book's
+and the alert engine's chapters describe. The slacks of single paths still
+move by tens of picoseconds with small changes of a unit's RTL.
 
 Layout
 ------

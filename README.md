@@ -160,8 +160,8 @@ The chapter Synthesis and layout of the documentation describes both.
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
 | throttle controller's pipelined table against one slot at a time, no level change lost | proved | bounded proofs at 4 entries: 22 cycles with a command FIFO of 4, 18 cycles with every time bit free; the scaled sums and compare trees by induction | `make formal` |
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
-| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit but the alert engine meets between registers: `vq_book` +17.3 ps, `vq_pattern` +55.4 ps, `vq_sketch` +74.9 ps, `vq_throttle` +199.8 ps; `vq_alert` -30.9 ps; outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
-| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | -66.7 ps (inside the book); worst path between units +163.2 ps | `make synth-top` |
+| setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets on every path: between registers `vq_book` +44.3 ps, `vq_alert` +49.8 ps, `vq_pattern` +55.4 ps, `vq_sketch` +71.7 ps, the others +126.4 ps or more; inputs under the unit budget and outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
+| setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | +27.6 ps (inside the session sequencer); no path between units among the 20,000 worst endpoints, which reach +291.6 ps | `make synth-top` |
 | whole reduced `vq_top`, the layout sign-off: routing, setup and hold at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +63.8 / +648.8 ps, hold +34.2 / +11.5 ps at WC / BC, proved equal (861,845 cells) | `make pnr`, `make pnr-check`, `make pnr-equiv` |
 | synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass | `make pnr-gates` |
 | synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, the throttle stream's valid and last among the outputs | `make pnr-reset` |
@@ -169,38 +169,22 @@ The chapter Synthesis and layout of the documentation describes both.
 
 ## Known issues
 
-- The whole `vq_top` at full size, timed from the unit netlists, misses
-  575 MHz by 66.7 ps inside the book, from the search stage's reach register
-  through the re-centering engine's row decode, which fans out to every
-  flag row (`make synth-top`). The book alone meets by 17.3 ps (`make
-  synth-vq_book`), where before its one-term change of the overflow test it
-  met by 56.8 ps, and the same path timed in the book alone is not among its
-  200 worst. No attempt at it has been made. The reduced layout meets.
-- The alert engine misses 575 MHz alone at full size by 30.9 ps between
-  registers, from the pending configuration into the products of the token
-  time (`make synth-vq_alert`). Two attempts, the rate limiter's wait
-  clamped on entry to its queue stage and the FIFO counts selected by the
-  stream's ready, took it from -13.8 ps between registers and -19.6 ps on
-  `dma_tready_i` to this figure, with every input met. Its slack has moved
-  by up to 70 ps with small changes of its RTL.
 - The layouts of the unit tops alone other than `vq_throttle` were made on
   earlier RTL and under the earlier crossing limit of one period of the
   receiving clock. They are not the sign-off and were not rerun.
-- The sketch engine misses 575 MHz alone by 268.2 ps on its path from
-  `slot_i` into the hash products, which the unit's 30% input budget times
-  (`make synth-vq_sketch`). Between registers it has 74.9 ps to spare, and
-  in the whole design the path from the participant directory's slot
-  register meets with 163.2 ps (`make synth-top`).
-- Optimization counts paths between registers 12% longer than they are, and
-  the book's and the alert engine's slacks have still moved by 40 to
-  120 ps with small changes of their RTL.
-- The synthesis tool's own estimate after layout misses by 21 to 68 ps in
+- The slacks of single paths move by tens of picoseconds with small changes
+  of a unit's RTL, and a net of some hundreds of loads is much slower in the
+  whole design, with the wire estimate of the whole die, than in its unit
+  alone (`make synth-top`, `make synth-<unit>`).
+- The reports of `make synth-<unit>` can leave out paths through a net that
+  synthesis keeps. In one netlist of the alert engine, a path from the
+  statistics FIFO's head selection into the DMA beat register missed by
+  40.6 ps and was found only by timing the netlist again as written, as
+  `make synth-top` does. That path meets by 576.3 ps in the present RTL.
+- The synthesis tool's own estimate after layout misses by 21 to 58 ps in
   every unit top but the ingest port and the window bank, in most of them on
   an output to another unit, whose load already holds the wire estimate of
   the whole die (`make synth-<unit>`).
-- The pattern tracker's estimate after layout at full size misses by
-  38 ps (`make synth-vq_pattern`). The estimate counts paths between
-  registers 12% longer than they are, like the optimization.
 - A core reset asserted again within about one MAC cycle after a port has
   seen the release of the one before is taken by that port as part of the
   earlier reset. The count of a frame in progress at the earlier reset, which
