@@ -452,7 +452,7 @@ module vq_sketch
   always_ff @(posedge clk_i) begin
     slot_q               <= live_line_q[LINE-1] ? slot_line_q[LINE-1] : '0;
     slot_q.pair_estimate <= counted_line_q[RESULT_AT-1] ? estimate : '0;
-    read_data_q <= '0;
+    read_data_q          <= '0;
     if (range_line_q[RESULT_AT-1]) begin
       read_data_q[31:0]  <= res_total[row_line_q[RESULT_AT-1]];
       read_data_q[63:32] <= 32'(tag_line_q[RESULT_AT-1]);
