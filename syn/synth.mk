@@ -155,7 +155,7 @@ pnr-gates: $(PNR_NETLIST)
 	@mkdir -p $(PNR_GATES)
 	@sed '/^module vq_top(/,/^endmodule/ s/^endmodule/  wire merge_valid;\n  vq_pkg::vq_slot_t merge_slot;\n  assign merge_valid = u_front.merge_valid_o;\n  assign merge_slot = u_front.merge_slot_o;\nendmodule/' \
 	  $(PNR_NETLIST) > $(PNR_GATES)/vq_top.v
-	@{ echo -nospecify; echo -Irtl/lib; echo rtl/pkg/reduced/vq_cfg_pkg.sv; echo rtl/pkg/vq_pkg.sv; echo '-f rtl/lib/macros/macros.f'; \
+	@{ echo -nospecify; echo +define+VQ_NETLIST; echo -Irtl/lib; echo rtl/pkg/reduced/vq_cfg_pkg.sv; echo rtl/pkg/vq_pkg.sv; echo '-f rtl/lib/macros/macros.f'; \
 	  printf '%s\n' $(GATE_MODELS) $(PNR_GATES)/vq_top.v; grep -v -e '^-f rtl/' -e 'vq_tb_reloc_watch' $(TB_REDUCED_F); } > $(PNR_GATES)/tb.f
 	@echo "top-level test on the netlist: $(PNR_GATE_TEST)"
 	@$(MAKE) --no-print-directory test-top-$(PNR_GATE_TEST) TB_REDUCED_F=$(PNR_GATES)/tb.f TOP_BUILD=$(PNR_GATES)

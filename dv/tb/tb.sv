@@ -80,7 +80,9 @@ module tb;
   // falls from high when its input is asserted. A synchronizer whose last
   // stage starts low would otherwise hold its flops' reset low without an
   // edge, and with a late clock they would keep random values until the
-  // release edge. The hardware clears them as soon as the input falls.
+  // release edge. The hardware clears them as soon as the input falls. A
+  // netlist keeps none of these scopes, and its tests start from reset.
+`ifndef VQ_NETLIST
   initial begin
     if ($test$plusargs("random_start")) begin
       u_dut.u_core_reset.chain_q = '1;
@@ -90,6 +92,7 @@ module tb;
       u_dut.u_port1.u_ptr_rst_sync.chain_q = '1;
     end
   end
+`endif
 
   // the cycle number changes on the falling edge, so every process reads the
   // same number at a rising edge
