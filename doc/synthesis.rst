@@ -276,7 +276,7 @@ move by tens of picoseconds with small changes of a unit's RTL.
 Layout
 ------
 
-The reduced ``vq_top`` is 861,845 cells and 869 tiles after synthesis
+The reduced ``vq_top`` is 861,120 cells and 869 tiles after synthesis
 (``make pnr-synth``). The layout of the whole reduced ``vq_top`` is the
 sign-off, because only it times the paths between the units. A unit laid out
 alone gives each of its ports the block's 30% budget, so two neighbours could
@@ -380,8 +380,8 @@ Results
 The whole reduced ``vq_top`` is laid out by ``make pnr`` at 25% utilization
 and a placement density of 0.45, which ``syn/config.mk`` sets for ``vq_top``
 alone, on a die of about 1,161 x 1,161 um. Synthesis took 2 minutes and the
-flow 23 minutes on the 8-core machine, with a peak of 19.3 GB in global
-routing, and all of ``make pnr`` 36 minutes. Detailed routing ended with no
+flow 15 minutes on the 8-core machine, with a peak of 19.4 GB in detailed
+routing, and all of ``make pnr`` 28 minutes. Detailed routing ended with no
 design rule violation in its own report. ``make pnr-check`` passed: no
 unrouted net, no wiring fault, no design rule violation, every port with a
 minimum and a maximum delay, and these slacks with the final SDC and
@@ -391,19 +391,19 @@ extracted parasitics:
 Corner   Setup (ps)   Hold (ps)   Port clock latency,   Port clock latency,
                                   core (ps)             MAC (ps)
 =======  ===========  ==========  ====================  ====================
-WC       63.8         34.2        829 to 956            238 to 297
-BC       648.8        11.5        512 to 605            144 to 184
+WC       115.0        31.5        879 to 1,021          274 to 307
+BC       657.5        9.4         525 to 626            168 to 198
 =======  ===========  ==========  ====================  ====================
 
-The worst setup path at WC lies in the pattern tracker's pair tables, from a
-stage register into a deadline register. The worst hold path at BC is the
-write of a message FIFO's tile from the port's entry register. The crossings
-between the core and the MAC clocks, held to the core's period, meet with
-1,012.6 ps to spare. The routed netlist holds 8,123 hold buffers. ``make
+The worst setup path at WC lies in the session sequencer's pane unit, from
+one bit of a pane's end time into another. The worst hold path at BC is the
+throttle stream's data register into its output port. The crossings between
+the core and the MAC clocks, held to the core's period, meet with 982.8 ps
+to spare. The routed netlist holds 22,088 hold buffers. ``make
 pnr-equiv`` proved it equal to the RTL in about 4 minutes, with the tiles
 compared at their pins.
 
-The synthesized netlist of this layout (861,845 cells, 224,856 of them
+The synthesized netlist of this layout (861,120 cells, 225,704 of them
 registers, and 869 tiles) passed both netlist tests:
 
 ============================================  ==========================  ==========================

@@ -71,10 +71,9 @@ tests, the cover points, the bounded proof and the planted faults. The
 whole reduced `vq_top`, the layout sign-off, passes layout at both corners
 with its routed netlist proved equal to the RTL, and its synthesized netlist
 passes the top-level test `smoke` and leaves reset with every control output
-known. At full size the alert engine misses 575 MHz alone by 30.9 ps, and
-the whole `vq_top`, timed from the unit netlists, by 66.7 ps inside the
-book. Both are listed under the known issues, with the tracker's proof,
-which reaches four slots after the sweep, not five.
+known. At full size every unit and the whole `vq_top`, timed from the unit
+netlists, meet 575 MHz. The tracker's proof, which reaches four slots after
+the sweep, not five, is listed under the known issues.
 
 ## Layout
 
@@ -162,7 +161,7 @@ The chapter Synthesis and layout of the documentation describes both.
 | pattern tracker's pipelined pair tables against one event at a time | proved, five back-to-back events into one set | bounded proofs at 2 sets: 20 steps for the results of the first two slots after the sweep in both tables, 15 steps for every word that the first four slots write into the spoofing table and, in a task of its own, the momentum table; five back-to-back events into one set reached by the cover task only | `make formal` |
 | setup slack at 575 MHz, slow corner, register to register, each unit alone at full size | 0 ps | every unit meets on every path: between registers `vq_book` +44.3 ps, `vq_alert` +49.8 ps, `vq_pattern` +55.4 ps, `vq_sketch` +71.7 ps, the others +126.4 ps or more; inputs under the unit budget and outputs into their loads +27.1 ps or more | `make synth-units`, `make synth-<unit>` |
 | setup slack of the whole `vq_top` at full size, from the unit netlists | 0 ps | +27.6 ps (inside the session sequencer); no path between units among the 20,000 worst endpoints, which reach +291.6 ps | `make synth-top` |
-| whole reduced `vq_top`, the layout sign-off: routing, setup and hold at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +63.8 / +648.8 ps, hold +34.2 / +11.5 ps at WC / BC, proved equal (861,845 cells) | `make pnr`, `make pnr-check`, `make pnr-equiv` |
+| whole reduced `vq_top`, the layout sign-off: routing, setup and hold at WC and BC, minimum and maximum delays on every port, routed netlist proved equal to the RTL | every net routed, no violation, no negative slack, proved | 0 unrouted, 0 violations, setup +115.0 / +657.5 ps, hold +31.5 / +9.4 ps at WC / BC, proved equal (861,120 cells) | `make pnr`, `make pnr-check`, `make pnr-equiv` |
 | synthesized reduced `vq_top` netlist in the top-level test `smoke` | pass | pass | `make pnr-gates` |
 | synthesized reduced `vq_top` from unknown values: control outputs known after reset | every cycle | all 40,000 cycles, the throttle stream's valid and last among the outputs | `make pnr-reset` |
 | layout of the reduced build, unit by unit (not the sign-off) | every unit | `vq_throttle` on the present RTL (setup +493.3 / +882.5 ps, hold +49.8 / +18.1 ps at WC / BC, proved equal); the other 11 unit tops passed on earlier RTL | `make pnr PNR_TOP=<unit>` |
