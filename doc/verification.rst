@@ -875,6 +875,10 @@ Test                                   Result  Measured
 ``port_reset_frame_end``               pass    every frame taken whole before the reset counted with its
                                                causes, every message read or counted
 ``core_reset_frame_end``               pass    ``NOT_READY`` 1 for the frame ending during the reset
+``core_reset_frame_sweep``             pass    62 cases, ``NOT_READY`` 1 for a fall from 0.1 to 2.9 MAC
+                                               cycles before the last beat, no count for a fall after
+                                               it, the next message index as the model gives
+``core_reset_frame_sweep_disabled``    pass    the same cases on a disabled port with ``DISABLED`` 1
 ``core_reset_frame_start``             pass    90 cases, ``NOT_READY`` 1 for a first beat from 0.9 MAC
                                                cycles before the fall to 0.9 after it, ``DISABLED`` 1
                                                from 1.1 to 3.9 after it, no message index taken
