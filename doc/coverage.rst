@@ -132,11 +132,11 @@ The figures below were measured with ``make coverage`` in one run of
      - Lines
      - Branches
    * - ``alert``
-     - 515 of 515 (100%)
-     - 170 of 170 (100%)
+     - 524 of 524 (100%)
+     - 176 of 176 (100%)
    * - ``book``
-     - 586 of 588 (99.7%)
-     - 261 of 270 (96.7%)
+     - 612 of 612 (100%)
+     - 268 of 276 (97.1%)
    * - ``csr``
      - 169 of 170 (99.4%)
      - 84 of 84 (100%)
@@ -144,14 +144,14 @@ The figures below were measured with ``make coverage`` in one run of
      - 72 of 72 (100%)
      - 52 of 52 (100%)
    * - ``ingest``
-     - 153 of 154 (99.4%)
-     - 155 of 156 (99.4%)
+     - 166 of 167 (99.4%)
+     - 161 of 162 (99.4%)
    * - ``lib``
      - 41 of 41 (100%)
      - 21 of 22 (95.5%)
    * - ``order``
      - 450 of 450 (100%)
-     - 191 of 194 (98.5%)
+     - 189 of 192 (98.4%)
    * - ``pattern``
      - 499 of 499 (100%)
      - 168 of 168 (100%)
@@ -159,8 +159,8 @@ The figures below were measured with ``make coverage`` in one run of
      - 128 of 128 (100%)
      - 78 of 78 (100%)
    * - ``sketch``
-     - 285 of 294 (96.9%)
-     - 160 of 160 (100%)
+     - 321 of 330 (97.3%)
+     - 158 of 158 (100%)
    * - ``throttle``
      - 262 of 263 (99.6%)
      - 102 of 102 (100%)
@@ -169,10 +169,10 @@ The figures below were measured with ``make coverage`` in one run of
      - none
    * - ``window``
      - 191 of 191 (100%)
-     - 106 of 106 (100%)
+     - 108 of 108 (100%)
    * - Total
-     - 3,356 of 3,370 (99.6%)
-     - 1,548 of 1,562 (99.1%)
+     - 3,440 of 3,452 (99.7%)
+     - 1,565 of 1,578 (99.2%)
 
 Every one of the 176 cover properties was hit: the 118 of ``vq_top_cover``
 (54 of them the pattern tracker's), the 54 of the throttle controller's
@@ -182,7 +182,7 @@ and ``c_gateway_long_stall``. The throttle controller's points are bound into
 the controller, so its unit test counts them beside the top-level tests. The
 testbench's cross ``c_alert_frame_position``, two ports by 46 message
 positions, had all 92 bins hit. The run of ``make ci`` that measured them
-took 26.7 minutes on 8 cores with nothing else running. The alert engine's
+took 27.5 minutes on 8 cores with nothing else running. The alert engine's
 and the throttle controller's unit tests are made of one target per
 simulation, so that their models are built side by side under coverage.
 

@@ -152,8 +152,8 @@ The chapter Synthesis and layout of the documentation describes both.
 | momentum cases of the design review (M1 to M4), every alert and momentum table read against the model | pass | pass | `make test-top-momentum_narrow`, `_sets`, `_window`, `_scrub`, `make test-pattern` |
 | power-up from random state after core resets of 2 to 12 cycles, also with the core clock started after the release, port resets under a merge pause and right after a frame's last beat, a core reset across a frame's end, a core reset swept in tenths of a MAC cycle across the first and the last beat of a frame on an enabled and a disabled port, port resets during and just after a core reset, levels lowered past 2^32 - 1, replaces made suspect by their second operation, an order key across symbol resynchronizations | pass, every counter and read as the model gives | pass | `make test-top-power_up_2` to `_12`, `_late_12`, `_late_40`, `_stopped_12`, `_full`, `make test-top-port_reset_paused`, `port_reset_frame_end`, `core_reset_frame_end`, `core_reset_frame_sweep`, `core_reset_frame_sweep_disabled`, `core_reset_frame_start`, `core_reset_port_reset`, `level_subtract`, `replace_suspect`, `resync_order_key` |
 | message latency, MAC last byte to the core | 12 core cycles budget | 10.9 | `make test-ingest` |
-| planted faults caught by their unit test | every row, at most two waived | 77 of 82 killed, 3 proved equivalent, 2 waived | `make mutants` |
-| line and branch coverage of the RTL | 90% | 99.6% of lines, 99.1% of branches, every top-level test run | `make coverage` |
+| planted faults caught by their unit test | every row, at most two waived | 78 of 82 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| line and branch coverage of the RTL | 90% | 99.7% of lines, 99.2% of branches, every top-level test run | `make coverage` |
 | cover points of the test plan | every point hit | 176 of 176 cover properties hit (54 of them the pattern tracker's and 54 the throttle controller's), and the alert position cross of the testbench with all 92 bins | `make coverage` |
 | order-table forwarding and exclusive ownership | proved | bounded proofs, 18 steps from reset and 28 from a filled table, reaching a full stash and a relocation | `make formal` |
 | pane expiry in a window bank, jumps of 0 to 40 panes | proved | bounded proof, 16 steps at 4 keys and 15 at 2 keys | `make formal` |
@@ -219,8 +219,8 @@ The chapter Synthesis and layout of the documentation describes both.
 - The momentum totals word is 145 bits, three tile columns of 64, so 47
   bits of each of its rows are unused.
 - CI on a clean clone with an empty HOME (`.ci/run`, which runs `make ci`)
-  took 19.5 minutes on the 8-core machine with nothing else running, within
-  the half-hour aim: 111 tests, 82 planted faults, 99.6% of lines, 99.1% of
+  took 27.5 minutes on the 8-core machine with nothing else running, within
+  the half-hour aim: 115 tests, 82 planted faults, 99.7% of lines, 99.2% of
   branches and 176 of 176 cover properties. It was not measured on a machine
   with fewer cores.
 - The session protocol model with two sessions took 595 s under a load of
