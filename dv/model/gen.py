@@ -1257,6 +1257,23 @@ def test_core_reset_frame_end(g):
     g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
 
 
+def restart_case(g, session):
+    """Sets the block up again after a case's core reset and reads the counters."""
+    clean_setup_again(g)
+    session.orders.clear()
+    for each in g.ports:
+        each.catch_up()
+    g.script.counters()
+
+
+def read_indices(g, session):
+    """A frame on each port, so that the message index of each shows what was cut."""
+    for port in g.ports:
+        port.frame([g.feed.add(session) for _ in range(4)])
+    g.drain()
+    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+
+
 # Leads of the core reset's fall before the edge that takes a frame's last
 # beat, in tenths of a MAC cycle. Each edge keeps a twentieth of a cycle clear
 # on either side, where setup and hold decide. The last four fall after it.
@@ -1282,17 +1299,10 @@ def core_reset_sweep(g, enabled):
         g.notes.append(f"case p{port}_{g.ports[port].files - 1:03d}.txt: fall {lead * MAC_PS // 10} ps "
                        f"before the last beat")
         g.ctrl = ctrl_for(cases[number + 1][0]) if number + 1 < len(cases) else both
-        clean_setup_again(g)
-        session.orders.clear()
-        for each in g.ports:
-            each.catch_up()
-        g.script.counters()
+        restart_case(g, session)
 
-    # both ports enabled, so that the message index of each shows what was cut
-    for port in g.ports:
-        port.frame([g.feed.add(session) for _ in range(4)])
-    g.drain()
-    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+    # both ports enabled
+    read_indices(g, session)
 
 
 @test
@@ -1325,17 +1335,9 @@ def test_core_reset_frame_start(g):
             g.script.reset_at_start(port, lead * MAC_PS // 10, 16)
             g.notes.append(f"case p{port}_{g.ports[port].files - 1:03d}.txt: fall {lead * MAC_PS // 10} ps "
                            f"before the first beat")
-            clean_setup_again(g)
-            session.orders.clear()
-            for each in g.ports:
-                each.catch_up()
-            g.script.counters()
+            restart_case(g, session)
 
-    # the message index of each port shows what was cut
-    for port in g.ports:
-        port.frame([g.feed.add(session) for _ in range(4)])
-    g.drain()
-    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+    read_indices(g, session)
 
 
 @test
@@ -1348,13 +1350,6 @@ def test_core_reset_port_reset(g):
         g.script.reset_at_start(port, lead, held)
         g.notes.append(f"case p{port}_{g.ports[port].files - 1:03d}.txt: {note}")
 
-    def clean():
-        clean_setup_again(g)
-        session.orders.clear()
-        for each in g.ports:
-            each.catch_up()
-        g.script.counters()
-
     for number, port in enumerate(g.ports):
         # a frame that starts 2.5 MAC cycles after the fall, so that it counts
         # under DISABLED, and the port reset after its last beat while the core
@@ -1364,7 +1359,7 @@ def test_core_reset_port_reset(g):
         g.send()
         case(number, start, 60, "port reset after a frame that started during the core reset, "
                                 "which is still held")
-        clean()
+        restart_case(g, session)
 
         # the same with a frame that started half a MAC cycle before the fall
         port.frame([g.feed.add(session) for _ in range(4)])
@@ -1372,7 +1367,7 @@ def test_core_reset_port_reset(g):
         g.send()
         case(number, -MAC_PS // 2, 60, "port reset after a frame in progress at the core reset, "
                                        "which is still held")
-        clean()
+        restart_case(g, session)
 
         # a short frame that ends during a core reset of 24 cycles, a long one
         # behind it, and the port reset a quarter to one and a quarter MAC
@@ -1382,7 +1377,7 @@ def test_core_reset_port_reset(g):
         g.send()
         case(number, start, 24, "port reset within two MAC cycles after the release of the core reset")
         g.script.reset(f"p{number}", 4)
-        clean()
+        restart_case(g, session)
 
         # the short frame alone, and the port reset three to four MAC cycles
         # after the release, which keeps its count
@@ -1391,13 +1386,10 @@ def test_core_reset_port_reset(g):
         case(number, start, 24, "port reset three MAC cycles after the release of the core reset")
         g.wait(4)
         g.script.reset(f"p{number}", 4)
-        clean()
+        restart_case(g, session)
 
     # the message index of each port restarts at its last reset
-    for port in g.ports:
-        port.frame([g.feed.add(session) for _ in range(4)])
-    g.drain()
-    g.read_state(sessions=(0,), symbols=range(16), participants=range(24))
+    read_indices(g, session)
 
 
 @test
